@@ -266,6 +266,8 @@ package tmc_pkg;
     logic [REFI_W-1:0] t_refi;
     logic [TIM_W-1:0]  t_abo;
     logic [TIM_W-1:0]  t_alert_quiet;
+    logic [TIM_W-1:0]  t_rdpden;
+    logic [TIM_W-1:0]  t_wrpden;
   } tmc_timing_t;
 
   // legal phases of the rank-wide commands in the current cycle
@@ -290,6 +292,153 @@ package tmc_pkg;
     logic wq_discard;
     logic rdata_unexpected;
   } tmc_sc_status_t;
+
+  // maintenance request classes, highest first
+  typedef enum logic [2:0] {
+    MPRI_NONE    = 3'd0,
+    MPRI_OPP     = 3'd1,
+    MPRI_NORMAL  = 3'd2,
+    MPRI_RAA     = 3'd3,
+    MPRI_CADENCE = 3'd4,
+    MPRI_URGENT  = 3'd5,
+    MPRI_ABO     = 3'd6
+  } tmc_mpri_e;
+
+  // a maintenance source's request with its class
+  typedef struct packed {
+    tmc_maint_req_t req;
+    tmc_mpri_e      pri;
+  } tmc_maint_src_t;
+
+  // power state of a rank, kept by the init and power sequencer from the issued commands
+  typedef enum logic [1:0] {
+    PWR_AWAKE = 2'd0,
+    PWR_PD    = 2'd1,
+    PWR_SR    = 2'd2
+  } tmc_pwr_e;
+
+  // column-command and ACT gates from the PRAC manager, registered, per rank or bank or port
+  typedef struct packed {
+    logic [MAX_RANKS-1:0] act_block;
+    logic [MAX_RANKS-1:0] rd_block;
+    logic [MAX_RANKS-1:0] wr_block;
+    logic [NUM_BANKS-1:0] bank_act_block;
+    logic [NUM_PORTS-1:0] port_act_block;
+  } tmc_act_gate_t;
+
+  // refresh engine settings
+  typedef struct packed {
+    logic       enable;
+    logic       same_bank;
+    logic [3:0] postpone_max;
+    logic [3:0] pullin_max;
+  } tmc_ref_cfg_t;
+
+  // PRAC manager settings
+  typedef struct packed {
+    logic        prac_en;
+    logic [2:0]  rfm_count;
+    logic [1:0]  act_limit;
+    logic        ts_en;
+    logic [15:0] ts_period;
+    logic [11:0] ts_lead;
+    logic [3:0]  ts_ref_every;
+    logic        raa_en;
+    logic [10:0] raa_imt;
+    logic [10:0] raa_mmt;
+    logic [10:0] raa_rfm_dec;
+    logic [10:0] raa_ref_dec;
+    logic        thr_en;
+    logic [19:0] thr_interval;
+    logic [7:0]  thr_alerts;
+    logic [11:0] thr_budget;
+  } tmc_prac_cfg_t;
+
+  // PRAC manager and refresh engine status of one subchannel
+  typedef struct packed {
+    logic [31:0]                     alert_count;
+    logic                            alert_event;
+    logic                            throttled;
+    logic                            throttle_on;
+    logic [MAX_RANKS-1:0]            obligation;
+    logic                            raa_rfm;
+    logic                            refsb_fallback;
+    logic [MAX_RANKS-1:0][4:0]       ref_debt;
+  } tmc_maint_status_t;
+
+  // RAS logger and patrol scrubber settings
+  typedef struct packed {
+    logic [15:0]            ce_threshold;
+    logic                   scrub_en;
+    logic [23:0]            scrub_interval;
+    logic [LINE_ADDR_W-1:0] scrub_start;
+    logic [LINE_ADDR_W-1:0] scrub_end;
+  } tmc_ras_cfg_t;
+
+  // one error record
+  typedef struct packed {
+    logic                   valid;
+    tmc_ecc_status_e        kind;
+    logic                   scrub;
+    tmc_daddr_t             addr;
+    logic [2:0]             codeword;
+    logic [2*SYM_W-1:0]     syndrome;
+    logic [3:0]             device;
+  } tmc_err_rec_t;
+
+  // RAS status of one subchannel
+  typedef struct packed {
+    logic [15:0]  ce_count;
+    logic [15:0]  ue_count;
+    tmc_err_rec_t first;
+    tmc_err_rec_t last;
+    logic         ce_over;
+    logic         ue_event;
+  } tmc_ras_status_t;
+
+  // init program instruction, two registers in the table
+  typedef enum logic [2:0] {
+    SEQ_END       = 3'd0,
+    SEQ_MRW       = 3'd1,
+    SEQ_MRR       = 3'd2,
+    SEQ_MPC       = 3'd3,
+    SEQ_WAIT      = 3'd4,
+    SEQ_RESET     = 3'd5
+  } tmc_seq_op_e;
+
+  typedef struct packed {
+    tmc_seq_op_e          op;
+    logic [NUM_SC-1:0]    sc_mask;
+    logic [MAX_RANKS-1:0] rank_mask;
+    logic [MR_W-1:0]      mra;
+    logic [MR_W-1:0]      mrd;
+    logic [19:0]          wait_cycles;
+  } tmc_seq_instr_t;
+
+  localparam int SEQ_DEPTH = 64;
+  localparam int SEQ_IDX_W = 6;
+
+  // init and power sequencer settings and requests
+  typedef struct packed {
+    logic [SEQ_IDX_W-1:0] cold_entry;
+    logic [SEQ_IDX_W-1:0] speed_entry;
+    logic                 cold_start;
+    logic                 speed_change;
+    logic                 shadow_apply;
+    logic                 pd_en;
+    logic [15:0]          pd_idle;
+    logic [MAX_RANKS-1:0] sr_req;
+  } tmc_seq_cfg_t;
+
+  // init and power sequencer status
+  typedef struct packed {
+    logic                                 busy;
+    logic                                 init_done;
+    logic                                 done_event;
+    logic [NUM_SC-1:0][MAX_RANKS-1:0][1:0] pwr;
+    logic [NUM_SC-1:0][MR_W-1:0]           mrr_data;
+    logic                                 mrr_valid;
+  } tmc_seq_status_t;
 
   function automatic logic is_two_ck(tmc_cmd_e cmd);
     return cmd inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA, CMD_MRW, CMD_MRR};
