@@ -79,6 +79,7 @@ module tmc_subch
 
   logic                                             rd_valid;
   tmc_tag_t                                         rd_tag;
+  tmc_daddr_t                                       rd_addr;
   logic            [   BURST_W-1:0]                 rd_burst;
   logic                                             rd_fenced;
   logic                                             dec_hint_valid;
@@ -87,8 +88,13 @@ module tmc_subch
   tmc_tag_t                                         dec_tag;
   logic            [    LINE_W-1:0]                 dec_data;
   tmc_ecc_status_e                                  dec_status;
-  logic            [    NUM_CW-1:0][   2*SYM_W-1:0] dec_syndrome;
+  // error record fields, exported to the RAS logger with the subchannel ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  tmc_daddr_t                                       dec_addr;
+  logic            [           2:0]                 dec_codeword;
+  logic            [   2*SYM_W-1:0]                 dec_syndrome;
   logic            [           3:0]                 dec_device;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             dec_bad;
 
   logic                                             fill_valid;
@@ -226,6 +232,7 @@ module tmc_subch
     .i_phy_alert       (i_phy_alert),
     .o_rd_valid        (rd_valid),
     .o_rd_tag          (rd_tag),
+    .o_rd_addr         (rd_addr),
     .o_rd_burst        (rd_burst),
     .o_rd_fenced       (rd_fenced),
     .o_alert           (alert),
@@ -240,14 +247,17 @@ module tmc_subch
     .i_cfg       (i_cfg),
     .i_valid     (rd_valid),
     .i_tag       (rd_tag),
+    .i_addr      (rd_addr),
     .i_burst     (rd_burst),
     .i_fenced    (rd_fenced),
     .o_hint_valid(dec_hint_valid),
     .o_hint_tag  (dec_hint_tag),
     .o_valid     (dec_valid),
     .o_tag       (dec_tag),
+    .o_addr      (dec_addr),
     .o_data      (dec_data),
     .o_status    (dec_status),
+    .o_codeword  (dec_codeword),
     .o_syndrome  (dec_syndrome),
     .o_device    (dec_device)
   );

@@ -13,14 +13,16 @@ module tb_ecc;
   // expected decoder result; the random loop leaves some fields open
   typedef struct {
     tmc_tag_t             tag;
+    tmc_daddr_t           addr;
     logic [LINE_W-1:0]    data;
     logic                 check_data;
     tmc_ecc_status_e      status;
     logic                 ue_or_ce;
     logic [3:0]           device;
     logic                 check_device;
-    logic [NUM_CW-1:0]    syn_nonzero;
-    logic                 check_syn_mask;
+    int                   first_cw;
+    logic                 any_error;
+    logic                 check_first_cw;
     logic [NUM_CW*16-1:0] syndrome;
     logic                 check_syndrome;
     string                name;
@@ -69,15 +71,18 @@ module tb_ecc;
   tmc_cfg_t                            dec_cfg;
   logic                                dec_in_valid;
   tmc_tag_t                            dec_in_tag;
+  tmc_daddr_t                          dec_in_addr;
   logic            [BURST_W-1:0]       dec_in_burst;
   logic                                dec_in_fenced;
   logic                                dec_hint_valid;
   tmc_tag_t                            dec_hint_tag;
   logic                                dec_out_valid;
   tmc_tag_t                            dec_out_tag;
+  tmc_daddr_t                          dec_out_addr;
   logic            [ LINE_W-1:0]       dec_out_data;
   tmc_ecc_status_e                     dec_out_status;
-  logic            [ NUM_CW-1:0][15:0] dec_out_syndrome;
+  logic            [        2:0]       dec_out_codeword;
+  logic            [       15:0]       dec_out_syndrome;
   logic            [        3:0]       dec_out_device;
 
   enc_expect_t                         enc_queue        [$];
@@ -111,14 +116,17 @@ module tb_ecc;
     .i_cfg       (dec_cfg),
     .i_valid     (dec_in_valid),
     .i_tag       (dec_in_tag),
+    .i_addr      (dec_in_addr),
     .i_burst     (dec_in_burst),
     .i_fenced    (dec_in_fenced),
     .o_hint_valid(dec_hint_valid),
     .o_hint_tag  (dec_hint_tag),
     .o_valid     (dec_out_valid),
     .o_tag       (dec_out_tag),
+    .o_addr      (dec_out_addr),
     .o_data      (dec_out_data),
     .o_status    (dec_out_status),
+    .o_codeword  (dec_out_codeword),
     .o_syndrome  (dec_out_syndrome),
     .o_device    (dec_out_device)
   );
@@ -191,8 +199,9 @@ module tb_ecc;
     exp.ue_or_ce       = 1'b0;
     exp.device         = '0;
     exp.check_device   = 1'b0;
-    exp.syn_nonzero    = '0;
-    exp.check_syn_mask = 1'b0;
+    exp.first_cw       = 0;
+    exp.any_error      = 1'b0;
+    exp.check_first_cw = 1'b0;
     exp.syndrome       = '0;
     exp.check_syndrome = 1'b0;
     exp.name           = name;
@@ -203,9 +212,11 @@ module tb_ecc;
   task automatic drive_dec(logic [BURST_W-1:0] burst, logic x8, logic ecc_en, logic fenced,
                            dec_expect_t exp);
     exp.tag       = new_tag();
+    exp.addr      = tmc_daddr_t'({$urandom, $urandom});
     dec_cfg       = mode_cfg(x8, ecc_en);
     dec_in_valid  = 1'b1;
     dec_in_tag    = exp.tag;
+    dec_in_addr   = exp.addr;
     dec_in_burst  = burst;
     dec_in_fenced = fenced;
     dec_queue.push_back(exp);
@@ -228,6 +239,7 @@ module tb_ecc;
     enc_in_poison = $urandom_range(1);
     dec_in_valid  = 1'b0;
     dec_in_tag    = tmc_tag_t'($urandom);
+    dec_in_addr   = tmc_daddr_t'({$urandom, $urandom});
     dec_in_burst  = {20{$urandom}};
     dec_in_fenced = $urandom_range(1);
   endtask
@@ -260,14 +272,21 @@ module tb_ecc;
     end
   end
 
+  // the log gets the lowest codeword with a nonzero syndrome pair, and that pair
+  function automatic int first_nonzero(logic [NUM_CW*16-1:0] syndromes);
+    for (int k = 0; k < NUM_CW; k++) if (syndromes[16*k+:16] != '0) return k;
+    return 0;
+  endfunction
+
   task automatic check_dec(dec_expect_t exp);
-    logic [NUM_CW-1:0] nonzero;
-    for (int k = 0; k < NUM_CW; k++) nonzero[k] = dec_out_syndrome[k] != '0;
+    int first;
     dec_checked++;
     status_count[dec_out_status]++;
 
     if (dec_out_tag !== exp.tag)
       mismatch($sformatf("%s: tag %h expected %h", exp.name, dec_out_tag, exp.tag));
+    if (dec_out_addr !== exp.addr)
+      mismatch($sformatf("%s: address %h expected %h", exp.name, dec_out_addr, exp.addr));
     if (exp.ue_or_ce) begin
       if (!(dec_out_status inside {ECC_UE, ECC_CE})) begin
         mismatch($sformatf("%s: status %s expected UE or CE", exp.name, dec_out_status.name()));
@@ -285,12 +304,22 @@ module tb_ecc;
     if (exp.check_device && dec_out_device !== exp.device) begin
       mismatch($sformatf("%s: device %0d expected %0d", exp.name, dec_out_device, exp.device));
     end
-    if (exp.check_syn_mask && nonzero !== exp.syn_nonzero) begin
-      mismatch($sformatf("%s: codewords in error %b expected %b", exp.name, nonzero, exp.syn_nonzero
-               ));
+    if (exp.check_first_cw) begin
+      if (dec_out_codeword !== 3'(exp.first_cw)) begin
+        mismatch($sformatf("%s: codeword %0d expected %0d", exp.name, dec_out_codeword, exp.first_cw
+                 ));
+      end
+      if ((dec_out_syndrome != '0) !== exp.any_error) begin
+        mismatch($sformatf("%s: syndrome %h, errors %0d", exp.name, dec_out_syndrome, exp.any_error
+                 ));
+      end
     end
-    if (exp.check_syndrome && dec_out_syndrome !== exp.syndrome) begin
-      mismatch($sformatf("%s: syndromes %h expected %h", exp.name, dec_out_syndrome, exp.syndrome));
+    if (exp.check_syndrome) begin
+      first = first_nonzero(exp.syndrome);
+      if (dec_out_codeword !== 3'(first) || dec_out_syndrome !== exp.syndrome[16*first+:16]) begin
+        mismatch($sformatf("%s: codeword %0d syndrome %h expected %0d %h", exp.name,
+                           dec_out_codeword, dec_out_syndrome, first, exp.syndrome[16*first+:16]));
+      end
     end
   endtask
 
@@ -460,8 +489,6 @@ module tb_ecc;
       $sformatf("random kind %0d x8 %0d ecc %0d poison %0d", rc.kind, rc.x8, rc.ecc_en, rc.poison));
     exp.data = rc.line;
     exp.check_data = 1'b1;
-    exp.syn_nonzero = '0;
-    for (int e = 0; e < rc.num_errors; e++) exp.syn_nonzero[rc.err_cw[e]] = 1'b1;
     first_cw = NUM_CW;
     for (int e = 0; e < rc.num_errors; e++) if (rc.err_cw[e] < first_cw) first_cw = rc.err_cw[e];
 
@@ -479,7 +506,9 @@ module tb_ecc;
       exp.status = rc.num_errors == 0 ? ECC_POISON : ECC_UE;
       exp.data   = raw_line(burst, rc.x8);
     end else begin
-      exp.check_syn_mask = 1'b1;
+      exp.check_first_cw = 1'b1;
+      exp.first_cw       = first_cw == NUM_CW ? 0 : first_cw;
+      exp.any_error      = rc.num_errors != 0;
       case (rc.kind)
         KIND_NONE: exp.status = ECC_OK;
         KIND_TWO_DEVICES: begin
