@@ -34,5 +34,8 @@ rtl/tmc_ecc_dec.sv
 rtl/tmc_phy_if_wdata.sv
 rtl/tmc_phy_if_rdata.sv
 rtl/tmc_phy_if.sv
+rtl/tmc_ras_log.sv
+rtl/tmc_ras_scrub.sv
+rtl/tmc_ras.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv
