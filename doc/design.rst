@@ -18,8 +18,8 @@ of CK, with one synchronous reset.
    R <-- tmc_rob (one 128-line bank per subchannel) <-- read returns of A and B
    APB --> tmc_regs --> every unit
 
-The refresh engine, the PRAC manager, the RAS logger and the init and power sequencer are
-specified in the Interface document but not built yet. Their place in the subchannel is held
+The refresh engine, the PRAC manager and the init and power sequencer are specified in the
+Interface document but not built yet. Their place in the subchannel is held
 by an idle maintenance request and an open ACT gate.
 
 ============================= ======================= =========================================
@@ -40,7 +40,8 @@ Registers                     tmc_regs                APB4, timing sets, interru
 Subchannel and top            tmc_subch, tmc_top      Wiring
 Refresh (not built)           tmc_refresh             REFab and REFsb, postpone and pull-in
 PRAC (not built)              tmc_prac                ABO obligations, cadence, RAA, throttling
-RAS (not built)               tmc_ras                 Error log, poison, patrol scrubber
+RAS                           tmc_ras, tmc_ras_log,   Error counters and records, patrol
+                              tmc_ras_scrub           scrubber
 Init and power (not built)    tmc_init_seq            Init program, power-down, self-refresh,
                                                       speed-bin change
 ============================= ======================= =========================================
@@ -274,8 +275,11 @@ use set to zero (MRW keeps ``mra`` and ``mrd``, MRR keeps ``mra`` and MPC keeps 
 UI positions and waits in an eight-entry buffer until its first UI is due. That buffer is why
 ``CWL + PHY_WR_OFF`` must lie between 24 and 81 CK.
 
-Each RD, RDA and MRR enters a 32-entry in-flight queue with its tag and its deadline, the cycle
-holding its last UI at ``CL + PHY_RD_LAT`` plus ``RD_WINDOW`` cycles. Valid UIs are compacted
+Each RD, RDA and MRR enters a 32-entry in-flight queue with its tag, its DRAM address and its
+deadline, the cycle holding its last UI at ``CL + PHY_RD_LAT`` plus ``RD_WINDOW`` cycles. A RD
+carries no row, so we keep the row of every bank from the ACTs on the PHY (64 rows of 18 bits)
+and look it up when the RD goes out. tRCD keeps an ACT and a RD to the same bank more than a
+cycle apart, so the table already holds the row. MRR gets a zero address. Valid UIs are compacted
 and appended to the burst being assembled, and the sixteenth completes the oldest read. A read
 whose burst is not complete by its deadline, or a queue holding 24 reads, fences the
 subchannel, because the queue must never overflow. Each queued read then completes as fenced,
@@ -324,10 +328,13 @@ POISON    All eight codewords show exactly the poison syndrome pair
 FENCED    The read was completed by the timeout fence, with zero data
 ========= ==================================================================================
 
-A UE or POISON line is passed on as received, without correction. ``o_syndrome[k]`` holds
-{S2, S1} of codeword k, and ``o_device`` names the device located in the lowest codeword in
-error (0 to 9 in x4, 0 to 4 in x8), or F when that codeword names no symbol. Both read zero for
-clean, disabled and fenced lines, and the RAS logger will take its records from them.
+A UE or POISON line is passed on as received, without correction. For the error log the
+decoder also gives the lowest codeword in error (``o_codeword``), its {S2, S1} pair
+(``o_syndrome``) and the device it locates (``o_device``, 0 to 9 in x4, 0 to 4 in x8, or F
+when that codeword names no symbol), together with the DRAM address that came in with the
+burst (``o_addr``). The codeword select is a priority encoder and an 8-to-1 mux of 16 bits
+beside the locate logic, so it adds nothing to the stage. All three read zero for clean,
+disabled and fenced lines.
 
 Poison is 0xA5 XORed onto check symbol 8 and 0x5A onto check symbol 9 of every codeword. The
 syndromes are then 0x0D and 0xF4, whose ratio alpha^126 lies far outside the ten positions of
@@ -336,6 +343,57 @@ takes a real error reads as UE. With ECC disabled the check lanes are written as
 poison cannot be recorded. The vector script checks the pair against galois and reedsolo every
 time it runs.
 
+
+RAS logger and scrubber
+-----------------------
+
+``tmc_ras`` is shared by both subchannels. It holds one ``tmc_ras_log`` per subchannel and a
+single ``tmc_ras_scrub``.
+
+Each subchannel sends ``tmc_ras_log`` one record per logged read, built from the decoder
+outputs and the read's tag. The logger keeps two saturating 16-bit counts, the first and the
+last record and two one-cycle events, all registered. Poison counts as UE and keeps its kind in
+the record. The CE-over event compares the incremented count with the threshold, so it fires
+once, when the count reaches it. A threshold lowered below the count afterwards does not fire.
+
+``tmc_ras_scrub`` walks the line range as a small state machine, because only one line is
+ever outstanding and its throughput does not matter:
+
+========= ==========================================================================
+State     What happens
+========= ==========================================================================
+OFF       Scrubber disabled. Setting ``scrub_en`` loads ``scrub_start``
+MAP       The line goes through ``tmc_addr_map`` and the subchannel and DRAM address
+          are registered. A line past the capacity is skipped here
+READ      The read is offered once the interval counter has run out and no hold is
+          present. The offer is withdrawn if the hold rises before it is taken
+RETURN    Waits for the scrub return of that subchannel. CE goes to WRITE with the
+          corrected line, anything else to the next line
+WRITE     The write-back is offered until it is taken or a host write to the line
+          is seen. Both end the line
+========= ==========================================================================
+
+The next line's read is offered two cycles after the previous line ends, or later if the
+interval has not run out. The interval counter is loaded with ``scrub_interval - 1`` when a
+read is taken and counts down to zero, so reads are at least ``scrub_interval`` cycles apart.
+Past the capacity every line up to the end of its run is past it too, so instead of walking
+them one per cycle we jump to ``scrub_start``, or to 0 when the line lies above ``scrub_end``
+in a range that wraps through zero.
+
+The write events of the line's subchannel are registered before we compare them, to keep the
+scheduler's issue path out of our timing. An event in cycle t therefore shows in cycle t+1. A
+dirty flag is cleared in the cycle the read is taken and set by every event hit after that, and
+the write-back is offered only while neither the flag nor the current hit is set. So an event
+in the cycle before the take withdraws the offer in time, and the event of the take cycle itself
+is left to the scheduler, which drops the write-back while any write-queue entry holds the line
+and takes it only in a cycle with no host write insert. An event registered in the take cycle of
+the read came from the cycle before it and is ignored.
+
+While ``i_hold`` is high neither a read nor a write-back is offered. Holding the write-back as
+well keeps a write from entering a queue that the sequencer has just seen drained. Note that a
+subchannel that never returns a scrub read would stop the walk, so the scheduler must return
+every scrub read it takes, as FENCED if it is fenced. The write-back data waits in a 512-bit
+register, which with the two records is most of the unit's area.
 
 Read return path
 ----------------

@@ -518,8 +518,9 @@ bank or resource.
    * - Requests to different lines of one bank
      - Free. Row hits go first, bounded by the age cap
    * - Scrub write-back and a host write to the line
-     - The host write wins. The write-back is dropped if any write to the line was inserted or
-       issued since the scrub read
+     - The host write wins. The write-back is dropped if a write to the line was inserted or
+       issued since the scrub read, or if a queued write holds the line (see `RAS and
+       scrubbing`_)
    * - Requests to a subchannel after a PHY read timeout
      - Reads complete with SLVERR. Writes are answered OKAY and discarded
 
@@ -620,13 +621,12 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 Maintenance
 -----------
 
-The refresh engine, the PRAC manager, the RAS logger with its patrol scrubber and the init and
-power sequencer are specified here but not built yet. Until they are, the PHY interface carries
-only ACT, RD, RDA, WR, WRA and PREpb: no refresh, RFM, mode register, MPC, power-down or
-self-refresh command is issued, ``o_phy_clk_chg_req`` is held low and ``i_phy_clk_chg_ack`` is
-ignored. ``o_dram_reset_n`` is driven from its register. Alerts are registered and have no
-effect. ``i_temp_high`` and ``i_phy_ready`` are only reported in ``STATUS``. ECC errors are
-corrected or reported with SLVERR, but nothing is logged or counted.
+The refresh engine, the PRAC manager and the init and power sequencer are specified here but
+not built yet. Until they are, the PHY interface carries only ACT, RD, RDA, WR, WRA and PREpb:
+no refresh, RFM, mode register, MPC, power-down or self-refresh command is issued,
+``o_phy_clk_chg_req`` is held low and ``i_phy_clk_chg_ack`` is ignored. ``o_dram_reset_n`` is
+driven from its register. Alerts are registered and have no effect. ``i_temp_high`` and
+``i_phy_ready`` are only reported in ``STATUS``.
 
 Refresh
 ~~~~~~~
@@ -679,12 +679,76 @@ only an Alert obligation being served at a cadence point can move it.
 RAS and scrubbing
 ~~~~~~~~~~~~~~~~~
 
-Each subchannel counts correctable and uncorrectable errors and keeps the first and last error
-records (address, syndrome, device and kind). Uncorrectable errors and a correctable-count
-threshold raise interrupts. The patrol scrubber reads one line at a time through the read queue
-at a programmed interval. A correctable result is written back unless any write to that line
-was inserted or issued since the scrub read, and the write-back never merges with a queued
-write. An uncorrectable scrub result is logged and not written back.
+Each subchannel logs every read that its decoder finds correctable (CE), uncorrectable (UE) or
+poisoned, whether the read came from a host, an RMW fill or the patrol scrubber. Clean reads,
+fenced reads, MRR and reads with ECC disabled are not logged. Poison is counted and signalled
+as uncorrectable, and its record keeps the kind POISON. Only reset clears the counts and
+records.
+
+============ ===============================================================================
+Status       Meaning
+============ ===============================================================================
+ce_count     CE reads, 16 bits, saturating at 0xFFFF
+ue_count     UE and POISON reads, 16 bits, saturating at 0xFFFF
+first        Record of the first logged read since reset, kept until the next reset
+last         Record of the latest logged read
+ue_event     One-cycle event for every UE or POISON read
+ce_over      One-cycle event for the CE read that brings ``ce_count`` to the programmed CE
+             threshold. It fires once per reset, and never with a threshold of 0
+============ ===============================================================================
+
+============ ===============================================================================
+Record field Meaning
+============ ===============================================================================
+valid        The record holds a read
+kind         CE, UE or POISON
+scrub        The read was a scrub read
+addr         Rank, bank group, bank, row and line column (``col[10:4]``) of the read
+codeword     Lowest codeword (0 to 7) with a nonzero syndrome pair
+syndrome     ``{S2, S1}`` of that codeword
+device       Device that codeword locates (0 to 9 in x4, 0 to 4 in x8), or 0xF when it names
+             no symbol
+============ ===============================================================================
+
+For example, an x4 line whose device 3 has failed in codewords 2 and 5 is corrected and logged
+as CE with codeword 2, the syndrome pair of codeword 2 and device 3. A poisoned line is logged
+as POISON with codeword 0, syndrome 0xF40D and device 0xF.
+
+The patrol scrubber walks line addresses from ``scrub_start`` up to ``scrub_end`` and then
+starts again at ``scrub_start``. If ``scrub_start`` is above ``scrub_end``, the walk passes
+the top line address to 0. Lines at or above the programmed capacity are skipped and take no
+read. Each line is mapped by the address map of the host ports to its subchannel and DRAM
+address and read through that subchannel's read queue at QoS class 0. One line is handled at a
+time, and a scrub read is inserted at least ``scrub_interval`` cycles after the previous one.
+The walk starts at ``scrub_start`` in the cycle after ``scrub_en`` is seen set, and clearing
+``scrub_en`` stops it once the current line is finished. The range must only be changed while
+the scrubber is disabled.
+
+A line is finished by its scrub result:
+
+* OK moves on to the next line.
+* CE writes the corrected line back as a full-line write, then moves on.
+* UE or POISON is logged and not written back. The line stays uncorrectable, and every host
+  read of it returns SLVERR until a host write replaces it. A host read of the line that is
+  pending at the same time decodes the same data and also returns SLVERR.
+* FENCED (the subchannel has timed out) moves on and logs nothing.
+
+The write-back never merges with a queued write. It is dropped, and the line is left as it is
+in DRAM, in either of these cases:
+
+1. A host write to the line was inserted into the write queue, or a WR to the line was issued,
+   in any cycle from the cycle the scrub read was inserted up to the cycle before the
+   write-back is taken.
+2. In the cycle the write-back is taken, a write-queue entry holds the line.
+
+A write-back is taken only in a cycle with no host write insert on its subchannel. The host
+write therefore always wins. For example, if port 2 writes line L while the scrub read of L is
+in flight and returns CE, the write-back of L is dropped and the next read of L returns the
+data of port 2, whether its WR was issued before or after the scrub read.
+
+While the init and power sequencer holds the subchannels for a speed-bin change or a shadow
+apply, no scrub read and no write-back is offered. A scrub read already inserted completes, a
+write-back waits for the end of the hold, and the walk then goes on where it stopped.
 
 Init and power
 ~~~~~~~~~~~~~~
