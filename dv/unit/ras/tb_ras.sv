@@ -20,8 +20,8 @@ module tb_ras;
   } scrub_line_t;
 
   typedef struct {
-    longint          due;
-    tmc_ecc_status_e status;
+    longint            due;
+    tmc_ecc_status_e   status;
     logic [LINE_W-1:0] data;
   } ret_t;
 
@@ -32,73 +32,73 @@ module tb_ras;
     logic [LINE_ADDR_W-1:0] line;
   } event_t;
 
-  logic                                                  clk;
-  logic                                                  rst_n;
-  tmc_cfg_t                                              cfg;
-  tmc_ras_cfg_t                                          ras_cfg;
-  logic            [NUM_SC-1:0]                          ecc_valid;
-  tmc_err_rec_t    [NUM_SC-1:0]                          ecc_rec;
-  logic            [NUM_SC-1:0]                          rd_valid;
-  tmc_req_t                                              rd_req;
-  logic            [NUM_SC-1:0]                          rd_ready;
-  logic            [NUM_SC-1:0]                          ret_valid;
-  tmc_ecc_status_e [NUM_SC-1:0]                          ret_status;
-  logic            [NUM_SC-1:0][     LINE_W-1:0]         ret_data;
-  logic            [NUM_SC-1:0]                          wr_valid;
-  tmc_req_t                                              wr_req;
-  logic            [    LINE_W-1:0]                      wr_data;
-  logic            [NUM_SC-1:0]                          wr_ready;
-  logic            [NUM_SC-1:0]                          wr_drop;
-  logic            [NUM_SC-1:0][           1:0]          event_valid;
-  logic            [NUM_SC-1:0][           1:0][LINE_ADDR_W-1:0] event_line;
-  logic                                                  hold;
-  tmc_ras_status_t [NUM_SC-1:0]                          status;
+  logic                                                           clk;
+  logic                                                           rst_n;
+  tmc_cfg_t                                                       cfg;
+  tmc_ras_cfg_t                                                   ras_cfg;
+  logic            [     NUM_SC-1:0]                              ecc_valid;
+  tmc_err_rec_t    [     NUM_SC-1:0]                              ecc_rec;
+  logic            [     NUM_SC-1:0]                              rd_valid;
+  tmc_req_t                                                       rd_req;
+  logic            [     NUM_SC-1:0]                              rd_ready;
+  logic            [     NUM_SC-1:0]                              ret_valid;
+  tmc_ecc_status_e [     NUM_SC-1:0]                              ret_status;
+  logic            [     NUM_SC-1:0][LINE_W-1:0]                  ret_data;
+  logic            [     NUM_SC-1:0]                              wr_valid;
+  tmc_req_t                                                       wr_req;
+  logic            [     LINE_W-1:0]                              wr_data;
+  logic            [     NUM_SC-1:0]                              wr_ready;
+  logic            [     NUM_SC-1:0]                              wr_drop;
+  logic            [     NUM_SC-1:0][       1:0]                  event_valid;
+  logic            [     NUM_SC-1:0][       1:0][LINE_ADDR_W-1:0] event_line;
+  logic                                                           hold;
+  tmc_ras_status_t [     NUM_SC-1:0]                              status;
 
   // environment knobs
-  int                                                    rd_ready_pct;
-  int                                                    wr_ready_pct;
-  int                                                    lat_min;
-  int                                                    lat_max;
-  int                                                    ce_pct;
-  int                                                    ue_pct;
-  int                                                    fenced_pct;
-  int                                                    race_pct;
-  int                                                    drop_pct;
-  int                                                    noise_pct;
-  int                                                    hold_pct;
-  logic                                                  exact_interval;
+  int                                                             rd_ready_pct;
+  int                                                             wr_ready_pct;
+  int                                                             lat_min;
+  int                                                             lat_max;
+  int                                                             ce_pct;
+  int                                                             ue_pct;
+  int                                                             fenced_pct;
+  int                                                             race_pct;
+  int                                                             drop_pct;
+  int                                                             noise_pct;
+  int                                                             hold_pct;
+  logic                                                           exact_interval;
 
   // walk model
-  logic                                                  walk_on;
-  logic                                                  have_line;
-  scrub_line_t                                           current;
-  logic            [LINE_ADDR_W-1:0]                     expect_line;
-  logic                                                  have_expect;
-  longint                                                last_insert;
-  longint                                                finished_at;
-  logic            [NUM_SC-1:0]                          sched_drop;
-  ret_t                                                  ret_queue         [NUM_SC][$];
-  event_t                                                event_queue       [$];
+  logic                                                           walk_on;
+  logic                                                           have_line;
+  scrub_line_t                                                    current;
+  logic            [LINE_ADDR_W-1:0]                              expect_line;
+  logic                                                           have_expect;
+  longint                                                         last_insert;
+  longint                                                         finished_at;
+  logic            [     NUM_SC-1:0]                              sched_drop;
+  ret_t                                                           ret_queue         [NUM_SC] [$];
+  event_t                                                         event_queue       [     $];
 
   // log model
-  logic            [      15:0]                          model_ce          [NUM_SC];
-  logic            [      15:0]                          model_ue          [NUM_SC];
-  tmc_err_rec_t                                          model_first       [NUM_SC];
-  tmc_err_rec_t                                          model_last        [NUM_SC];
-  logic                                                  model_ce_over     [NUM_SC];
-  logic                                                  model_ue_event    [NUM_SC];
+  logic            [           15:0]                              model_ce          [NUM_SC];
+  logic            [           15:0]                              model_ue          [NUM_SC];
+  tmc_err_rec_t                                                   model_first       [NUM_SC];
+  tmc_err_rec_t                                                   model_last        [NUM_SC];
+  logic                                                           model_ce_over     [NUM_SC];
+  logic                                                           model_ue_event    [NUM_SC];
 
-  int                                                    errors;
-  longint                                                cycle;
-  int                                                    count_reads;
-  int                                                    count_writes;
-  int                                                    count_raced;
-  int                                                    count_sched_drop;
-  int                                                    count_skipped_wb;
-  int                                                    count_ce_over;
-  int                                                    count_records;
-  int                                                    count_hold_cycles;
-  string                                                 test_name;
+  int                                                             errors;
+  longint                                                         cycle;
+  int                                                             count_reads;
+  int                                                             count_writes;
+  int                                                             count_raced;
+  int                                                             count_sched_drop;
+  int                                                             count_skipped_wb;
+  int                                                             count_ce_over;
+  int                                                             count_records;
+  int                                                             count_hold_cycles;
+  string                                                          test_name;
 
   tmc_ras dut (
     .clk               (clk),
@@ -155,8 +155,10 @@ module tb_ras;
     addr = '0;
     sc   = int'(sel_bit(line, m.sc_sel) ^ (^(line & m.sc_xor)));
     for (int i = 0; i < RANK_W; i++) addr.rank[i] = sel_bit(line, m.rank_sel[i]);
-    for (int i = 0; i < BG_W; i++) addr.bg[i] = sel_bit(line, m.bg_sel[i]) ^ (^(line & m.bg_xor[i]));
-    for (int i = 0; i < BA_W; i++) addr.ba[i] = sel_bit(line, m.ba_sel[i]) ^ (^(line & m.ba_xor[i]));
+    for (int i = 0; i < BG_W; i++)
+    addr.bg[i] = sel_bit(line, m.bg_sel[i]) ^ (^(line & m.bg_xor[i]));
+    for (int i = 0; i < BA_W; i++)
+    addr.ba[i] = sel_bit(line, m.ba_sel[i]) ^ (^(line & m.ba_xor[i]));
     for (int i = 0; i < ROW_W; i++) addr.row[i] = sel_bit(line, m.row_sel[i]);
     for (int i = 0; i < LCOL_W; i++) addr.col[i] = sel_bit(line, m.col_sel[i]);
   endfunction
@@ -242,23 +244,29 @@ module tb_ras;
   task automatic check_status();
     for (int s = 0; s < NUM_SC; s++) begin
       if (status[s].ce_count !== model_ce[s] || status[s].ue_count !== model_ue[s]) begin
-        mismatch($sformatf("sc %0d counts ce %0d ue %0d expected %0d %0d", s, status[s].ce_count,
-                           status[s].ue_count, model_ce[s], model_ue[s]));
+        mismatch($sformatf(
+                 "sc %0d counts ce %0d ue %0d expected %0d %0d",
+                 s,
+                 status[s].ce_count,
+                 status[s].ue_count,
+                 model_ce[s],
+                 model_ue[s]
+                 ));
       end
       if (status[s].first !== model_first[s]) begin
-        mismatch($sformatf("sc %0d first record %p expected %p", s, status[s].first,
-                           model_first[s]));
+        mismatch($sformatf("sc %0d first record %p expected %p", s, status[s].first, model_first[s]
+                 ));
       end
       if (status[s].last !== model_last[s]) begin
         mismatch($sformatf("sc %0d last record %p expected %p", s, status[s].last, model_last[s]));
       end
       if (status[s].ce_over !== model_ce_over[s]) begin
-        mismatch($sformatf("sc %0d ce_over %b expected %b", s, status[s].ce_over,
-                           model_ce_over[s]));
+        mismatch($sformatf("sc %0d ce_over %b expected %b", s, status[s].ce_over, model_ce_over[s]
+                 ));
       end
       if (status[s].ue_event !== model_ue_event[s]) begin
-        mismatch($sformatf("sc %0d ue_event %b expected %b", s, status[s].ue_event,
-                           model_ue_event[s]));
+        mismatch($sformatf(
+                 "sc %0d ue_event %b expected %b", s, status[s].ue_event, model_ue_event[s]));
       end
       if (status[s].ce_over) count_ce_over++;
     end
@@ -329,8 +337,8 @@ module tb_ras;
       if (!have_line || !current.returned || current.status != ECC_CE || current.written) begin
         mismatch("write-back offered with no correctable line");
       end else begin
-        if (current.raced) mismatch($sformatf("line %h: write-back offered after a host write",
-                                              current.line));
+        if (current.raced)
+          mismatch($sformatf("line %h: write-back offered after a host write", current.line));
         if (wr_valid != NUM_SC'(1 << current.sc)) mismatch("write-back on the wrong subchannel");
         if (wr_req.line !== current.line) mismatch("write-back line");
         map_line(current.line, sc, addr);
@@ -362,15 +370,20 @@ module tb_ras;
       end
       if (!in_capacity(rd_req.line)) mismatch("scrub read past the capacity");
       if (last_insert >= 0 && cycle - last_insert < longint'(ras_cfg.scrub_interval)) begin
-        mismatch($sformatf("scrub reads %0d cycles apart, interval %0d", cycle - last_insert,
-                           ras_cfg.scrub_interval));
+        mismatch(
+          $sformatf(
+          "scrub reads %0d cycles apart, interval %0d", cycle - last_insert, ras_cfg.scrub_interval
+          ));
       end
     end
     if (read_taken) begin
       if (exact_interval && last_insert >= 0 && rd_ready == '1 &&
           cycle - last_insert != longint'(ras_cfg.scrub_interval)) begin
-        mismatch($sformatf("scrub reads %0d cycles apart, interval %0d with nothing in the way",
-                           cycle - last_insert, ras_cfg.scrub_interval));
+        mismatch($sformatf(
+                 "scrub reads %0d cycles apart, interval %0d with nothing in the way",
+                 cycle - last_insert,
+                 ras_cfg.scrub_interval
+                 ));
       end
       map_line(rd_req.line, sc, addr);
       current.returned   = 1'b0;
@@ -483,7 +496,7 @@ module tb_ras;
       tmc_daddr_t addr;
       int         index;
       map_line(expect_line, sc, addr);
-      index                 = $urandom_range(1);
+      index                  = $urandom_range(1);
       event_valid[sc][index] = 1'b1;
       event_line[sc][index]  = expect_line;
     end
@@ -501,7 +514,8 @@ module tb_ras;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     if (!rst_n) begin
       // the first reset edge clears the state behind the requests
-      if (reset_seen && (rd_valid != '0 || wr_valid != '0)) mismatch("scrub request offered in reset");
+      if (reset_seen && (rd_valid != '0 || wr_valid != '0))
+        mismatch("scrub request offered in reset");
       reset_seen <= 1'b1;
     end else begin
       reset_seen <= 1'b0;
@@ -562,8 +576,9 @@ module tb_ras;
     race_pct     = 0;
     run_cycles(lat_max + 20);
     if (have_line) fail($sformatf("line %h never finished", current.line));
-    {rd_ready_pct, wr_ready_pct, noise_pct, hold_pct, race_pct, fenced_pct} =
-      {knobs[0], knobs[1], knobs[2], knobs[3], knobs[4], knobs[5]};
+    {rd_ready_pct, wr_ready_pct, noise_pct, hold_pct, race_pct, fenced_pct} = {
+      knobs[0], knobs[1], knobs[2], knobs[3], knobs[4], knobs[5]
+    };
   endtask
 
   // ---------------------------------------------------------------- tests
@@ -576,7 +591,7 @@ module tb_ras;
   endtask
 
   task automatic test_log(logic x8, int cycles, int record_pct);
-    log_en = 1'b1;
+    log_en               = 1'b1;
     ras_cfg.ce_threshold = 16'($urandom_range(40, 1));
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
@@ -642,7 +657,7 @@ module tb_ras;
       apply_reset($urandom_range(3, 1));
       enable_walk();
       // first cycle after reset: one record on each subchannel
-      ecc_valid = '1;
+      ecc_valid  = '1;
       ecc_rec[0] = random_record(1'b0, 0);
       ecc_rec[1] = random_record(1'b1, 60);
       @(negedge clk);
@@ -711,9 +726,9 @@ module tb_ras;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
 
-    cfg                    = '0;
-    cfg.amap               = random_amap($test$plusargs("hashed"));
-    ras_cfg                = '0;
+    cfg      = '0;
+    cfg.amap = random_amap($test$plusargs("hashed"));
+    ras_cfg  = '0;
     if (!$value$plusargs("interval=%d", interval)) interval = $urandom_range(30);
     ras_cfg.scrub_interval = 24'(interval);
     set_range(34'h100, 34'h13F, 35'h1_0000);
@@ -754,13 +769,15 @@ module tb_ras;
       default:    fail({"unknown test ", test_name});
     endcase
 
-    $display("reads %0d write-backs %0d scheduler drops %0d raced lines %0d CE lines not written %0d",
-             count_reads, count_writes, count_sched_drop, count_raced, count_skipped_wb);
+    $display(
+      "reads %0d write-backs %0d scheduler drops %0d raced lines %0d CE lines not written %0d",
+      count_reads, count_writes, count_sched_drop, count_raced, count_skipped_wb);
     $display("records %0d ce_over %0d hold cycles %0d", count_records, count_ce_over,
              count_hold_cycles);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (check_en && count_reads == 0) fail("no scrub read was made");
-    if (check_en && ce_pct != 0 && count_writes + count_sched_drop == 0) fail("no write-back was made");
+    if (check_en && ce_pct != 0 && count_writes + count_sched_drop == 0)
+      fail("no write-back was made");
     if (race_pct != 0 && count_raced == 0) fail("no host write met a scrub line");
     if (drop_pct != 0 && count_sched_drop == 0) fail("the scheduler dropped no write-back");
     if (hold_pct != 0 && count_hold_cycles == 0) fail("hold was never raised");
