@@ -720,7 +720,7 @@ the top line address to 0. Lines at or above the programmed capacity are skipped
 read. Each line is mapped by the address map of the host ports to its subchannel and DRAM
 address and read through that subchannel's read queue at QoS class 0. One line is handled at a
 time, and a scrub read is inserted at least ``scrub_interval`` cycles after the previous one.
-The walk starts at ``scrub_start`` in the cycle after ``scrub_en`` is seen set, and clearing
+Each time ``scrub_en`` is set the walk starts again at ``scrub_start``, and clearing
 ``scrub_en`` stops it once the current line is finished. The range must only be changed while
 the scrubber is disabled.
 
