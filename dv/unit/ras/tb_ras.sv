@@ -98,6 +98,8 @@ module tb_ras;
   int                                                             count_ce_over;
   int                                                             count_records;
   int                                                             count_hold_cycles;
+  int                                                             count_hold_wb;
+  int                                                             count_race_kind   [     2];
   string                                                          test_name;
 
   tmc_ras dut (
@@ -323,6 +325,7 @@ module tb_ras;
 
     if (hold && (rd_valid != '0 || wr_valid != '0)) mismatch("scrub request offered in hold");
     if (hold) count_hold_cycles++;
+    if (hold && have_line && current.returned && current.status == ECC_CE) count_hold_wb++;
     if ((rd_valid & (rd_valid - 1'b1)) != '0) mismatch("scrub read offered on both subchannels");
     if (rd_valid != '0 && !ras_cfg.scrub_en) mismatch("scrub read offered while disabled");
     // a correctable line that met a host write ends without a write-back
@@ -408,6 +411,7 @@ module tb_ras;
         for (int e = 0; e < 2; e++) begin
           if (event_valid[s][e] && s == current.sc && event_line[s][e] == current.line) begin
             if (!current.raced) count_raced++;
+            count_race_kind[e]++;
             current.raced = 1'b1;
           end
         end
@@ -698,6 +702,8 @@ module tb_ras;
     count_ce_over     = 0;
     count_records     = 0;
     count_hold_cycles = 0;
+    count_hold_wb     = 0;
+    count_race_kind   = '{0, 0};
     check_en          = 1'b0;
     reset_seen        = 1'b0;
     log_en            = 1'b0;
@@ -772,13 +778,18 @@ module tb_ras;
     $display(
       "reads %0d write-backs %0d scheduler drops %0d raced lines %0d CE lines not written %0d",
       count_reads, count_writes, count_sched_drop, count_raced, count_skipped_wb);
-    $display("records %0d ce_over %0d hold cycles %0d", count_records, count_ce_over,
-             count_hold_cycles);
+    $display("records %0d ce_over %0d hold cycles %0d (%0d with a write-back waiting)",
+             count_records, count_ce_over, count_hold_cycles, count_hold_wb);
+    $display("host write events on scrub lines: %0d inserts, %0d issues", count_race_kind[0],
+             count_race_kind[1]);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (check_en && count_reads == 0) fail("no scrub read was made");
     if (check_en && ce_pct != 0 && count_writes + count_sched_drop == 0)
       fail("no write-back was made");
-    if (race_pct != 0 && count_raced == 0) fail("no host write met a scrub line");
+    if (race_pct != 0 && (count_race_kind[0] == 0 || count_race_kind[1] == 0)) begin
+      fail("host inserts and host WR issues did not both meet a scrub line");
+    end
+    if (hold_pct != 0 && ce_pct != 0 && count_hold_wb == 0) fail("hold never met a write-back");
     if (drop_pct != 0 && count_sched_drop == 0) fail("the scheduler dropped no write-back");
     if (hold_pct != 0 && count_hold_cycles == 0) fail("hold was never raised");
     if (log_en && count_records == 0) fail("no error record was logged");
