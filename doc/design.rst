@@ -279,12 +279,13 @@ Each RD, RDA and MRR enters a 32-entry in-flight queue with its tag, its DRAM ad
 deadline, the cycle holding its last UI at ``CL + PHY_RD_LAT`` plus ``RD_WINDOW`` cycles. A RD
 carries no row, so we keep the row of every bank from the ACTs on the PHY (64 rows of 18 bits)
 and look it up when the RD goes out. tRCD keeps an ACT and a RD to the same bank more than a
-cycle apart, so the table already holds the row. MRR gets a zero address. Valid UIs are compacted
-and appended to the burst being assembled, and the sixteenth completes the oldest read. A read
-whose burst is not complete by its deadline, or a queue holding 24 reads, fences the
-subchannel, because the queue must never overflow. Each queued read then completes as fenced,
-one per cycle, and all later UIs are dropped. Valid UIs with no read outstanding are dropped
-and reported as unexpected. The Alert input is registered once and passed on with no filter.
+cycle apart, so the table already holds the row. MRR gets a zero address. Valid UIs are
+compacted and appended to the burst being assembled, and the sixteenth completes the oldest
+read. A read whose burst is not complete by its deadline, or a queue holding 24 reads, fences
+the subchannel, because the queue must never overflow. Each queued read then completes as
+fenced, one per cycle, and all later UIs are dropped. Valid UIs with no read outstanding are
+dropped and reported as unexpected. The Alert input is registered once and passed on with no
+filter.
 
 
 ECC
@@ -335,6 +336,11 @@ when that codeword names no symbol), together with the DRAM address that came in
 burst (``o_addr``). The codeword select is a priority encoder and an 8-to-1 mux of 16 bits
 beside the locate logic, so it adds nothing to the stage. All three read zero for clean,
 disabled and fenced lines.
+
+A generic Yosys synthesis of the decoder alone (two-input gates and muxes, no PDK) gives about
+8,400 cells, 1,260 of them flops. The longest path is 8 gate levels in stage 1 and 26 in
+stage 2, from the registered syndromes through locate, the burst verdict and the correction
+mux to the data register.
 
 Poison is 0xA5 XORed onto check symbol 8 and 0x5A onto check symbol 9 of every codeword. The
 syndromes are then 0x0D and 0xF4, whose ratio alpha^126 lies far outside the ten positions of
@@ -393,7 +399,9 @@ While ``i_hold`` is high neither a read nor a write-back is offered. Holding the
 well keeps a write from entering a queue that the sequencer has just seen drained. Note that a
 subchannel that never returns a scrub read would stop the walk, so the scheduler must return
 every scrub read it takes, as FENCED if it is fenced. The write-back data waits in a 512-bit
-register, which with the two records is most of the unit's area.
+register, which with the two records is most of the unit's area (about 5,200 cells in a
+generic synthesis). Its longest path, 36 gate levels there, is the 34-bit line increment into
+the next-line select.
 
 Read return path
 ----------------
