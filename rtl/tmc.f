@@ -34,5 +34,10 @@ rtl/tmc_ecc_dec.sv
 rtl/tmc_phy_if_wdata.sv
 rtl/tmc_phy_if_rdata.sv
 rtl/tmc_phy_if.sv
+rtl/tmc_prac_abo.sv
+rtl/tmc_prac_cadence.sv
+rtl/tmc_prac_raa.sv
+rtl/tmc_prac_throttle.sv
+rtl/tmc_prac.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv

@@ -1,0 +1,833 @@
+// PRAC manager unit testbench: issue-stage model, window reference, cadence, RAA and throttle
+module tb_prac;
+  import tmc_pkg::*;
+
+  localparam int BANKS = 16;
+  localparam longint NEVER = 64'h3fff_ffff_ffff;
+
+  typedef struct {
+    longint ck;
+    tmc_cmd_e cmd;
+    int rank;
+  } maint_rec_t;
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // settings
+  string test_name;
+  string tim_name;
+  int seed;
+  int cycles;
+  int ranks;
+  int alert_pct;
+  int col_pct;
+  int act_pct;
+  int pre_pct;
+  int ref_pct;
+  int pd_pct;
+  int sr_pct;
+  int errors;
+
+  tmc_cfg_t cfg;
+  tmc_timing_t tim;
+  tmc_prac_cfg_t pcfg;
+
+  // DUT
+  logic alert;
+  tmc_issue_t [NUM_SLOTS-1:0] issue;
+  logic [PORT_W-1:0] act_port;
+  tmc_pwr_e [MAX_RANKS-1:0] pwr;
+  tmc_maint_src_t req;
+  tmc_act_gate_t gate;
+  logic [MAX_RANKS-1:0] obligation;
+  logic [MAX_RANKS-1:0] wake;
+  logic [31:0] alert_count;
+  logic alert_event;
+  logic throttled;
+  logic throttle_on;
+  logic raa_rfm;
+
+  tmc_prac u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .i_cfg        (cfg),
+    .i_tim        (tim),
+    .i_prac_cfg   (pcfg),
+    .i_alert      (alert),
+    .i_issue      (issue),
+    .i_act_port   (act_port),
+    .i_pwr        (pwr),
+    .o_req        (req),
+    .o_gate       (gate),
+    .o_obligation (obligation),
+    .o_wake       (wake),
+    .o_alert_count(alert_count),
+    .o_alert_event(alert_event),
+    .o_throttled  (throttled),
+    .o_throttle_on(throttle_on),
+    .o_raa_rfm    (raa_rfm)
+  );
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // timing sets, in CK
+  function automatic void set_timing(string name);
+    tim = '0;
+    if (name == "3200") begin
+      tim.t_rcd = 26; tim.t_rp = 58; tim.t_ras = 26; tim.t_rc = 84; tim.t_rtp = 12;
+      tim.t_wr = 48; tim.cwl = 24; tim.cl = 26; tim.t_rfc = 472; tim.t_rfcsb = 208;
+      tim.t_rfm = 472; tim.t_abo = 288; tim.t_xp = 12; tim.t_xs = 488;
+    end else if (name == "small") begin
+      tim.t_rcd = 6; tim.t_rp = 10; tim.t_ras = 12; tim.t_rc = 22; tim.t_rtp = 4;
+      tim.t_wr = 10; tim.cwl = 6; tim.cl = 8; tim.t_rfc = 90; tim.t_rfcsb = 40;
+      tim.t_rfm = 60; tim.t_abo = 150; tim.t_xp = 6; tim.t_xs = 100;
+    end else begin
+      tim.t_rcd = 62; tim.t_rp = 137; tim.t_ras = 61; tim.t_rc = 198; tim.t_rtp = 29;
+      tim.t_wr = 114; tim.cwl = 60; tim.cl = 62; tim.t_rfc = 1121; tim.t_rfcsb = 494;
+      tim.t_rfm = 1121; tim.t_abo = 684; tim.t_xp = 29; tim.t_xs = 1159;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // issue-stage model
+  bit     open[MAX_RANKS][BANKS];
+  longint act_ok[MAX_RANKS][BANKS];
+  longint pre_ok[MAX_RANKS][BANKS];
+  longint col_ok[MAX_RANKS][BANKS];
+  longint rank_ok[MAX_RANKS];
+  tmc_pwr_e pwr_m[MAX_RANKS];
+  int     wake_delay[MAX_RANKS];
+  bit     spill;
+  bit     traffic_on;
+  bit     fake_refresh;
+  tmc_maint_req_t fake_ref;
+  bit     sr_rank1;
+  maint_rec_t maint_log[$];
+
+  function automatic int first_phase(longint earliest, bit [8:0] taken, bit two_ck);
+    for (int p = 0; p < 8; p++) begin
+      if (8 * cycle + p >= earliest && !taken[p] && !(two_ck && taken[p+1])) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit rank_closed(int r);
+    for (int b = 0; b < BANKS; b++) if (open[r][b]) return 0;
+    return 1;
+  endfunction
+
+  function automatic longint rank_act_ready(int r);
+    longint t = rank_ok[r];
+    for (int b = 0; b < BANKS; b++) if (act_ok[r][b] > t) t = act_ok[r][b];
+    return t;
+  endfunction
+
+  function automatic longint rank_pre_ready(int r);
+    longint t = rank_ok[r];
+    for (int b = 0; b < BANKS; b++) if (open[r][b] && pre_ok[r][b] > t) t = pre_ok[r][b];
+    return t;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic tmc_phy_cmd_t set_bank(tmc_phy_cmd_t c, int r, int b);
+    c.rank = RANK_W'(r);
+    c.bg   = BG_W'(b % 8);
+    c.ba   = BA_W'(b / 8);
+    return c;
+  endfunction
+
+  function automatic tmc_maint_req_t mk_req(tmc_cmd_e cmd, int r, int ba);
+    tmc_maint_req_t m = '0;
+    m.valid = 1;
+    m.cmd   = cmd;
+    m.rank  = RANK_W'(r);
+    m.ba    = BA_W'(ba);
+    return m;
+  endfunction
+
+  // commands of the current cycle, built at the falling edge
+  task automatic build_issue();
+    tmc_issue_t [NUM_SLOTS-1:0] is;
+    bit [8:0] taken;
+    tmc_maint_req_t m;
+    logic [BG_W-1:0] m_bg;
+    bit m_valid;
+    bit col_rank_used[MAX_RANKS];
+    int p;
+    is = '0;
+    taken = '0;
+    taken[0] = spill;
+    col_rank_used = '{default: 0};
+    m = '0;
+    m_valid = 0;
+
+    // sequencer: power-down and self-refresh
+    for (int r = 0; r < ranks && !m_valid; r++) begin
+      if (pwr_m[r] == PWR_PD && (wake[r] || $urandom_range(99) < 2)) begin
+        if (wake_delay[r] > 0) wake_delay[r]--;
+        else begin
+          m = mk_req(CMD_PDX, r, 0);
+          m_valid = 1;
+        end
+      end else if (pwr_m[r] == PWR_SR && $urandom_range(999) < 3) begin
+        m = mk_req(CMD_SRX, r, 0);
+        m_valid = 1;
+      end else if (pwr_m[r] == PWR_AWAKE && !obligation[r] && rank_closed(r) &&
+                   !(req.req.valid && req.req.rank == RANK_W'(r))) begin
+        if ($urandom_range(999) < pd_pct) begin
+          m = mk_req(CMD_PDE, r, 0);
+          m_valid = 1;
+          wake_delay[r] = $urandom_range(3);
+        end else if ((r == 1 || !sr_rank1) && $urandom_range(999) < sr_pct) begin
+          m = mk_req(CMD_SRE, r, 0);
+          m_valid = 1;
+        end
+      end
+    end
+    if (!m_valid && req.req.valid) begin
+      m = req.req;
+      m_valid = 1;
+    end
+    // refresh engine stand-in: one REF at a time, below every PRAC request
+    if (fake_refresh && !fake_ref.valid && $urandom_range(999) < ref_pct) begin
+      fake_ref = mk_req($urandom_range(1) ? CMD_REFAB : CMD_REFSB, $urandom_range(ranks - 1),
+                        $urandom_range(1));
+      fake_ref.drain = fake_ref.cmd == CMD_REFAB;
+    end
+    if (fake_ref.valid && pwr_m[fake_ref.rank] != PWR_AWAKE) fake_ref.valid = 0;
+    if (!m_valid && fake_ref.valid) begin
+      m = fake_ref;
+      m_valid = 1;
+    end
+
+    // column slot
+    if (traffic_on && $urandom_range(99) < col_pct) begin
+      int r = $urandom_range(ranks - 1);
+      int b = $urandom_range(BANKS - 1);
+      bit wr = $urandom_range(1);
+      bit auto_pre = $urandom_range(3) == 0;
+      bit drained = m_valid && m.drain && m.rank == RANK_W'(r);
+      bit blocked = wr ? gate.wr_block[r] : gate.rd_block[r];
+      if (open[r][b] && pwr_m[r] == PWR_AWAKE && !blocked && !drained) begin
+        p = first_phase(max2(col_ok[r][b], rank_ok[r]), taken, 1);
+        if (p >= 0) begin
+          is[0].cmd.valid = 1;
+          is[0].cmd.phase = PHASE_W'(p);
+          is[0].cmd.cmd = wr ? (auto_pre ? CMD_WRA : CMD_WR) : (auto_pre ? CMD_RDA : CMD_RD);
+          is[0].cmd = set_bank(is[0].cmd, r, b);
+          taken[p] = 1;
+          taken[p+1] = 1;
+          col_rank_used[r] = 1;
+        end
+      end
+    end
+
+    // row slot: maintenance first
+    if (m_valid && !col_rank_used[m.rank]) begin
+      int r = m.rank;
+      tmc_cmd_e c = m.cmd;
+      longint e = NEVER;
+      if (m.drain && !rank_closed(r) && c != CMD_PREAB) c = CMD_PREAB;
+      unique case (c)
+        CMD_PREAB: e = rank_pre_ready(r);
+        CMD_RFMAB, CMD_REFAB: if (rank_closed(r)) e = rank_act_ready(r);
+        CMD_REFSB: begin
+          // the refresh engine closes the banks of a same-bank refresh one by one
+          e = rank_ok[r];
+          for (int b = 0; b < BANKS; b++) begin
+            if (b / 8 == int'(m.ba)) begin
+              if (open[r][b] && c == CMD_REFSB) begin
+                c = CMD_PREPB;
+                e = max2(rank_ok[r], pre_ok[r][b]);
+                m_bg = BG_W'(b % 8);
+              end
+              if (c == CMD_REFSB) e = max2(e, act_ok[r][b]);
+            end
+          end
+        end
+        CMD_PDE, CMD_SRE: e = rank_act_ready(r);
+        default: e = rank_ok[r];
+      endcase
+      if (pwr_m[r] != PWR_AWAKE && !(c inside {CMD_PDX, CMD_SRX})) e = NEVER;
+      p = e == NEVER ? -1 : first_phase(e, taken, 0);
+      if (p >= 0) begin
+        is[1].cmd.valid = 1;
+        is[1].cmd.phase = PHASE_W'(p);
+        is[1].cmd.cmd = c;
+        is[1].cmd.rank = RANK_W'(r);
+        is[1].cmd.ba = m.ba;
+        if (c == CMD_PREPB) is[1].cmd.bg = m_bg;
+      end
+    end
+
+    // row slot: ACT or PRE from traffic
+    if (!is[1].cmd.valid && traffic_on) begin
+      int r = $urandom_range(ranks - 1);
+      int b = $urandom_range(BANKS - 1);
+      int port = $urandom_range(NUM_PORTS - 1);
+      bit held = m_valid && (m.drain || m.block_act) && m.rank == RANK_W'(r);
+      bit [BANK_IDX_W-1:0] bi = {RANK_W'(r), BG_W'(b % 8), BA_W'(b / 8)};
+      if (pwr_m[r] == PWR_AWAKE) begin
+        if (!open[r][b] && $urandom_range(99) < act_pct && !gate.act_block[r] && !held &&
+            !gate.bank_act_block[bi] && !gate.port_act_block[port]) begin
+          p = first_phase(max2(act_ok[r][b], rank_ok[r]), taken, 1);
+          if (p >= 0) begin
+            is[1].cmd.valid = 1;
+            is[1].cmd.phase = PHASE_W'(p);
+            is[1].cmd.cmd = CMD_ACT;
+            is[1].cmd = set_bank(is[1].cmd, r, b);
+            act_port = PORT_W'(port);
+          end
+        end else if (open[r][b] && $urandom_range(99) < pre_pct) begin
+          p = first_phase(max2(pre_ok[r][b], rank_ok[r]), taken, 0);
+          if (p >= 0) begin
+            is[1].cmd.valid = 1;
+            is[1].cmd.phase = PHASE_W'(p);
+            is[1].cmd.cmd = CMD_PREPB;
+            is[1].cmd = set_bank(is[1].cmd, r, b);
+          end
+        end
+      end
+    end
+
+    if (is[1].cmd.valid && fake_ref.valid && is[1].cmd.cmd == fake_ref.cmd &&
+        is[1].cmd.rank == fake_ref.rank)
+      fake_ref.valid = 0;
+    spill = is[1].cmd.valid && is[1].cmd.phase == 7 && is_two_ck(is[1].cmd.cmd) ||
+      is[0].cmd.valid && is[0].cmd.phase == 7;
+    issue = is;
+  endtask
+
+  // bank and rank state after the commands of this cycle
+  task automatic apply_issue();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tmc_phy_cmd_t c = issue[s].cmd;
+      longint t = 8 * cycle + c.phase;
+      int r = c.rank;
+      int b = int'(c.bg) + 8 * int'(c.ba);
+      if (!c.valid) continue;
+      unique case (c.cmd)
+        CMD_ACT: begin
+          open[r][b] = 1;
+          col_ok[r][b] = t + tim.t_rcd;
+          pre_ok[r][b] = t + tim.t_ras;
+          act_ok[r][b] = t + tim.t_rc;
+        end
+        CMD_RD, CMD_RDA: begin
+          pre_ok[r][b] = max2(pre_ok[r][b], t + tim.t_rtp);
+          if (c.cmd == CMD_RDA) begin
+            open[r][b] = 0;
+            act_ok[r][b] = max2(act_ok[r][b], pre_ok[r][b] + tim.t_rp);
+          end
+        end
+        CMD_WR, CMD_WRA: begin
+          pre_ok[r][b] = max2(pre_ok[r][b], t + tim.cwl + 8 + tim.t_wr);
+          if (c.cmd == CMD_WRA) begin
+            open[r][b] = 0;
+            act_ok[r][b] = max2(act_ok[r][b], pre_ok[r][b] + tim.t_rp);
+          end
+        end
+        CMD_PREPB: begin
+          open[r][b] = 0;
+          act_ok[r][b] = max2(act_ok[r][b], t + tim.t_rp);
+        end
+        CMD_PREAB: begin
+          for (int k = 0; k < BANKS; k++) begin
+            if (open[r][k]) act_ok[r][k] = max2(act_ok[r][k], t + tim.t_rp);
+            open[r][k] = 0;
+          end
+        end
+        CMD_RFMAB: rank_ok[r] = t + tim.t_rfm;
+        CMD_REFAB: rank_ok[r] = t + tim.t_rfc;
+        CMD_REFSB:
+        for (int k = 0; k < BANKS; k++) if (k / 8 == int'(c.ba)) act_ok[r][k] = t + tim.t_rfcsb;
+        CMD_PDE: pwr_m[r] = PWR_PD;
+        CMD_SRE: pwr_m[r] = PWR_SR;
+        CMD_PDX: begin
+          pwr_m[r] = PWR_AWAKE;
+          rank_ok[r] = t + tim.t_xp;
+        end
+        CMD_SRX: begin
+          pwr_m[r] = PWR_AWAKE;
+          rank_ok[r] = t + tim.t_xs;
+        end
+        default: ;
+      endcase
+      if (c.cmd inside {CMD_RFMAB, CMD_REFAB, CMD_REFSB}) maint_log.push_back('{t, c.cmd, r});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // window reference, written from the rules of the ABO window
+  int     ref_need[MAX_RANKS];
+  int     ref_acts[MAX_RANKS];
+  bit     ref_first[MAX_RANKS];
+  bit     ref_hold[MAX_RANKS];
+  longint ref_deadline[MAX_RANKS];
+  longint busy_end[MAX_RANKS];
+  bit     alert_prev;
+  longint pending_r[$];
+  int     rises;
+  int     events;
+  int     windows;
+  int     postponed;
+  int     reloads;
+  int     refsb_alerts;
+  int     first_rfms;
+  longint refsb_end[MAX_RANKS];
+  int     max_acts;
+
+  task automatic reference_step();
+    int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
+    // window start at R, before the commands of cycle R
+    if (pending_r.size() > 0 && pending_r[0] == cycle) begin
+      void'(pending_r.pop_front());
+      if (pcfg.prac_en) begin
+        for (int r = 0; r < ranks; r++) begin
+          longint s = 8 * cycle;
+          if (pwr_m[r] == PWR_SR) continue;
+          if (busy_end[r] > s) begin
+            s = busy_end[r];
+            postponed++;
+          end
+          if (refsb_end[r] > 8 * cycle) refsb_alerts++;
+          if (ref_need[r] > 0) reloads++;
+          ref_hold[r] = ref_need[r] > 0 && ref_first[r];
+          ref_need[r] = n;
+          ref_acts[r] = 0;
+          ref_first[r] = 0;
+          ref_deadline[r] = s + tim.t_abo;
+          windows++;
+        end
+      end
+    end
+
+    // commands of this cycle
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tmc_phy_cmd_t c = issue[s].cmd;
+      longint t = 8 * cycle + c.phase;
+      int r = c.rank;
+      if (!c.valid) continue;
+      if (c.cmd == CMD_ACT && ref_need[r] > 0) begin
+        if (ref_first[r] || ref_hold[r]) fail($sformatf("ACT to rank %0d inside its RFM sequence", r));
+        ref_acts[r]++;
+        if (ref_acts[r] > max_acts) max_acts = ref_acts[r];
+        if (ref_acts[r] > int'(pcfg.act_limit))
+          fail($sformatf("ACT %0d to rank %0d before the first RFMab, limit %0d", ref_acts[r], r,
+                         pcfg.act_limit));
+      end
+      if (c.cmd == CMD_RFMAB && ref_need[r] > 0) begin
+        if (!ref_first[r]) begin
+          first_rfms++;
+          if (t > ref_deadline[r])
+            fail($sformatf("first RFMab to rank %0d at CK %0d, deadline %0d", r, t,
+                           ref_deadline[r]));
+        end
+        ref_first[r] = 1;
+        ref_need[r]--;
+        if (ref_need[r] == 0) begin
+          ref_first[r] = 0;
+          ref_hold[r] = 0;
+        end
+      end
+      if (c.cmd == CMD_RFMAB) busy_end[r] = t + tim.t_rfm;
+      if (c.cmd == CMD_REFAB) busy_end[r] = t + tim.t_rfc;
+      if (c.cmd == CMD_REFSB) refsb_end[r] = t + tim.t_rfcsb;
+    end
+
+    for (int r = 0; r < ranks; r++) begin
+      if (ref_need[r] > 0 && !ref_first[r] && ref_deadline[r] < 8 * (cycle + 1)) begin
+        fail($sformatf("no RFMab to rank %0d by CK %0d", r, ref_deadline[r]));
+        ref_first[r] = 1;
+      end
+      if (ref_need[r] > 0 && !obligation[r]) fail($sformatf("obligation of rank %0d not shown", r));
+      if (ref_need[r] > 0 && pwr_m[r] == PWR_SR) fail($sformatf("rank %0d entered self-refresh with an obligation", r));
+    end
+
+    // Alert edges of this cycle
+    if (alert && !alert_prev) begin
+      rises++;
+      pending_r.push_back(cycle + 2);
+    end
+    alert_prev = alert;
+    if (alert_event) events++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // RAA and throttle references
+  int raa_cnt[NUM_BANKS];
+  int raa_requests;
+  int raa_pulses_exp;
+  int raa_pulses;
+  int raa_blocked_cycles;
+
+  task automatic raa_step();
+    bit need[MAX_RANKS];
+    // gates and request seen in this cycle come from the counts before it
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit exp_block = pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_mmt);
+      if (gate.bank_act_block[b] != exp_block)
+        fail($sformatf("bank %0d ACT block %0b, count %0d", b, gate.bank_act_block[b], raa_cnt[b]));
+      if (exp_block) raa_blocked_cycles++;
+      if (pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_imt)) need[b/BANKS_PER_RANK] = 1;
+    end
+    for (int r = 0; r < ranks; r++) begin
+      if (need[r] && pwr[r] == PWR_AWAKE && !pcfg.ts_en &&
+          !(req.req.valid && req.pri inside {MPRI_ABO, MPRI_CADENCE})) begin
+        raa_requests++;
+        if (!(req.req.valid && req.pri == MPRI_RAA && req.req.cmd == CMD_RFMAB))
+          fail($sformatf("no RAA request for rank %0d", r));
+      end
+    end
+    if (raa_rfm) raa_pulses++;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tmc_phy_cmd_t c = issue[s].cmd;
+      if (!c.valid) continue;
+      if (c.cmd == CMD_RFMAB && need[c.rank]) raa_pulses_exp++;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bit same_rank = b / BANKS_PER_RANK == int'(c.rank);
+        int bb = b % BANKS_PER_RANK;
+        if (!pcfg.raa_en || !same_rank) continue;
+        if (c.cmd == CMD_ACT && bb == {c.bg, c.ba}) raa_cnt[b] = raa_cnt[b] == 2047 ? 2047 : raa_cnt[b] + 1;
+        if (c.cmd == CMD_RFMAB) raa_cnt[b] = raa_cnt[b] > int'(pcfg.raa_rfm_dec) ? raa_cnt[b] - int'(pcfg.raa_rfm_dec) : 0;
+        if (c.cmd == CMD_REFAB || (c.cmd == CMD_REFSB && bb % 4 == int'(c.ba)))
+          raa_cnt[b] = raa_cnt[b] > int'(pcfg.raa_ref_dec) ? raa_cnt[b] - int'(pcfg.raa_ref_dec) : 0;
+      end
+    end
+  endtask
+
+  longint thr_start;
+  int thr_alerts_now;
+  bit thr_on;
+  int thr_spent[NUM_PORTS];
+  int thr_intervals_on;
+  int thr_blocked;
+  int thr_on_pulses;
+  int thr_on_exp;
+
+  task automatic throttle_step();
+    longint pos;
+    bit rise_now = alert && !alert_prev;
+    if (!pcfg.thr_en) return;
+    pos = (cycle - thr_start) % longint'(pcfg.thr_interval);
+    if (throttled != thr_on) fail($sformatf("throttled %0b, expected %0b", throttled, thr_on));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit exp = thr_on && thr_spent[p] >= int'(pcfg.thr_budget);
+      if (gate.port_act_block[p] != exp)
+        fail($sformatf("port %0d block %0b, spent %0d", p, gate.port_act_block[p], thr_spent[p]));
+      if (exp) thr_blocked++;
+    end
+    if (throttle_on) thr_on_pulses++;
+    if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) thr_spent[act_port]++;
+    if (rise_now) thr_alerts_now++;
+    if (pos == longint'(pcfg.thr_interval) - 1) begin
+      bit was = thr_on;
+      thr_on = thr_alerts_now > int'(pcfg.thr_alerts);
+      if (thr_on && !was) thr_on_exp++;
+      if (thr_on) thr_intervals_on++;
+      thr_alerts_now = 0;
+      thr_spent = '{default: 0};
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // stimulus
+  int alert_hold;
+  int alert_gap;
+  int trace_from = -1;
+  int trace_to = -1;
+
+  task automatic drive_alert(bit enable);
+    if (alert_hold > 0) begin
+      alert_hold--;
+      alert = alert_hold > 0;
+    end else if (alert_gap > 0) begin
+      alert_gap--;
+      alert = 0;
+    end else if (enable && $urandom_range(999) < alert_pct) begin
+      alert = 1;
+      alert_hold = $urandom_range(1, 6);
+      alert_gap = $urandom_range(1, 3);
+    end else begin
+      alert = 0;
+    end
+  endtask
+
+  task automatic model_reset();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        open[r][b] = 0;
+        act_ok[r][b] = 0;
+        pre_ok[r][b] = 0;
+        col_ok[r][b] = 0;
+      end
+      rank_ok[r] = 0;
+      pwr_m[r] = PWR_AWAKE;
+      ref_need[r] = 0;
+      ref_acts[r] = 0;
+      ref_first[r] = 0;
+      ref_hold[r] = 0;
+      busy_end[r] = 0;
+      refsb_end[r] = 0;
+      wake_delay[r] = 0;
+    end
+    raa_cnt = '{default: 0};
+    pending_r.delete();
+    maint_log.delete();
+    alert_prev = 0;
+    alert_hold = 0;
+    alert_gap = 0;
+    spill = 0;
+    fake_ref = '0;
+    rises = 0;
+    events = 0;
+  endtask
+
+  // One run: reset, then `n` cycles with Alerts and traffic, then a quiet tail. Returns the
+  // cycle at which the first cycle after reset started.
+  task automatic run(int n, bit alerts, int tail, output longint start);
+    rst_n = 0;
+    alert = 0;
+    issue = '0;
+    act_port = '0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    start = cycle + 1;
+    thr_start = cycle + 1;
+    thr_on = 0;
+    thr_alerts_now = 0;
+    thr_spent = '{default: 0};
+    for (int i = 0; i < n + tail; i++) begin
+      @(negedge clk);
+      for (int r = 0; r < MAX_RANKS; r++) pwr[r] = pwr_m[r];
+      drive_alert(alerts && i < n);
+      traffic_on = 1;
+      build_issue();
+      if (trace_from >= 0 && i >= trace_from && i <= trace_to)
+        $display("%0d: req v%0b %s r%0d d%0b pri %0d gate a%b r%b w%b | s0 %0b %s r%0d p%0d | s1 %0b %s r%0d p%0d",
+                 i, req.req.valid, req.req.cmd.name(), req.req.rank, req.req.drain, req.pri,
+                 gate.act_block, gate.rd_block, gate.wr_block, issue[0].cmd.valid,
+                 issue[0].cmd.cmd.name(), issue[0].cmd.rank, issue[0].cmd.phase, issue[1].cmd.valid,
+                 issue[1].cmd.cmd.name(), issue[1].cmd.rank, issue[1].cmd.phase);
+      throttle_step();
+      raa_step();
+      reference_step();
+      apply_issue();
+    end
+    @(negedge clk);
+    issue = '0;
+    for (int r = 0; r < ranks; r++) begin
+      if (ref_need[r] > 0) fail($sformatf("rank %0d still owes %0d RFMab at the end", r, ref_need[r]));
+    end
+    @(posedge clk);
+    #1;
+    if (alert_count != 32'(rises)) fail($sformatf("Alert count %0d, expected %0d", alert_count, rises));
+    if (events != rises) fail($sformatf("%0d Alert events for %0d Alerts", events, rises));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    longint start;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "window";
+    if (!$value$plusargs("tim=%s", tim_name)) tim_name = "7600";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("ranks=%d", ranks)) ranks = 2;
+    if (!$value$plusargs("alert_pct=%d", alert_pct)) alert_pct = 8;
+    if (!$value$plusargs("col_pct=%d", col_pct)) col_pct = 70;
+    if (!$value$plusargs("act_pct=%d", act_pct)) act_pct = 60;
+    if (!$value$plusargs("pre_pct=%d", pre_pct)) pre_pct = 30;
+    if (!$value$plusargs("ref_pct=%d", ref_pct)) ref_pct = 10;
+    if (!$value$plusargs("pd_pct=%d", pd_pct)) pd_pct = 0;
+    if (!$value$plusargs("sr_pct=%d", sr_pct)) sr_pct = 0;
+    sr_rank1 = $test$plusargs("sr_rank1");
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    set_timing(tim_name);
+    cfg = '0;
+    cfg.two_ranks = ranks == 2;
+    pcfg = '0;
+    pcfg.prac_en = 1;
+    begin
+      int v;
+      pcfg.rfm_count = $value$plusargs("count=%d", v) ? 3'(v) : 3'd4;
+      pcfg.act_limit = $value$plusargs("limit=%d", v) ? 2'(v) : 2'd3;
+    end
+    fake_refresh = !$test$plusargs("no_refresh");
+    for (int r = 0; r < MAX_RANKS; r++) pwr[r] = PWR_AWAKE;
+
+    if (test_name == "window") begin
+      run(cycles, 1, 2000, start);
+      if (windows == 0 || first_rfms == 0) fail("no window was exercised");
+      if ($test$plusargs("need_postpone") && postponed == 0) fail("no Alert inside tRFC or tRFM");
+      if ($test$plusargs("need_refsb") && refsb_alerts == 0) fail("no Alert inside tRFCsb");
+      if ($test$plusargs("need_reload") && reloads == 0) fail("no second Alert inside a sequence");
+      if (pcfg.act_limit != 0 && max_acts == 0) fail("no ACT was counted inside a window");
+      begin
+        int refs[3] = '{0, 0, 0};
+        foreach (maint_log[i]) refs[maint_log[i].cmd == CMD_RFMAB ? 0 : maint_log[i].cmd == CMD_REFAB ? 1 : 2]++;
+        $display("windows %0d, postponed %0d, inside tRFCsb %0d, reloads %0d, most ACTs %0d, RFMab %0d, REFab %0d, REFsb %0d",
+                 windows, postponed, refsb_alerts, reloads, max_acts, refs[0], refs[1], refs[2]);
+      end
+    end else if (test_name == "asleep") begin
+      // every rank in self-refresh: Alerts are counted and open nothing
+      ranks = 1;
+      cfg.two_ranks = 0;
+      run(50, 0, 0, start);
+      pwr_m[0] = PWR_SR;
+      traffic_on = 0;
+      for (int i = 0; i < 400; i++) begin
+        @(negedge clk);
+        pwr[0] = PWR_SR;
+        drive_alert(1);
+        issue = '0;
+        if (obligation != 0 || req.req.valid || wake != 0) fail("Alert in self-refresh raised a request");
+        reference_step();
+      end
+      @(posedge clk);
+      #1;
+      if (alert_count != 32'(rises) || rises == 0) fail("Alerts in self-refresh not counted");
+    end else if (test_name == "ts") begin
+      maint_rec_t first_run[$];
+      longint first_start;
+      int period, lead, every;
+      period = 400;
+      lead = 0;
+      every = 3;
+      begin
+        longint cut;
+        cut = max2(max2(tim.t_rc, tim.t_ras + tim.t_rp),
+                   max2(tim.t_rtp + tim.t_rp, tim.cwl + 8 + tim.t_wr + tim.t_rp));
+        lead = int'((cut + 8) / 8) + 3;
+        period = lead + 4 * int'((tim.t_rfm + 7) / 8) + 8 + int'((tim.t_rfc + 7) / 8) + 40;
+      end
+      $display("cadence period %0d, lead %0d", period, lead);
+      fake_refresh = 0;
+      pcfg.prac_en = $test$plusargs("ts_alerts");
+      pcfg.ts_period = 16'(period);
+      pcfg.ts_lead = 12'(lead);
+      pcfg.ts_ref_every = 4'(every);
+      for (int pass = 0; pass < 2; pass++) begin
+        void'($urandom(seed + 1000 * pass));
+        pcfg.ts_en = 1;
+        run(cycles, $test$plusargs("ts_alerts"), $test$plusargs("ts_alerts") ? 1500 : 0, start);
+        pcfg.ts_en = 0;
+        check_cadence(start - 1, period, every);
+        if (pass == 0) begin
+          first_run = maint_log;
+          first_start = start;
+        end else if (!$test$plusargs("ts_alerts")) begin
+          if (first_run.size() != maint_log.size() || first_run.size() == 0)
+            fail($sformatf("%0d and %0d cadence commands", first_run.size(), maint_log.size()));
+          for (int i = 0; i < first_run.size() && i < maint_log.size(); i++) begin
+            if (first_run[i].ck - 8 * first_start != maint_log[i].ck - 8 * start ||
+                first_run[i].cmd != maint_log[i].cmd || first_run[i].rank != maint_log[i].rank)
+              fail($sformatf("cadence command %0d differs between the two traffic streams: %s r%0d %0d / %s r%0d %0d", i,
+                first_run[i].cmd.name(), first_run[i].rank, first_run[i].ck - 8 * first_start,
+                maint_log[i].cmd.name(), maint_log[i].rank, maint_log[i].ck - 8 * start));
+          end
+          $display("cadence commands identical in both runs: %0d", maint_log.size());
+        end
+      end
+    end else if (test_name == "raa") begin
+      pcfg.prac_en = 0;
+      pcfg.raa_en = 1;
+      begin
+        int v;
+        pcfg.raa_imt = $value$plusargs("imt=%d", v) ? 11'(v) : 11'd4;
+        pcfg.raa_mmt = $value$plusargs("mmt=%d", v) ? 11'(v) : 11'd5;
+      end
+      pcfg.raa_rfm_dec = 11'd3;
+      pcfg.raa_ref_dec = 11'd1;
+      run(cycles, 0, 500, start);
+      if (raa_pulses != raa_pulses_exp) fail($sformatf("%0d RAA RFM pulses, expected %0d", raa_pulses, raa_pulses_exp));
+      if (raa_requests == 0 || raa_pulses == 0) fail("no RAA request was exercised");
+      if (raa_blocked_cycles == 0) fail("no bank reached the maximum threshold");
+      $display("RAA request cycles %0d, RFMs %0d, blocked bank cycles %0d", raa_requests,
+               raa_pulses, raa_blocked_cycles);
+    end else if (test_name == "throttle") begin
+      pcfg.thr_en = 1;
+      begin
+        int v;
+        pcfg.thr_interval = $value$plusargs("interval=%d", v) ? 20'(v) : 20'd300;
+      end
+      pcfg.thr_alerts = 8'd2;
+      begin
+        int v;
+        pcfg.thr_budget = $value$plusargs("budget=%d", v) ? 12'(v) : 12'd5;
+      end
+      run(cycles, 1, 1500, start);
+      if (thr_on_pulses != thr_on_exp) fail($sformatf("%0d throttle-on pulses, expected %0d", thr_on_pulses, thr_on_exp));
+      if (thr_intervals_on == 0 || thr_blocked == 0) fail("throttling was not exercised");
+      $display("throttled intervals %0d, blocked port cycles %0d", thr_intervals_on, thr_blocked);
+    end else begin
+      fail({"unknown test ", test_name});
+    end
+
+    $display("cycles run %0d", cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // Every cadence command must sit at CK 8 * (E + k * period + 2 + j * G + r) with G the slot
+  // length, E the first cycle with ts_en set and j the slot (RFMab 0 to N-1, REFab N).
+  task automatic check_cadence(longint e, int period, int every);
+    int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
+    int g = int'((tim.t_rfm + 7) / 8);
+    maint_rec_t exp[$];
+    int k = 1;
+    if (g < 3) g = 3;
+    while (e + k * period + 2 < cycle) begin
+      for (int j = 0; j <= n; j++) begin
+        for (int r = 0; r < ranks; r++) begin
+          if (j < n) exp.push_back('{8 * (e + k * period + 2 + j * g + r), CMD_RFMAB, r});
+          else if (k % every == 0) exp.push_back('{8 * (e + k * period + 2 + j * g + r), CMD_REFAB, r});
+        end
+      end
+      k++;
+    end
+    // compare what must have landed before the end of the run
+    while (exp.size() > 0 && exp[$].ck >= 8 * (cycle - 4)) void'(exp.pop_back());
+    while (maint_log.size() > 0 && maint_log[$].ck >= 8 * (cycle - 4)) void'(maint_log.pop_back());
+    if ($test$plusargs("ts_alerts")) begin
+      // Alert obligations may move cadence commands, so only count them
+      if (maint_log.size() < exp.size()) fail("cadence commands missing under Alerts");
+      return;
+    end
+    $display("cadence check: %0d commands, %0d expected, first at %0d", maint_log.size(), exp.size(),
+             maint_log.size() > 0 ? maint_log[0].ck - 8 * e : -1);
+    if (exp.size() != maint_log.size())
+      fail($sformatf("%0d cadence commands, expected %0d", maint_log.size(), exp.size()));
+    for (int i = 0; i < exp.size() && i < maint_log.size(); i++) begin
+      if (exp[i].ck != maint_log[i].ck || exp[i].cmd != maint_log[i].cmd || exp[i].rank != maint_log[i].rank) begin
+        fail($sformatf("cadence command %0d: %s rank %0d at CK %0d, expected %s rank %0d at %0d", i,
+                       maint_log[i].cmd.name(), maint_log[i].rank, maint_log[i].ck - 8 * e,
+                       exp[i].cmd.name(), exp[i].rank, exp[i].ck - 8 * e));
+        break;
+      end
+    end
+  endtask
+
+endmodule
