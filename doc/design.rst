@@ -39,7 +39,7 @@ Read return                   tmc_rob                 Reorder buffer and per-ID 
 Registers                     tmc_regs                APB4, timing sets, interrupts
 Subchannel and top            tmc_subch, tmc_top      Wiring
 Refresh (not built)           tmc_refresh             REFab and REFsb, postpone and pull-in
-PRAC (not built)              tmc_prac                ABO obligations, cadence, RAA, throttling
+PRAC manager                  tmc_prac                ABO obligations, cadence, RAA, throttling
 RAS (not built)               tmc_ras                 Error log, poison, patrol scrubber
 Init and power (not built)    tmc_init_seq            Init program, power-down, self-refresh,
                                                       speed-bin change
@@ -420,6 +420,95 @@ so neither depends on traffic.
 None of this is built yet. Today the maintenance request is tied off, no refresh or RFM is
 issued and Alerts are only registered.
 
+
+PRAC manager
+------------
+
+``tmc_prac`` sits beside the refresh engine in each subchannel. It watches the commands on the
+slots and the registered Alert bit, and hands back one registered maintenance request and the
+ACT and column gates. Nothing in it searches: every rank and every bank has its own counters
+and compares.
+
+============================ ===============================================================
+Module                       Contents
+============================ ===============================================================
+``tmc_prac``                 Alert edge, Alert counter, cut-off thresholds, request choice,
+                             gate OR
+``tmc_prac_abo``             One per rank: remaining RFMab, ACT count, deadline countdown,
+                             REFab and RFMab busy time, gates
+``tmc_prac_cadence``         Timing-safe cadence counter, slots and pending commands
+``tmc_prac_raa``             Rolling activation count and threshold flags per bank
+``tmc_prac_throttle``        Alert count per interval and ACT budget per port
+============================ ===============================================================
+
+ABO window
+~~~~~~~~~~
+
+The Alert bit from ``tmc_phy_if`` is already a flop, so we take its rising edge in cycle A
+and register it. In cycle A + 1 each awake rank loads its window for cycle R = A + 2. The
+deadline is kept as a countdown of the CK left from phase 0 of the current cycle, so it starts
+at tABO plus whatever is left of the rank's REFab or RFMab busy time and drops by eight per
+cycle. The busy time is a second countdown loaded from the phase of each REFab and RFMab.
+REFsb does not load it, because the rule postpones the window only for the all-bank busy
+times.
+
+Every gate and the request are computed from next-state values and registered. The gate of
+cycle t therefore covers the ACTs of cycle t - 1, and an ACT count of ``L`` closes the gate
+for the very next cycle. The issue stage sends at most one ACT per cycle, so the count never
+passes the limit, even at ``L = 0``, where the gate of cycle R is already closed when it is
+loaded in cycle A + 1.
+
+The cut-off thresholds are sums of the active timing fields plus the phase and the margin,
+registered once, so each cycle only compares a 15-bit countdown against four constants. The
+margin is 48 CK. It covers the worst delay between a precharge becoming legal and the PREab
+issuing, and again between the RFMab becoming legal and issuing, which is one cycle of the
+ranks taking turns plus a column command on the CA bus. The drain starts 24 CK before the
+last cut-off so that the PREab request is already there when the last precharge becomes
+legal.
+
+Worst case at DDR5-7600, with ``tABO = 684`` and no postponement: the last cycle that may
+carry a WR starts 310 CK after ``S``, so the WR is at ``S + 317`` at most. Its write recovery
+ends 182 CK later, at ``S + 499``, and the PREab goes out by ``S + 515``, counting one cycle
+of the other rank's turn. The RFMab becomes legal 137 CK later, at ``S + 652``, and issues by
+``S + 668``, 16 CK inside the deadline. A read at ``S + 470`` and an ACT at ``S + 438`` reach
+the same ``S + 499`` for their precharge, because every cut-off aims at ``D - 48 - tRP``.
+tRC is covered by the ACT cut-off, which takes the larger of tRC and tRAS plus tRP.
+
+The request alternates between the two ranks every cycle while both have obligations,
+because we cannot see which of them the timing engine would let through first. Requests that
+do not drain issue an RFMab only when every bank of the rank is already closed, so a quiet
+rank is served early at no cost. A second Alert reloads the remaining count. A rank that was
+already inside its RFM sequence keeps its ACTs closed, which is stricter than the window rule
+needs and keeps the device from seeing an ACT between the RFMab of one burst.
+
+Timing-safe cadence
+~~~~~~~~~~~~~~~~~~~
+
+A 16-bit counter marks the cadence points from the cycle the mode is seen enabled. At the
+lead it raises a window flag, which closes the gates of every rank in the next cycle, and
+makes one PREab pending per rank. At the point it runs a slot counter of ``G`` cycles per
+slot, and in cycle r of each slot it makes the RFMab (or, in the last slot of a refresh
+point, the REFab) of rank r pending. A pending command is requested in the next cycle.
+
+The schedule is exact because nothing else can reach a rank inside the window. ACT and
+column commands are gated, PREpb has no open bank left after the PREab, the refresh engine
+is quiet in this mode and the RAA request is off. The lead must cover the last traffic
+command plus its precharge and tRP, so the first RFMab of a point finds the rank free at
+phase 0. Each later RFMab to the rank comes ``8G >= tRFM`` CK after the previous one, so
+it is legal at phase 0 of its own slot cycle too. The CA bus at phase 0 is free, because the
+cycle before holds at most our own one-CK PREab or RFMab. The testbench checks this by running
+the same registers under two different traffic streams and comparing every RFMab and REFab
+CK.
+
+RAA and throttling
+~~~~~~~~~~~~~~~~~~
+
+Each of the 64 RAA counters updates in place from the commands of its cycle (an ACT, an
+RFMab, a REFab or a REFsb, never more than one per bank), and the initial and maximum
+threshold flags are compares of the next count, registered. The rank request is the OR of
+its banks' initial flags. The throttle keeps one interval timer, an Alert count and a
+12-bit ACT count per port. The per-port gate is the compare of the next ACT count against the
+budget, so a port is stopped in the cycle after its last allowed ACT.
 
 Budgets
 -------

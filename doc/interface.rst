@@ -294,15 +294,21 @@ For every Alert and every rank that is awake at ``8R``, with ``L`` the programme
 * It receives ``N`` RFMab with no ACT to the rank between them.
 
 An Alert that arrives while an obligation is still open reloads the remaining count of every
-awake rank to ``N``, and the window of the new Alert applies in full. Any RFMab counts toward an
-open obligation, whatever caused it. A rank in self-refresh at ``8R`` is excluded, because the
-quiet time below guarantees that it did not alert. A rank in power-down receives PDX first and
-then its RFMab, within the same window. An Alert while every rank is in self-refresh is counted
-and raises no obligation. Self-refresh entry and the clock-change request wait until no
-obligation is open.
+awake rank to ``N``, and the window of the new Alert applies in full. A rank that had already
+received the first RFMab of its sequence gets no further ACT until the reloaded count is
+served. Any RFMab counts toward an open obligation, whatever caused it. An RFMab counts for
+the new Alert only from cycle R on, so one in cycle A + 1 still belongs to the earlier
+obligation and postpones the new window by its tRFM.
 
-The PRAC manager that enforces these rules is not built yet. Until it is, Alerts are
-registered but nothing acts on them: no RFMab is issued and ACTs are never held back.
+A rank in self-refresh at ``8R`` is excluded, because the quiet time below guarantees that it
+did not alert. A rank in power-down receives PDX first and then its RFMab, within the same
+window. An Alert while every rank is in self-refresh is counted and raises no obligation.
+Self-refresh entry and the clock-change request wait until no obligation is open.
+
+The deadline holds whenever the programmed window is at least the longest drain plus 48 CK,
+that is ``tABO >= max(tRC, tRAS + tRP, tRTP + tRP, CWL + 8 + tWR + tRP) + 48``, and a rank in
+power-down is given PDX and its tXP within that margin. At DDR5-7600 the longest drain is
+319 CK against a window of 684, and at DDR5-3200 it is 138 against 288.
 
 Alert quiet time
 ~~~~~~~~~~~~~~~~
@@ -650,31 +656,83 @@ timing-safe cadence RFMs, RAA RFMs and normal refresh, then opportunistic refres
 PRAC and RFM
 ~~~~~~~~~~~~
 
-The Alert obligation is given in `Alert and the ABO window`_. The drain behind it lets an ACT
-issue only while the ACT count is below the limit and tRAS plus tRP still fits before the
-deadline, and a column command only while its recovery (tRTP, or CWL plus 8 plus tWR) plus tRP
-still fits. Every cut-off is taken from the active timing set.
+The Alert obligation is given in `Alert and the ABO window`_. From cycle A + 1 until its
+``N`` RFMab have issued, the obligation of a rank is shown to the power sequencer and a
+maintenance request for RFMab to that rank is presented in the ABO class. While two ranks
+have obligations the request names them in turn, one cycle each. The request drains the rank
+(so the issue stage sends PREab first while banks are open) once the drain point below has
+passed or the first RFMab has issued. Before that it only issues if every bank of the rank
+is already closed.
 
-For devices without PRAC, a rolling activation count per bank adds one at every ACT. An RFMab
-subtracts the programmed RFM amount from every bank of the rank and a REF subtracts the
-programmed refresh amount. A bank that reaches the initial threshold requests an RFMab, and a
-bank at the maximum threshold has its ACTs blocked.
+Commands to a rank with an open obligation are cut off before its deadline ``D = S + tABO``.
+A command in cycle c may be at any phase, so each rule takes the last CK of the cycle,
+``8c + 7``, and keeps a margin of 48 CK for the turn-taking of the two ranks and the CA bus.
+With ``D`` known from cycle R on:
 
-Alerts are counted over a programmed interval. When the count passes its threshold, each port
-gets a budget of ACTs per interval, and requests of a port that has spent its budget cannot
-cause an ACT. Row hits are not affected. The Alert count and the throttle state can raise
-interrupts.
+==================== ====================================================================
+Command to the rank  Allowed in cycle c only while
+==================== ====================================================================
+ACT                  fewer than ``L`` ACTs counted, no RFMab of the sequence issued yet,
+                     and ``8c + 7 + max(tRC, tRAS + tRP) + 48 <= D``
+RD, RDA              no RFMab issued yet and ``8c + 7 + tRTP + tRP + 48 <= D``
+WR, WRA              no RFMab issued yet and ``8c + 7 + CWL + 8 + tWR + tRP + 48 <= D``
+drain                starts once ``8c + 7 + min(all three cut-offs) + 72 > D``
+==================== ====================================================================
+
+All values come from the active timing set. Take DDR5-7600 with ``tABO = 684`` and an Alert
+whose window is not postponed. The last cycle that may carry a WR starts at most 310 CK
+after ``S``, for an ACT 431 CK and for a read 463 CK. The drain starts in the first cycle
+that begins more than 439 CK after ``S``. The last precharge point is then at ``S + 499``,
+185 CK before the deadline.
+
+For devices without PRAC, each bank keeps a rolling activation count of 11 bits that
+saturates at 2047. An ACT adds one, an RFMab subtracts ``RAA_RFM_DEC`` from every bank of the
+rank, a REFab subtracts ``RAA_REF_DEC`` from every bank of the rank and a REFsb subtracts it
+from bank ``ba`` of every bank group. No count goes below zero. ACTs to a bank are blocked in
+every cycle in which its count, after all commands of the previous cycles, is at or above
+``RAA_MMT``. While a bank of an awake rank is at or above ``RAA_IMT``, an RFMab request with
+drain is presented in the RAA class, for the lower such rank first. This request is not
+raised in timing-safe mode. The RAA interrupt source pulses in the cycle after an RFMab to a
+rank that had a bank at or above ``RAA_IMT``.
+
+Alert-rate throttling counts Alerts, one per rising edge of the Alert bit, in intervals of
+``THR_INTERVAL`` cycles that start in the cycle after throttling is enabled. An interval with
+more than ``THR_ALERTS`` Alerts throttles the next interval, and one with at most that many
+ends throttling. In a throttled interval each AXI port may cause ``THR_BUDGET`` ACTs, counted
+by the port of the request each ACT opens a row for. Once a port has spent its budget, its
+requests cannot cause an ACT until the interval ends, while row hits are not affected. The
+throttle interrupt source pulses in the first cycle of a throttled interval that follows an
+unthrottled one. The Alert counter counts every Alert, whatever the PRAC settings, and the
+Alert interrupt source pulses once per Alert, in cycle A + 1.
 
 Timing-safe mode
 ~~~~~~~~~~~~~~~~
 
-In timing-safe mode every rank receives ``N`` RFMab at a fixed period. Draining starts a fixed
-lead before each cadence point, so the stall has the same start and length whatever the
-traffic. Refresh is issued at fixed points of the same schedule, with no postponement and no
-pull-in, and each point is placed so that its tRFC ends before the drain of the next cadence
-point starts. The CK times of every cadence RFMab and every REF therefore depend only on the
-registers and on the time the mode was entered. Alerts are still answered and counted, and
-only an Alert obligation being served at a cadence point can move it.
+In timing-safe mode every rank receives ``N`` RFMab at a fixed period, and refresh is issued
+at fixed points of the same schedule with no postponement and no pull-in. Let E be the first
+cycle in which the mode is seen enabled, ``P_k = E + k * TS_PERIOD + 2`` for k = 1, 2, and so
+on, and ``G = max(ceil(tRFM / 8), 3)`` cycles. Then:
+
+* The j-th RFMab (j = 0 to N - 1) of cadence point k to rank r is at CK ``8 * (P_k + j*G + r)``.
+* On every ``TS_REF_EVERY``-th point (k a multiple of it, 0 behaves as 1) rank r receives one
+  REFab at CK ``8 * (P_k + N*G + r)``.
+* From cycle ``P_k - TS_LEAD`` to cycle ``P_k + N*G + 2`` no ACT, RD or WR is issued to any
+  rank, and every rank receives one PREab, presented from cycle ``P_k - TS_LEAD - 1``.
+
+For example, at DDR5-3200 with tRFM 472 CK, N = 2 and one rank, G is 59, so the RFMab of point
+k are at ``8 * P_k`` and ``8 * (P_k + 59)``.
+
+These times depend only on the registers and on E when the drain fits the lead and each REF
+fits before the next drain:
+
+* ``TS_LEAD >= ceil((max(tRC, tRAS + tRP, tRTP + tRP, CWL + 8 + tWR + tRP) + 8) / 8) + 3``
+* ``TS_PERIOD >= TS_LEAD + N*G + 3 + ceil(tRFC / 8)``
+
+A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must fit in the
+lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
+own in this mode, and the init sequencer issues nothing inside the window. Alerts are still
+answered and counted. An Alert obligation takes precedence over the cadence, and only an
+obligation being served at a cadence point can move a cadence command.
 
 RAS and scrubbing
 ~~~~~~~~~~~~~~~~~

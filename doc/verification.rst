@@ -410,9 +410,53 @@ Test plan
    * - random_mix_seed31, id_order_seed32, merge_race_seed33
      - The same tests on further seeds and timing sets
 
-Not yet covered: the PRAC random-Alert tests, refresh postponement, self-refresh, the
+Not yet covered at the top level: the PRAC random-Alert tests, refresh postponement, self-refresh, the
 speed-bin change and the scrubber, whose units are not built. The device model's Alert and
 ABO check are ready for them.
+
+
+PRAC manager unit bench and proof
+---------------------------------
+
+The PRAC manager has a unit bench of its own (``dv/unit/prac``). It drives ``tmc_prac`` with
+random Alerts and with a model of the issue stage that keeps the bank and rank timers in CK,
+obeys the gates, drains and serves the maintenance request at its first legal phase, issues
+REFab and REFsb for a stand-in refresh engine and PDE, PDX, SRE and SRX for a stand-in power
+sequencer. An independent copy of the window rule checks every ACT and RFMab. The bench
+also carries references for the RAA counters and the throttle, and it checks the cadence
+against the schedule formula and across two runs with different traffic.
+
+.. list-table:: PRAC unit tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - window_<speed>_l<L>_n<N>
+     - Random Alerts under full random traffic, every limit L = 0 to 3 and N = 1, 2 and 4, at
+       DDR5-7600 and DDR5-3200, with Alerts inside tRFC and tRFM required
+   * - window_small_*, reload_*, refsb_*
+     - Small timings, frequent Alerts with reloads inside a sequence, and Alerts inside tRFCsb
+   * - powerdown_*, selfrefresh_*, asleep
+     - Ranks in power-down woken with PDX, ranks in self-refresh excluded, and Alerts while
+       every rank sleeps counted only
+   * - ts_*
+     - Cadence RFMab and REFab at the CK the schedule gives, identical under two traffic
+       streams, and with Alerts still answered
+   * - raa_*
+     - Per-bank counts, ACT blocks at the maximum threshold and RFMab requests
+   * - throttle_*
+     - Interval decisions, per-port budgets and the throttle-on pulse
+
+``make formal`` runs every proof in ``dv/formal``. ``prac_abo.sby`` checks ``tmc_prac`` at one
+rank with two banks, a window of 100 CK and small timings, with the ACT limit and the RFM
+count left free. The harness issues only legal commands that the gates allow, and it issues
+the maintenance request at its first legal phase unless a column command takes the rank in
+that cycle. It asserts that no ACT passes the limit before the first RFMab, that no ACT falls
+inside the RFM sequence, and that the first RFMab is no later than the deadline. The proof is
+bounded at 36 cycles, which follows every Alert raised in the first 16 cycles after reset
+through its whole window. The same rules are concurrent assertions in ``tmc_prac_abo`` and
+run in every simulation.
 
 
 Coverage

@@ -1,0 +1,326 @@
+// Proof harness for the ABO window: one rank, two banks, small timings
+//
+// The free inputs are the Alert bit and the traffic choices. The harness keeps the bank and
+// rank timers in CK, issues only what is legal and what the gates allow, and issues the
+// maintenance request at its first legal phase unless a column command takes the rank in that
+// cycle, as the issue stage does. A second, independent copy of the window rule is kept in
+// auxiliary state and checked with one-expression assertions.
+module prac_abo_wrap
+  import tmc_pkg::*;
+(
+  input logic       clk,
+  input logic       i_alert,
+  input logic [1:0] i_limit,
+  input logic [1:0] i_count_sel,
+  // traffic choices
+  input logic       i_col,
+  input logic       i_col_bank,
+  input logic [1:0] i_col_kind,
+  input logic [2:0] i_col_phase,
+  input logic       i_row,
+  input logic       i_row_bank,
+  input logic       i_row_pre,
+  input logic [2:0] i_row_phase,
+  input logic       i_ref,
+  input logic [2:0] i_ref_phase
+);
+
+  // timings in CK
+  localparam int T_RCD = 3;
+  localparam int T_RP = 5;
+  localparam int T_RAS = 6;
+  localparam int T_RC = 11;
+  localparam int T_RTP = 3;
+  localparam int CWL = 2;
+  localparam int T_WR = 4;
+  localparam int T_RFM = 12;
+  localparam int T_RFC = 20;
+  localparam int T_ABO = 100;
+  localparam int W = 8;
+
+  // reset for the first two cycles
+  logic [1:0] reset_count = 2'd0;
+  logic rst_n;
+  always_ff @(posedge clk) if (reset_count != 2'd2) reset_count <= reset_count + 2'd1;
+  assign rst_n = reset_count == 2'd2;
+
+  // settings, fixed from reset on
+  logic [1:0] limit;
+  logic [2:0] count;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit <= i_limit;
+      count <= i_count_sel == 2'd0 ? 3'd1 : i_count_sel == 2'd1 ? 3'd2 : 3'd4;
+    end
+  end
+
+  tmc_cfg_t cfg;
+  tmc_timing_t tim;
+  tmc_prac_cfg_t pcfg;
+  always_comb begin
+    cfg = '0;
+    tim = '0;
+    tim.t_rcd = TIM_W'(T_RCD);
+    tim.t_rp = TIM_W'(T_RP);
+    tim.t_ras = TIM_W'(T_RAS);
+    tim.t_rc = TIM_W'(T_RC);
+    tim.t_rtp = TIM_W'(T_RTP);
+    tim.cwl = TIM_W'(CWL);
+    tim.t_wr = TIM_W'(T_WR);
+    tim.t_rfm = TIM_W'(T_RFM);
+    tim.t_rfc = TIM_W'(T_RFC);
+    tim.t_abo = TIM_W'(T_ABO);
+    pcfg = '0;
+    pcfg.prac_en = 1'b1;
+    pcfg.rfm_count = count;
+    pcfg.act_limit = limit;
+  end
+
+  tmc_issue_t [NUM_SLOTS-1:0] issue;
+  tmc_pwr_e [MAX_RANKS-1:0] pwr;
+  tmc_maint_src_t req;
+  tmc_act_gate_t gate;
+  logic [MAX_RANKS-1:0] obligation;
+  logic [MAX_RANKS-1:0] wake;
+  logic [31:0] alert_count;
+  logic alert_event;
+  logic throttled;
+  logic throttle_on;
+  logic raa_rfm;
+
+  assign pwr = {PWR_AWAKE, PWR_AWAKE};
+
+  tmc_prac u_prac (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .i_cfg        (cfg),
+    .i_tim        (tim),
+    .i_prac_cfg   (pcfg),
+    .i_alert      (i_alert),
+    .i_issue      (issue),
+    .i_act_port   ('0),
+    .i_pwr        (pwr),
+    .o_req        (req),
+    .o_gate       (gate),
+    .o_obligation (obligation),
+    .o_wake       (wake),
+    .o_alert_count(alert_count),
+    .o_alert_event(alert_event),
+    .o_throttled  (throttled),
+    .o_throttle_on(throttle_on),
+    .o_raa_rfm    (raa_rfm)
+  );
+
+  // bank and rank timers: CK still to wait, counted from phase 0 of the current cycle
+  logic [1:0] open;
+  logic [1:0][W-1:0] act_wait;
+  logic [1:0][W-1:0] pre_wait;
+  logic [1:0][W-1:0] col_wait;
+  logic [W-1:0] rank_wait;
+
+  function automatic logic [W-1:0] later(logic [W-1:0] now, int phase, int delay);
+    int value = phase + delay - 8;
+    int left = int'(now) > 8 ? int'(now) - 8 : 0;
+    if (value < 0) value = 0;
+    return W'(value > left ? value : left);
+  endfunction
+
+  function automatic logic [W-1:0] less8(logic [W-1:0] now);
+    return now > W'(8) ? now - W'(8) : '0;
+  endfunction
+
+  logic [W-1:0] pre_ready;
+  logic [W-1:0] act_ready;
+  logic any_open;
+  logic col_ok;
+  logic col_wr;
+  logic col_auto;
+  logic row_ok;
+  logic ref_ok;
+  logic maint_pre;
+  logic [W-1:0] maint_wait;
+  logic maint_legal;
+  logic [2:0] maint_phase;
+  logic maint_go;
+
+  always_comb begin
+    any_open  = |open;
+    pre_ready = rank_wait;
+    act_ready = rank_wait;
+    for (int b = 0; b < 2; b++) begin
+      if (open[b] && pre_wait[b] > pre_ready) pre_ready = pre_wait[b];
+      if (act_wait[b] > act_ready) act_ready = act_wait[b];
+    end
+
+    // column slot
+    col_wr   = i_col_kind[0];
+    col_auto = i_col_kind[1];
+    col_ok = rst_n && i_col && open[i_col_bank] && W'(i_col_phase) >= col_wait[i_col_bank] &&
+      W'(i_col_phase) >= rank_wait && !(col_wr ? gate.wr_block[0] : gate.rd_block[0]) &&
+      !(req.req.valid && req.req.drain);
+
+    // maintenance: PREab first while banks are open and the request drains
+    maint_pre = req.req.drain && any_open;
+    maint_wait = maint_pre ? pre_ready : act_ready;
+    maint_legal = req.req.valid && (maint_pre || !any_open) && maint_wait <= W'(7);
+    maint_phase = maint_wait[2:0];
+    maint_go = rst_n && maint_legal && !col_ok;
+
+    // row slot
+    if (i_row_pre) begin
+      row_ok = open[i_row_bank] && W'(i_row_phase) >= pre_wait[i_row_bank] &&
+        W'(i_row_phase) >= rank_wait;
+    end else begin
+      row_ok = !open[i_row_bank] && W'(i_row_phase) >= act_wait[i_row_bank] &&
+        W'(i_row_phase) >= rank_wait && !gate.act_block[0] &&
+        !(req.req.valid && (req.req.drain || req.req.block_act));
+    end
+    row_ok = rst_n && i_row && !maint_go && row_ok;
+
+    // refresh stand-in, only while no PRAC request is presented
+    ref_ok = rst_n && i_ref && !req.req.valid && !any_open && !maint_go && !row_ok &&
+      W'(i_ref_phase) >= act_ready;
+
+    issue = '0;
+    if (col_ok) begin
+      issue[0].cmd.valid = 1'b1;
+      issue[0].cmd.phase = i_col_phase;
+      issue[0].cmd.cmd = col_wr ? (col_auto ? CMD_WRA : CMD_WR) : (col_auto ? CMD_RDA : CMD_RD);
+      issue[0].cmd.bg = BG_W'(i_col_bank);
+    end
+    if (maint_go) begin
+      issue[1].cmd.valid = 1'b1;
+      issue[1].cmd.phase = maint_phase;
+      issue[1].cmd.cmd = maint_pre ? CMD_PREAB : req.req.cmd;
+    end else if (row_ok) begin
+      issue[1].cmd.valid = 1'b1;
+      issue[1].cmd.phase = i_row_phase;
+      issue[1].cmd.cmd = i_row_pre ? CMD_PREPB : CMD_ACT;
+      issue[1].cmd.bg = BG_W'(i_row_bank);
+    end else if (ref_ok) begin
+      issue[1].cmd.valid = 1'b1;
+      issue[1].cmd.phase = i_ref_phase;
+      issue[1].cmd.cmd = CMD_REFAB;
+    end
+  end
+
+  // timer update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open      <= '0;
+      act_wait  <= '0;
+      pre_wait  <= '0;
+      col_wait  <= '0;
+      rank_wait <= '0;
+    end else begin
+      rank_wait <= less8(rank_wait);
+      for (int b = 0; b < 2; b++) begin
+        act_wait[b] <= less8(act_wait[b]);
+        pre_wait[b] <= less8(pre_wait[b]);
+        col_wait[b] <= less8(col_wait[b]);
+      end
+      if (col_ok) begin
+        pre_wait[i_col_bank] <= later(
+            pre_wait[i_col_bank], int'(i_col_phase), col_wr ? CWL + 8 + T_WR : T_RTP
+        );
+        if (col_auto) begin
+          open[i_col_bank] <= 1'b0;
+          act_wait[i_col_bank] <= later(
+              act_wait[i_col_bank], int'(i_col_phase), (col_wr ? CWL + 8 + T_WR : T_RTP) + T_RP
+          );
+        end
+      end
+      if (maint_go && maint_pre) begin
+        open <= '0;
+        for (int b = 0; b < 2; b++) begin
+          if (open[b]) act_wait[b] <= later(act_wait[b], int'(maint_phase), T_RP);
+        end
+      end else if (maint_go) begin
+        rank_wait <= later(rank_wait, int'(maint_phase), T_RFM);
+      end
+      if (row_ok && i_row_pre) begin
+        open[i_row_bank] <= 1'b0;
+        act_wait[i_row_bank] <= later(act_wait[i_row_bank], int'(i_row_phase), T_RP);
+      end else if (row_ok) begin
+        open[i_row_bank] <= 1'b1;
+        act_wait[i_row_bank] <= later(act_wait[i_row_bank], int'(i_row_phase), T_RC);
+        pre_wait[i_row_bank] <= later(pre_wait[i_row_bank], int'(i_row_phase), T_RAS);
+        col_wait[i_row_bank] <= later(col_wait[i_row_bank], int'(i_row_phase), T_RCD);
+      end
+      if (ref_ok) begin
+        rank_wait <= later(rank_wait, int'(i_ref_phase), T_RFC);
+      end
+    end
+  end
+
+  // independent window reference
+  logic alert_q;
+  logic rise_q1;
+  logic rise_q2;
+  logic [2:0] need;
+  logic [1:0] acts;
+  logic first;
+  logic hold;
+  logic [W:0] deadline;
+  logic act_now;
+  logic rfm_now;
+
+  assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
+  assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alert_q  <= 1'b0;
+      rise_q1  <= 1'b0;
+      rise_q2  <= 1'b0;
+      need     <= '0;
+      acts     <= '0;
+      first    <= 1'b0;
+      hold     <= 1'b0;
+      deadline <= '0;
+    end else begin
+      alert_q <= i_alert;
+      rise_q1 <= i_alert && !alert_q;
+      rise_q2 <= rise_q1;
+      if (rise_q1) begin
+        // window opens next cycle (R), after the REFab or RFMab busy time
+        need     <= count;
+        acts     <= '0;
+        first    <= 1'b0;
+        hold     <= need != '0 && (first || rfm_now) && !(rfm_now && need == 3'd1);
+        deadline <= (W+1)'(later(rank_wait, 0, 0)) + (W+1)'(T_ABO);
+        if (maint_go && !maint_pre) begin
+          deadline <= (W+1)'(later(rank_wait, int'(maint_phase), T_RFM)) + (W+1)'(T_ABO);
+        end
+        if (ref_ok) begin
+          deadline <= (W+1)'(later(rank_wait, int'(i_ref_phase), T_RFC)) + (W+1)'(T_ABO);
+        end
+      end else if (need != '0) begin
+        if (act_now && acts != 2'd3) acts <= acts + 2'd1;
+        if (rfm_now) begin
+          need  <= need - 3'd1;
+          first <= 1'b1;
+          if (need == 3'd1) begin
+            first <= 1'b0;
+            hold  <= 1'b0;
+          end
+        end
+        deadline <= deadline > (W+1)'(8) ? deadline - (W+1)'(8) : '0;
+      end
+    end
+  end
+
+  // the window as seen from the issued commands
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_act_limit : assert (!(need != '0 && !first && act_now && acts >= limit));
+      a_no_act_in_sequence : assert (!(need != '0 && (first || hold) && act_now));
+      a_first_rfm_deadline :
+      assert (!(need != '0 && !first && (rfm_now ? {6'd0, issue[1].cmd.phase} > deadline :
+                                                   deadline < (W+1)'(8))));
+      a_obligation_shown : assert (!(need != '0 && !obligation[0]));
+      a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !gate.act_block[0]));
+    end
+  end
+
+endmodule
