@@ -455,7 +455,7 @@ the maintenance request at its first legal phase unless a column command takes t
 that cycle. It asserts that no ACT passes the limit before the first RFMab, that no ACT falls
 inside the RFM sequence, and that the first RFMab is no later than the deadline. The proof is
 bounded at 36 cycles, which follows every Alert raised in the first 16 cycles after reset
-through its whole window. The same rules are concurrent assertions in ``tmc_prac_abo`` and
+to its deadline. The same rules are concurrent assertions in ``tmc_prac_abo`` and
 run in every simulation.
 
 

@@ -54,6 +54,12 @@ module tmc_prac_abo
   logic        [BUSY_W-1:0] busy_nxt;
   logic        [  BUSY_W:0] busy_load;
   logic                     open_nxt;
+  logic signed [LEFT_W-1:0] abo_r;
+  logic signed [LEFT_W-1:0] abo_rfc_r;
+  logic signed [LEFT_W-1:0] abo_rfm_r;
+  logic signed [LEFT_W-1:0] abo_less_r;
+  logic signed [LEFT_W-1:0] start_raw;
+  logic signed [LEFT_W-1:0] start_left;
   logic                     act_block_r;
   logic                     rd_block_r;
   logic                     wr_block_r;
@@ -72,6 +78,33 @@ module tmc_prac_abo
     end else begin
       busy_nxt = busy_r > BUSY_W'(8) ? busy_r - BUSY_W'(8) : '0;
     end
+  end
+
+  // A window opening in this cycle starts at tABO plus the busy time left at phase 0 of the
+  // next cycle. The sums are registered so that the start costs one add and a compare.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abo_r      <= '0;
+      abo_rfc_r  <= '0;
+      abo_rfm_r  <= '0;
+      abo_less_r <= '0;
+    end else begin
+      abo_r      <= LEFT_W'(i_t_abo);
+      abo_rfc_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfc) - LEFT_W'(8);
+      abo_rfm_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfm) - LEFT_W'(8);
+      abo_less_r <= LEFT_W'(i_t_abo) - LEFT_W'(8);
+    end
+  end
+
+  always_comb begin
+    if (i_refab) begin
+      start_raw = LEFT_W'(i_phase) + abo_rfc_r;
+    end else if (i_rfm) begin
+      start_raw = LEFT_W'(i_phase) + abo_rfm_r;
+    end else begin
+      start_raw = LEFT_W'(busy_r) + abo_less_r;
+    end
+    start_left = start_raw > abo_r ? start_raw : abo_r;
   end
 
   // obligation state
@@ -101,7 +134,7 @@ module tmc_prac_abo
       acts_nxt  = '0;
       first_nxt = 1'b0;
       hold_nxt  = need_r != '0 && (first_r || i_rfm) && !(i_rfm && need_r == 3'd1);
-      left_nxt  = LEFT_W'(busy_nxt) + LEFT_W'(i_t_abo);
+      left_nxt  = start_left;
     end
 
     if (i_pwr == PWR_SR) begin

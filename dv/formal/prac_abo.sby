@@ -1,6 +1,5 @@
 # ABO window of tmc_prac at one rank, two banks and a 100 CK window. Bounded proof, depth 36
-# cycles: every Alert raised in the first 16 cycles after reset is followed through its whole
-# window, N RFMab included.
+# cycles: every Alert raised in the first 16 cycles after reset is followed to its deadline.
 [options]
 mode bmc
 depth 36
