@@ -447,6 +447,9 @@ against the schedule formula and across two runs with different traffic.
      - Per-bank counts, ACT blocks at the maximum threshold and RFMab requests
    * - throttle_*
      - Interval decisions, per-port budgets and the throttle-on pulse
+   * - reset_*
+     - Four resets with obligations open and throttling on, no state left over in reset,
+       then a full checked run
 
 ``make formal`` runs every proof in ``dv/formal``. ``prac_abo.sby`` checks ``tmc_prac`` at one
 rank with two banks, a window of 100 CK and small timings, with the ACT limit and the RFM

@@ -551,6 +551,7 @@ module tb_prac;
   int alert_hold;
   int alert_gap;
   int trace_from = -1;
+  bit cut_short;
   int trace_to = -1;
 
   task automatic drive_alert(bit enable);
@@ -634,8 +635,10 @@ module tb_prac;
     end
     @(negedge clk);
     issue = '0;
-    for (int r = 0; r < ranks; r++) begin
-      if (ref_need[r] > 0) fail($sformatf("rank %0d still owes %0d RFMab at the end", r, ref_need[r]));
+    if (!cut_short) begin
+      for (int r = 0; r < ranks; r++) begin
+        if (ref_need[r] > 0) fail($sformatf("rank %0d still owes %0d RFMab at the end", r, ref_need[r]));
+      end
     end
     @(posedge clk);
     #1;
@@ -690,6 +693,28 @@ module tb_prac;
         $display("windows %0d, postponed %0d, inside tRFCsb %0d, reloads %0d, most ACTs %0d, RFMab %0d, REFab %0d, REFsb %0d",
                  windows, postponed, refsb_alerts, reloads, max_acts, refs[0], refs[1], refs[2]);
       end
+    end else if (test_name == "reset") begin
+      // reset in the middle of open obligations, then a clean run from the first cycle
+      pcfg.thr_en = 1;
+      pcfg.thr_interval = 20'd300;
+      pcfg.thr_alerts = 8'd1;
+      pcfg.thr_budget = 12'd4;
+      for (int pass = 0; pass < 4; pass++) begin
+        cut_short = 1;
+        run($urandom_range(300, 2000), 1, 0, start);
+        rst_n = 0;
+        @(negedge clk);
+        @(negedge clk);
+        if (req.req.valid || gate != '0 || obligation != 0 || wake != 0 || alert_count != 0 ||
+            throttled)
+          fail("state left over in reset");
+      end
+      cut_short = 0;
+      windows = 0;
+      first_rfms = 0;
+      run(cycles, 1, 2000, start);
+      if (windows == 0 || first_rfms == 0) fail("no window after the resets");
+      $display("windows after the resets %0d, throttled intervals %0d", windows, thr_intervals_on);
     end else if (test_name == "asleep") begin
       // every rank in self-refresh: Alerts are counted and open nothing
       ranks = 1;
