@@ -281,7 +281,7 @@ port belongs to the integrator, who subtracts it from the programmed window and 
 with the device back-off threshold.
 
 Only the all-bank busy times postpone the window. If a rank is inside tRFC of a REFab or
-inside tRFM of an RFMab at CK ``8R``, its window starts where that busy time ends
+inside tRFM of an RFMab issued before cycle R, its window starts where that busy time ends
 (``S = T_REF + tRFC`` or ``S = T_RFM + tRFM``, with ``T_REF`` and ``T_RFM`` the CK of that
 command). No command can reach the rank before then. A rank inside tRFCsb of a same-bank refresh
 is not postponed: its window and ACT count start at ``8R`` like any other rank.
