@@ -458,8 +458,10 @@ the maintenance request at its first legal phase unless a column command takes t
 that cycle. It asserts that no ACT passes the limit before the first RFMab, that no ACT falls
 inside the RFM sequence, and that the first RFMab is no later than the deadline. The proof is
 bounded at 36 cycles, which follows every Alert raised in the first 16 cycles after reset
-to its deadline. The same rules are concurrent assertions in ``tmc_prac_abo`` and
-run in every simulation.
+to its deadline. It takes about six minutes. With the harness changed to ignore the ACT gate,
+or to hold the maintenance request back on a free input, the proof fails within 24 cycles, so
+the assertions are not vacuous. The same rules are concurrent assertions in ``tmc_prac_abo``
+and run in every simulation.
 
 
 Coverage
