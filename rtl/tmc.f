@@ -37,5 +37,10 @@ rtl/tmc_phy_if.sv
 rtl/tmc_ras_log.sv
 rtl/tmc_ras_scrub.sv
 rtl/tmc_ras.sv
+rtl/tmc_prac_abo.sv
+rtl/tmc_prac_cadence.sv
+rtl/tmc_prac_raa.sv
+rtl/tmc_prac_throttle.sv
+rtl/tmc_prac.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv
