@@ -1,4 +1,5 @@
-// Random command streams against a history-based timing model, and the quiet-time sequence
+// Random command streams against a history-based timing model, the quiet-time sequence and a
+// timing set change
 module tb_timing_engine;
   import tmc_pkg::*;
 
@@ -44,6 +45,7 @@ module tb_timing_engine;
   logic           [ NUM_BANKS-1:0]                 wr_soon;
   logic           [ NUM_BANKS-1:0]                 pre_soon;
   logic           [ MAX_RANKS-1:0]                 quiet;
+  logic                                            settled;
 
   tmc_timing dut (
     .clk        (clk),
@@ -61,7 +63,8 @@ module tb_timing_engine;
     .o_rd_soon  (rd_soon),
     .o_wr_soon  (wr_soon),
     .o_pre_soon (pre_soon),
-    .o_quiet    (quiet)
+    .o_quiet    (quiet),
+    .o_settled  (settled)
   );
 
   initial clk = 1'b0;
@@ -98,7 +101,8 @@ module tb_timing_engine;
   int          e_wr       [NUM_BANKS];
   int          e_pre      [NUM_BANKS];
   int          e_any      [MAX_RANKS];
-  int          e_mrw      [MAX_RANKS];
+  int          e_mode     [MAX_RANKS];
+  int          e_pden     [MAX_RANKS];
   int          e_mrr      [MAX_RANKS];
   int          e_refsbrd  [MAX_RANKS];
   int          e_faw      [MAX_RANKS];
@@ -161,6 +165,8 @@ module tb_timing_engine;
         tim.t_refi        = 14824;
         tim.t_abo         = 684;
         tim.t_alert_quiet = 40;
+        tim.t_rdpden      = 65;
+        tim.t_wrpden      = 177;
       end
       // DDR5-3200 (tCK 0.625 ns), x4 32 Gb with PRAC timings
       "3200": begin
@@ -195,6 +201,8 @@ module tb_timing_engine;
         tim.t_refi        = 6240;
         tim.t_abo         = 288;
         tim.t_alert_quiet = 20;
+        tim.t_rdpden      = 35;
+        tim.t_wrpden      = 81;
       end
       // small random values reach every phase offset and a negative write-to-read gap
       default: begin
@@ -229,6 +237,8 @@ module tb_timing_engine;
         tim.t_refi        = 1000;
         tim.t_abo         = 100;
         tim.t_alert_quiet = TIM_W'(rnd_below(40));
+        tim.t_rdpden      = TIM_W'(rnd_below(60));
+        tim.t_wrpden      = TIM_W'(rnd_below(90));
       end
     endcase
   endtask
@@ -288,11 +298,13 @@ module tb_timing_engine;
         g = imax(g, ccd(tim.t_ccd_l) + ck_of(tim.t_rtrs));
         g = imax(g, ck_of(tim.cl) + 8 + ck_of(tim.t_rtw) + ck_of(tim.t_rtrs));
         g = imax(g, ck_of(tim.t_mrr));
+        g = imax(g, ck_of(tim.t_rdpden));
       end
       CMD_WR, CMD_WRA: begin
         g = imax(g, write_end() + ck_of(tim.t_wr) + ck_of(tim.t_rp) + ck_of(tim.t_alert_quiet));
         g = imax(g, write_end() + ck_of(tim.t_wtr_l) + ck_of(tim.t_wtr_s) + ck_of(tim.t_rtrs));
         g = imax(g, ccd(tim.t_ccd_l_wr) + ck_of(tim.t_rtrs));
+        g = imax(g, ck_of(tim.t_wrpden));
       end
       default: begin
         g = imax(g, ck_of(tim.t_rfc));
@@ -320,7 +332,8 @@ module tb_timing_engine;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       e_any[r]     = NEVER;
-      e_mrw[r]     = NEVER;
+      e_mode[r]    = NEVER;
+      e_pden[r]    = NEVER;
       e_mrr[r]     = NEVER;
       e_refsbrd[r] = NEVER;
       e_faw[r]     = NEVER;
@@ -339,7 +352,7 @@ module tb_timing_engine;
 
       // every command to the rank
       case (x.cmd)
-        CMD_MRW:          e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_mrd));
+        CMD_MRW:          e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_mrw));
         CMD_MRR:          e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_mrr));
         CMD_PDX:          e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_xp));
         CMD_SRX:          e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_xs));
@@ -348,7 +361,11 @@ module tb_timing_engine;
         CMD_RFMAB:        e_any[r] = imax(e_any[r], x.ck + ck_of(tim.t_rfm));
         default:          ;
       endcase
-      if (x.cmd == CMD_MRW) e_mrw[r] = imax(e_mrw[r], x.ck + ck_of(tim.t_mrw));
+      if (x.cmd inside {CMD_MRW, CMD_MPC}) e_mode[r] = imax(e_mode[r], x.ck + ck_of(tim.t_mrd));
+      if (x.cmd inside {CMD_RD, CMD_RDA, CMD_MRR}) begin
+        e_pden[r] = imax(e_pden[r], x.ck + ck_of(tim.t_rdpden));
+      end
+      if (is_write(x.cmd)) e_pden[r] = imax(e_pden[r], x.ck + ck_of(tim.t_wrpden));
       if (x.cmd == CMD_REFSB) e_refsbrd[r] = imax(e_refsbrd[r], x.ck + ck_of(tim.t_refsbrd));
 
       // alert quiet time
@@ -485,7 +502,7 @@ module tb_timing_engine;
       int wr;
       int pre;
       r   = rank_of(b);
-      on  = bank_exists(b);
+      on  = bank_exists(b) && rank_state[r] == RANK_ACTIVE;
       act = imax(imax(e_idle[b], e_act[b]), imax(e_any[r], e_faw[r]));
       rd  = imax(e_rd[b], e_any[r]);
       wr  = imax(e_wr[b], e_any[r]);
@@ -502,36 +519,61 @@ module tb_timing_engine;
 
     for (int r = 0; r < MAX_RANKS; r++) begin
       bit on;
+      bit awake;
       int all_pre;
       int all_idle;
+      int sleep;
       on       = r < num_ranks;
+      awake    = on && rank_state[r] == RANK_ACTIVE;
       all_pre  = e_any[r];
       all_idle = e_any[r];
       for (int b = r * BANKS_OF_RANK; b < (r + 1) * BANKS_OF_RANK; b++) begin
         all_pre  = imax(all_pre, e_pre[b]);
         all_idle = imax(all_idle, e_idle[b]);
       end
-      compare_mask("prea", r, rank_mask[r].prea, mask_from(all_pre, on));
-      compare_mask("refab", r, rank_mask[r].refab, mask_from(all_idle, on));
-      compare_mask("rfm", r, rank_mask[r].rfm, mask_from(all_idle, on));
-      compare_mask("pde", r, rank_mask[r].pde, mask_from(all_idle, on));
-      compare_mask("sre", r, rank_mask[r].sre, mask_from(all_idle, on));
-      compare_mask("mrw", r, rank_mask[r].mrw, mask_from(imax(e_mrw[r], e_any[r]), on));
-      compare_mask("mrr", r, rank_mask[r].mrr, mask_from(imax(e_mrr[r], e_any[r]), on));
-      compare_mask("mpc", r, rank_mask[r].mpc, mask_from(e_any[r], on));
-      compare_mask("pdx", r, rank_mask[r].pdx, mask_from(e_any[r], on));
-      compare_mask("srx", r, rank_mask[r].srx, mask_from(e_any[r], on));
+      sleep = imax(imax(all_idle, e_quiet[r]), e_pden[r]);
+      compare_mask("prea", r, rank_mask[r].prea, mask_from(all_pre, awake));
+      compare_mask("refab", r, rank_mask[r].refab, mask_from(imax(all_idle, e_quiet[r]), awake));
+      compare_mask("rfm", r, rank_mask[r].rfm, mask_from(all_idle, awake));
+      compare_mask("pde", r, rank_mask[r].pde, mask_from(sleep, awake));
+      compare_mask("sre", r, rank_mask[r].sre, mask_from(sleep, awake));
+      compare_mask("mrw", r, rank_mask[r].mrw, mask_from(imax(e_mode[r], e_any[r]), awake));
+      compare_mask("mrr", r, rank_mask[r].mrr,
+                   mask_from(imax(imax(e_mrr[r], e_mode[r]), e_any[r]), awake));
+      compare_mask("mpc", r, rank_mask[r].mpc, mask_from(imax(e_mode[r], e_any[r]), awake));
+      compare_mask("pdx", r, rank_mask[r].pdx,
+                   mask_from(e_any[r], on && rank_state[r] == RANK_POWER_DOWN));
+      compare_mask("srx", r, rank_mask[r].srx,
+                   mask_from(e_any[r], on && rank_state[r] == RANK_SELF_REFRESH));
       for (int a = 0; a < NUM_BAS; a++) begin
         int set_idle;
-        set_idle = imax(e_any[r], e_refsbrd[r]);
+        set_idle = imax(imax(e_any[r], e_refsbrd[r]), e_quiet[r]);
         for (int g = 0; g < NUM_BGS_PER_RANK; g++) begin
           set_idle = imax(set_idle, e_idle[r*BANKS_OF_RANK+g*NUM_BAS+a]);
         end
-        compare_mask("refsb", r * NUM_BAS + a, rank_mask[r].refsb[a], mask_from(set_idle, on));
+        compare_mask("refsb", r * NUM_BAS + a, rank_mask[r].refsb[a], mask_from(set_idle, awake));
       end
       compare_mask("quiet", r, NUM_PHASES'(quiet[r]),
                    NUM_PHASES'(cycle != 0 && 8 * cycle >= e_quiet[r]));
     end
+    compare_mask("settled", 0, NUM_PHASES'(settled),
+                 NUM_PHASES'(cycle != 0 && !spill_prev && 8 * cycle >= latest_constraint()));
+  endfunction
+
+  // the end of the longest constraint still running, over every timer of the engine
+  function automatic int latest_constraint();
+    int latest;
+    latest = NEVER;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      latest = imax(latest, imax(imax(e_idle[b], e_act[b]), imax(e_rd[b], e_wr[b])));
+      latest = imax(latest, e_pre[b]);
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      latest = imax(latest, imax(imax(e_any[r], e_mode[r]), imax(e_mrr[r], e_refsbrd[r])));
+      latest = imax(latest, imax(e_quiet[r], e_pden[r]));
+      foreach (last_acts[r][i]) latest = imax(latest, last_acts[r][i] + ck_of(tim.t_faw));
+    end
+    return latest;
   endfunction
 
   // record the commands of this cycle and age the history
@@ -884,6 +926,41 @@ module tb_timing_engine;
     endcase
   endtask
 
+  // Timing set change: stop issuing, wait for o_settled, switch the set, and keep the slots empty
+  // for the two cycles the reload tables need. Every old constraint has run out, so the model
+  // starts again from an empty history under the new set.
+  localparam int RETIME_PERIOD = 2500;
+
+  int    retime_step;
+  int    retime_hold;
+  int    retime_switches;
+  string retime_set;
+
+  task automatic retime_cycle(int done_cycles);
+    issue = '0;
+    case (retime_step)
+      0: begin
+        random_cycle();
+        if (done_cycles % RETIME_PERIOD == RETIME_PERIOD - 1) retime_step = 1;
+      end
+      1: begin
+        if (settled) begin
+          retime_set = (retime_set == "7600") ? "3200" : (retime_set == "3200") ? "7600" : "small";
+          set_timing(retime_set);
+          hist.delete();
+          for (int r = 0; r < MAX_RANKS; r++) last_acts[r].delete();
+          retime_switches++;
+          retime_hold = 2;
+          retime_step = 2;
+        end
+      end
+      default: begin
+        retime_hold--;
+        if (retime_hold == 0) retime_step = 0;
+      end
+    endcase
+  endtask
+
   // main loop: check in the middle of the cycle, then drive this cycle's commands
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -917,6 +994,10 @@ module tb_timing_engine;
     quiet_rank = num_ranks - 1;
     quiet_step = 0;
     quiet_seen = 0;
+    retime_step = 0;
+    retime_hold = 0;
+    retime_switches = 0;
+    retime_set = tim_name;
     clear_model();
     $display("test %s, timing %s, %0d rank(s), %0d banks, seed %0d", test_name, tim_name,
              num_ranks, num_banks, seed);
@@ -932,6 +1013,8 @@ module tb_timing_engine;
       end else if (test_name == "quiet") begin
         quiet_cycle();
         if (quiet_step == 6) break;
+      end else if (test_name == "retime") begin
+        retime_cycle(done_cycles);
       end else begin
         random_cycle();
       end
@@ -952,6 +1035,7 @@ module tb_timing_engine;
     end
 
     if (test_name == "quiet" && quiet_step != 6) fail("quiet sequence did not complete");
+    if (test_name == "retime" && retime_switches < 2) fail("fewer than two timing set changes");
     if (test_name != "quiet" && (issued.size() < 10 || checks == 0)) fail("too little traffic");
     if (errors != 0) fail($sformatf("%0d mismatches against the model", errors));
     foreach (issued[c]) $display("  %-6s %0d", c.name(), issued[c]);
