@@ -34,5 +34,7 @@ rtl/tmc_ecc_dec.sv
 rtl/tmc_phy_if_wdata.sv
 rtl/tmc_phy_if_rdata.sv
 rtl/tmc_phy_if.sv
+rtl/tmc_init_seq_power.sv
+rtl/tmc_init_seq.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv

@@ -44,7 +44,8 @@ module tmc_subch
   input  logic           [   NUM_UI-1:0]                  i_phy_rdata_valid,
   input  logic                                            i_phy_alert,
   // status
-  output tmc_sc_status_t                                  o_status
+  output tmc_sc_status_t                                  o_status,
+  output logic                                            o_settled
 );
 
   tmc_issue_t      [ NUM_SLOTS-1:0]                 issue;
@@ -196,7 +197,8 @@ module tmc_subch
     .o_rd_soon  (rd_soon),
     .o_wr_soon  (wr_soon),
     .o_pre_soon (pre_soon),
-    .o_quiet    (quiet)
+    .o_quiet    (quiet),
+    .o_settled  (o_settled)
   );
 
   tmc_ecc_enc u_ecc_enc (

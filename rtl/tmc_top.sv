@@ -265,8 +265,14 @@ module tmc_top
     .i_wr_ins_ready  (wr_ins_ready)
   );
 
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the init sequencer once it is instantiated here
+  logic [NUM_SC-1:0] settled;
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar s = 0; s < NUM_SC; s++) begin : g_sc
     tmc_subch u_subch (
+      .o_settled        (settled[s]),
       .clk              (clk),
       .rst_n            (rst_n),
       .i_cfg            (cfg),
