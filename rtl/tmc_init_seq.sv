@@ -129,6 +129,7 @@ module tmc_init_seq
 
   logic           [MAX_RANKS-1:0]                present;
   logic                                          all_quiet;
+  logic                                          auto_busy;
   logic                                          any_obligation;
   logic                                          load;
   target_t                                       load_targets;
@@ -146,6 +147,7 @@ module tmc_init_seq
       .rst_n         (rst_n),
       .i_two_ranks   (i_cfg.two_ranks),
       .i_enable      (state_r == ST_RUN),
+      .i_drain       (state_r == ST_HOLD),
       .i_pd_en       (i_seq_cfg.pd_en),
       .i_pd_idle     (i_seq_cfg.pd_idle),
       .i_sr_req      (i_seq_cfg.sr_req),
@@ -160,8 +162,12 @@ module tmc_init_seq
   end
 
   always_comb begin
+    auto_busy      = 1'b0;
     all_quiet      = 1'b1;
     any_obligation = |i_obligation;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      auto_busy |= auto_req[sc].valid;
+    end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (present[r] && !i_quiet[sc][r]) begin
@@ -223,7 +229,6 @@ module tmc_init_seq
     cmd_nxt        = cmd_r;
     mra_nxt        = mra_r;
     mrd_nxt        = mrd_r;
-    mrr_clear      = 1'b0;
     advance        = 1'b0;
     finish         = 1'b0;
     start_pass     = 1'b0;
@@ -256,7 +261,7 @@ module tmc_init_seq
       ST_HOLD: begin
         if (step_r != STEP_W'(HOLD_CYCLES)) begin
           step_nxt = step_r + 1'b1;
-        end else if (&i_idle) begin
+        end else if (&i_idle && !auto_busy) begin
           pass_nxt   = PASS_PDX;
           start_pass = 1'b1;
         end
@@ -357,7 +362,6 @@ module tmc_init_seq
               CMD_MPC;
             mra_nxt = (fetched.op == SEQ_MPC) ? '0 : fetched.mra;
             mrd_nxt = (fetched.op == SEQ_MRR) ? '0 : fetched.mrd;
-            mrr_clear = fetched.op == SEQ_MRR;
           end
           SEQ_WAIT:  ;
           SEQ_RESET: reset_hold_nxt = fetched.sc_mask;
@@ -423,8 +427,9 @@ module tmc_init_seq
           && i_issue[sc][NUM_SLOTS-1].cmd.cmd == eng_req_r[sc].cmd;
       end
     end
+    mrr_clear = |issued && cmd_r == CMD_MRR;
 
-    todo_nxt = load ? load_targets : todo_r & ~issued;
+    todo_nxt  = load ? load_targets : todo_r & ~issued;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
       eng_req_nxt[sc]       = '0;
@@ -447,12 +452,15 @@ module tmc_init_seq
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t pick;
       logic           sleep_entry;
-      pick        = (state_r == ST_RUN) ? auto_req[sc] : eng_req_r[sc];
+      pick        = (state_r inside {ST_RUN, ST_HOLD}) ? auto_req[sc] : eng_req_r[sc];
       sleep_entry = pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB};
       if (sleep_entry && (|i_obligation[sc] || !i_quiet[sc][pick.rank])) begin
         pick.valid = 1'b0;
       end
       if (pick.cmd == CMD_PDE && (i_rank_pending[sc][pick.rank] || i_wake[sc][pick.rank])) begin
+        pick.valid = 1'b0;
+      end
+      if (state_r == ST_HOLD && !(pick.cmd inside {CMD_PDX, CMD_SRX})) begin
         pick.valid = 1'b0;
       end
       req[sc] = pick;

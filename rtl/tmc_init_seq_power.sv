@@ -3,6 +3,8 @@
 // The state of each rank follows the PDE, PDX, SRE and SRX seen on the slots, whoever asked for
 // them. In normal operation we also keep an idle count per rank and ask for PDE once it reaches
 // the programmed idle time, for PDX when the rank is needed, and for SRE or SRX as software asks.
+// While the queues drain for a quiesce we only wake ranks, including a rank in self-refresh that
+// still has queued requests, so that the drain always ends.
 module tmc_init_seq_power
   import tmc_pkg::*;
 (
@@ -10,6 +12,7 @@ module tmc_init_seq_power
   input  logic                           rst_n,
   input  logic                           i_two_ranks,
   input  logic                           i_enable,
+  input  logic                           i_drain,
   input  logic                           i_pd_en,
   input  logic           [         15:0] i_pd_idle,
   input  logic           [MAX_RANKS-1:0] i_sr_req,
@@ -72,8 +75,8 @@ module tmc_init_seq_power
     for (int r = 0; r < MAX_RANKS; r++) begin
       want_exit[r] = present[r] && ((pwr_nxt[r] == PWR_PD
         && (i_rank_pending[r] || i_wake[r] || i_sr_req[r]))
-        || (pwr_nxt[r] == PWR_SR && !i_sr_req[r]));
-      want_sre[r] = present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r] && !(|i_obligation)
+        || (pwr_nxt[r] == PWR_SR && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
+      want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r] && !(|i_obligation)
         && i_quiet[r];
       want_pde[r] = pwr_nxt[r] == PWR_AWAKE && idle_now[r] && idle_r[r] >= i_pd_idle;
     end
@@ -104,7 +107,7 @@ module tmc_init_seq_power
       end
     end
     req_nxt.drain = req_nxt.cmd inside {CMD_PDE, CMD_SRE};
-    if (!i_enable) begin
+    if (!i_enable && !i_drain) begin
       req_nxt = '0;
     end
   end

@@ -1,0 +1,1154 @@
+// Unit testbench of the init and power sequencer, with a cycle model of both issue stages
+module tb_init_seq;
+  import tmc_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int NEVER = -(1 << 30);
+  localparam int MRR_LATENCY = 6;
+  localparam int OBLIGATION_LIMIT = 40;
+  localparam int WAKE_LIMIT = 12;
+  localparam int COPY_QUIET_CYCLES = 4;
+  localparam int MAX_ERRORS = 20;
+
+  typedef enum int {
+    SEQ_NONE,
+    SEQ_COLD,
+    SEQ_SPEED,
+    SEQ_APPLY
+  } seq_kind_e;
+
+  // one expected program command
+  typedef struct {
+    int       instr;
+    tmc_cmd_e cmd;
+    int       rank;
+    int       mra;
+    int       mrd;
+  } expect_t;
+
+  logic                                                  clk;
+  logic                                                  rst_n;
+  tmc_cfg_t                                              cfg;
+  tmc_timing_t                                           tim;
+  tmc_seq_cfg_t                                          seq_cfg;
+  tmc_seq_instr_t  [SEQ_DEPTH-1:0]                       prog;
+  tmc_issue_t      [   NUM_SC-1:0][NUM_SLOTS-1:0]        issue;
+  tmc_maint_req_t  [   NUM_SC-1:0]                       seq_maint;
+  logic            [   NUM_SC-1:0]                       seq_own;
+  logic            [   NUM_SC-1:0]                       seq_ack;
+  tmc_pwr_e        [   NUM_SC-1:0][MAX_RANKS-1:0]        pwr_out;
+  logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        wake;
+  logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        pending;
+  logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        obligation;
+  logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        quiet;
+  logic            [   NUM_SC-1:0]                       idle;
+  logic            [   NUM_SC-1:0]                       settled;
+  logic            [   NUM_SC-1:0]                       mrr_valid;
+  logic            [   NUM_SC-1:0][     MR_W-1:0]        mrr_data;
+  logic                                                  host_hold;
+  logic                                                  tim_copy;
+  logic            [   NUM_SC-1:0]                       clk_chg_req;
+  logic            [   NUM_SC-1:0]                       clk_chg_ack;
+  logic            [   NUM_SC-1:0]                       dram_reset_n_hold;
+  tmc_seq_status_t                                       status;
+
+  tmc_init_seq dut (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .i_cfg              (cfg),
+    .i_tim              (tim),
+    .i_seq_cfg          (seq_cfg),
+    .i_prog             (prog),
+    .i_issue            (issue),
+    .o_seq_maint        (seq_maint),
+    .o_seq_own          (seq_own),
+    .i_seq_maint_ack    (seq_ack),
+    .o_pwr              (pwr_out),
+    .i_wake             (wake),
+    .i_rank_pending     (pending),
+    .i_obligation       (obligation),
+    .i_quiet            (quiet),
+    .i_idle             (idle),
+    .i_settled          (settled),
+    .i_mrr_valid        (mrr_valid),
+    .i_mrr_data         (mrr_data),
+    .o_host_hold        (host_hold),
+    .o_tim_copy         (tim_copy),
+    .o_phy_clk_chg_req  (clk_chg_req),
+    .i_phy_clk_chg_ack  (clk_chg_ack),
+    .o_dram_reset_n_hold(dram_reset_n_hold),
+    .o_status           (status)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // knobs
+  string       test_name;
+  int          num_ranks;
+  int          num_cycles;
+  int unsigned seed;
+  int          traffic_pct;
+  int          alert_permil;
+  int          refresh_permil;
+
+  // cycle timings of the model, in controller cycles
+  int          t_mrw;
+  int          t_mrd;
+  int          t_mrr;
+  int          t_xp;
+  int          t_xs;
+  int          t_cpded;
+  int          t_rfc;
+  int          t_rfm;
+  int          t_rp;
+  int          t_ras;
+  int          t_quiet;
+  int          t_pden;
+
+  // model state per subchannel and rank
+  int          cycle;
+  int          errors;
+  tmc_pwr_e    pwr_m         [NUM_SC] [MAX_RANKS];
+  bit          open_m        [NUM_SC] [MAX_RANKS];
+  bit          act_done      [NUM_SC] [MAX_RANKS];
+  int          entries       [NUM_SC] [MAX_RANKS];
+  int          any_until     [NUM_SC] [MAX_RANKS];
+  int          mode_until    [NUM_SC] [MAX_RANKS];
+  int          idle_until    [NUM_SC] [MAX_RANKS];
+  int          prea_until    [NUM_SC] [MAX_RANKS];
+  int          quiet_until   [NUM_SC] [MAX_RANKS];
+  int          pden_until    [NUM_SC] [MAX_RANKS];
+  int          settle_until  [NUM_SC];
+  int          obligation_at [NUM_SC] [MAX_RANKS];
+  bit          refresh_want  [NUM_SC] [MAX_RANKS];
+  int          idle_run      [NUM_SC] [MAX_RANKS];
+  int          sleep_want_at [NUM_SC] [MAX_RANKS];
+  int          wake_want_at  [NUM_SC] [MAX_RANKS];
+  int          wake_last_at  [NUM_SC] [MAX_RANKS];
+  logic        [MR_W-1:0] mode_reg[NUM_SC][MAX_RANKS][256];
+  int          mrr_due       [NUM_SC] [$];
+  logic        [MR_W-1:0] mrr_value[NUM_SC][$];
+  logic        [MR_W-1:0] mrr_last  [NUM_SC];
+  bit          mrr_seen;
+  int          ack_delay     [NUM_SC];
+  int          last_cmd_cycle;
+
+  // sequence tracking
+  seq_kind_e   seq_kind;
+  int          seq_start;
+  bit          first_done;
+  int          done_events;
+  int          sequences_done;
+  expect_t     expect_q      [NUM_SC] [$];
+  int          instr_left    [SEQ_DEPTH];
+  int          wait_gap      [SEQ_DEPTH];
+  int          prog_done;
+  int          pre_count;
+  int          ref_count;
+  int          sre_count;
+  int          srx_count;
+  int          pdx_count;
+  int          awake_targets;
+  int          present_count;
+  bit          clock_phase_seen;
+  bit          acked         [NUM_SC];
+  int          copy_cycle;
+  int          copies;
+  int          reset_low     [NUM_SC];
+  int          reset_expect  [NUM_SC] [$];
+  int          counts        [tmc_cmd_e];
+
+  function automatic int unsigned rnd();
+    seed = seed ^ (seed << 13);
+    seed = seed ^ (seed >> 17);
+    seed = seed ^ (seed << 5);
+    return seed;
+  endfunction
+
+  function automatic int rnd_below(int n);
+    return int'(rnd() % n);
+  endfunction
+
+  function automatic int imax(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic void error(string msg);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("cycle %0d: %s", cycle, msg);
+    if (errors > MAX_ERRORS) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic bit present(int r);
+    return r < num_ranks;
+  endfunction
+
+  // programs
+  function automatic tmc_seq_instr_t instr(tmc_seq_op_e op, int scs, int ranks, int mra, int mrd,
+                                           int wait_cycles);
+    tmc_seq_instr_t i;
+    i.op          = op;
+    i.sc_mask     = NUM_SC'(scs);
+    i.rank_mask   = MAX_RANKS'(ranks);
+    i.mra         = MR_W'(mra);
+    i.mrd         = MR_W'(mrd);
+    i.wait_cycles = 20'(wait_cycles);
+    return i;
+  endfunction
+
+
+  localparam int COLD_ENTRY = 2;
+  localparam int SPEED_ENTRY = 40;
+
+  // Cold start: DRAM reset, a wait, MRWs, ZQ calibration start and latch, MRRs. The entries
+  // before it must never run. Speed change: an MRW, a wait and an MRR.
+  task automatic load_fixed_programs();
+    prog = '0;
+    for (int i = 0; i < SEQ_DEPTH; i++) prog[i] = instr(SEQ_MRW, 3, 3, 8'hEE, 8'hEE, 0);
+    prog[2]  = instr(SEQ_RESET, 3, 0, 0, 0, 5);
+    prog[3]  = instr(SEQ_WAIT, 0, 0, 0, 0, 8);
+    prog[4]  = instr(SEQ_MRW, 3, 3, 8'h10, 8'hA1, 0);
+    prog[5]  = instr(SEQ_MRW, 1, 1, 8'h11, 8'hB2, 0);
+    prog[6]  = instr(SEQ_MPC, 3, 3, 8'h55, 8'h05, 0);
+    prog[7]  = instr(SEQ_WAIT, 0, 0, 0, 0, 30);
+    prog[8]  = instr(SEQ_MPC, 3, 3, 0, 8'h04, 0);
+    prog[9]  = instr(SEQ_MRR, 2, 2, 8'h10, 8'h77, 0);
+    prog[10] = instr(SEQ_MRR, 3, 1, 8'h11, 0, 0);
+    prog[11] = instr(SEQ_END, 0, 0, 0, 0, 0);
+    prog[40] = instr(SEQ_MRW, 3, 3, 8'h20, 8'h33, 0);
+    prog[41] = instr(SEQ_WAIT, 0, 0, 0, 0, 4);
+    prog[42] = instr(SEQ_MRR, 3, 1, 8'h20, 0, 0);
+    prog[43] = instr(SEQ_END, 0, 0, 0, 0, 0);
+  endtask
+
+  // random instructions from the cold entry, ending at a random END or at the last entry
+  task automatic load_random_program(bit full);
+    int last;
+    load_fixed_programs();
+    last = full ? SEQ_DEPTH - 1 : COLD_ENTRY + 6 + rnd_below(20);
+    for (int i = COLD_ENTRY; i <= last; i++) begin
+      int kind;
+      kind = rnd_below(10);
+      if (kind < 4) begin
+        prog[i] = instr(SEQ_MRW, rnd_below(4), rnd_below(4), rnd_below(256), rnd_below(256), 0);
+      end else if (kind < 5) begin
+        prog[i] = instr(SEQ_MRR, rnd_below(4), rnd_below(4), rnd_below(256), 0, 0);
+      end else if (kind < 7) begin
+        prog[i] = instr(SEQ_MPC, rnd_below(4), rnd_below(4), 0, rnd_below(256), 0);
+      end else if (kind < 9) begin
+        prog[i] = instr(SEQ_WAIT, 0, 0, 0, 0, rnd_below(12));
+      end else begin
+        prog[i] = instr(SEQ_RESET, rnd_below(4), 0, 0, 0, rnd_below(6));
+      end
+    end
+    if (!full) prog[last+1] = instr(SEQ_END, 0, 0, 0, 0, 0);
+  endtask
+
+  // expected commands of a program run, from the instruction semantics
+  function automatic void expect_program(int entry);
+    for (int pc = entry; pc < SEQ_DEPTH; pc++) begin
+      tmc_seq_instr_t i;
+      i = prog[pc];
+      if (i.op == SEQ_END || int'(i.op) > int'(SEQ_RESET)) break;
+      if (i.op == SEQ_WAIT) wait_gap[pc] = int'(i.wait_cycles);
+      if (i.op == SEQ_RESET) begin
+        wait_gap[pc] = int'(i.wait_cycles);
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          if (i.sc_mask[sc]) reset_expect[sc].push_back(int'(i.wait_cycles));
+        end
+      end
+      if (i.op inside {SEQ_MRW, SEQ_MRR, SEQ_MPC}) begin
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          for (int r = 0; r < MAX_RANKS; r++) begin
+            expect_t e;
+            if (!i.sc_mask[sc] || !i.rank_mask[r] || !present(r)) continue;
+            e.instr = pc;
+            e.cmd   = (i.op == SEQ_MRW) ? CMD_MRW : (i.op == SEQ_MRR) ? CMD_MRR : CMD_MPC;
+            e.rank  = r;
+            e.mra   = (i.op == SEQ_MPC) ? 0 : int'(i.mra);
+            e.mrd   = (i.op == SEQ_MRR) ? 0 : int'(i.mrd);
+            expect_q[sc].push_back(e);
+            instr_left[pc]++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void clear_tracking();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      expect_q[sc].delete();
+      reset_expect[sc].delete();
+      reset_low[sc] = 0;
+    end
+    for (int i = 0; i < SEQ_DEPTH; i++) begin
+      instr_left[i] = 0;
+      wait_gap[i]   = 0;
+    end
+    pre_count        = 0;
+    ref_count        = 0;
+    sre_count        = 0;
+    srx_count        = 0;
+    pdx_count        = 0;
+    awake_targets    = -1;
+    clock_phase_seen = 1'b0;
+    copies           = 0;
+    prog_done        = -1;
+    last_cmd_cycle   = NEVER;
+    for (int sc = 0; sc < NUM_SC; sc++) acked[sc] = 1'b0;
+  endfunction
+
+  function automatic void clear_model();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        pwr_m[sc][r]         = PWR_AWAKE;
+        open_m[sc][r]        = 1'b0;
+        entries[sc][r]       = 0;
+        any_until[sc][r]     = NEVER;
+        mode_until[sc][r]    = NEVER;
+        idle_until[sc][r]    = NEVER;
+        prea_until[sc][r]    = NEVER;
+        quiet_until[sc][r]   = NEVER;
+        pden_until[sc][r]    = NEVER;
+        obligation_at[sc][r] = NEVER;
+        refresh_want[sc][r]  = 1'b0;
+        idle_run[sc][r]      = 0;
+        sleep_want_at[sc][r] = NEVER;
+        wake_want_at[sc][r]  = NEVER;
+        wake_last_at[sc][r]  = NEVER;
+        for (int a = 0; a < 256; a++) mode_reg[sc][r][a] = MR_W'(a ^ (sc * 16 + r * 4 + 1));
+      end
+      settle_until[sc] = NEVER;
+      mrr_due[sc].delete();
+      mrr_value[sc].delete();
+      mrr_last[sc] = '0;
+      ack_delay[sc] = 0;
+    end
+    mrr_seen   = 1'b0;
+    seq_kind   = SEQ_NONE;
+    first_done = 1'b0;
+    copy_cycle = NEVER;
+    clear_tracking();
+  endfunction
+
+  // issue-stage and timing model
+  function automatic bit rank_quiet(int sc, int r);
+    return cycle >= quiet_until[sc][r];
+  endfunction
+
+  function automatic bit legal(int sc, int r, tmc_cmd_e c);
+    bit awake;
+    bit base;
+    awake = pwr_m[sc][r] == PWR_AWAKE;
+    base  = cycle >= any_until[sc][r];
+    case (c)
+      CMD_PDX:          return pwr_m[sc][r] == PWR_PD && base;
+      CMD_SRX:          return pwr_m[sc][r] == PWR_SR && base;
+      CMD_PREAB:        return awake && base && cycle >= prea_until[sc][r];
+      CMD_REFAB:
+      return awake && base && !open_m[sc][r] && cycle >= idle_until[sc][r] && rank_quiet(sc, r);
+      CMD_RFMAB:        return awake && base && !open_m[sc][r] && cycle >= idle_until[sc][r];
+      CMD_PDE, CMD_SRE:
+      return awake && base && !open_m[sc][r] && cycle >= idle_until[sc][r] && rank_quiet(sc, r)
+        && cycle >= pden_until[sc][r];
+      CMD_MRW, CMD_MPC: return awake && base && !open_m[sc][r] && cycle >= mode_until[sc][r];
+      CMD_MRR:          return awake && base && cycle >= mode_until[sc][r];
+      CMD_ACT:          return awake && base && cycle >= idle_until[sc][r];
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void settle(int sc, int limit);
+    settle_until[sc] = imax(settle_until[sc], limit);
+  endfunction
+
+  // state changes of one issued command
+  function automatic void apply(int sc, tmc_phy_cmd_t c);
+    int r;
+    r = int'(c.rank);
+    case (c.cmd)
+      CMD_ACT: begin
+        open_m[sc][r]      = 1'b1;
+        prea_until[sc][r]  = cycle + t_ras;
+        quiet_until[sc][r] = cycle + t_quiet;
+        settle(sc, imax(prea_until[sc][r], quiet_until[sc][r]));
+      end
+      CMD_RD, CMD_WR: begin
+        pden_until[sc][r] = cycle + t_pden;
+        settle(sc, pden_until[sc][r]);
+      end
+      CMD_PREAB: begin
+        open_m[sc][r]      = 1'b0;
+        idle_until[sc][r]  = cycle + t_rp;
+        quiet_until[sc][r] = cycle + t_quiet;
+        settle(sc, imax(idle_until[sc][r], quiet_until[sc][r]));
+      end
+      CMD_REFAB, CMD_RFMAB: begin
+        any_until[sc][r] = cycle + ((c.cmd == CMD_REFAB) ? t_rfc : t_rfm);
+        settle(sc, any_until[sc][r]);
+      end
+      CMD_MRW: begin
+        any_until[sc][r]  = cycle + t_mrw;
+        mode_until[sc][r] = cycle + t_mrd;
+        mode_reg[sc][r][c.mra] = c.mrd;
+        settle(sc, imax(any_until[sc][r], mode_until[sc][r]));
+      end
+      CMD_MPC: begin
+        mode_until[sc][r] = cycle + t_mrd;
+        settle(sc, mode_until[sc][r]);
+      end
+      CMD_MRR: begin
+        any_until[sc][r] = cycle + t_mrr;
+        mrr_due[sc].push_back(cycle + MRR_LATENCY);
+        mrr_value[sc].push_back(mode_reg[sc][r][c.mra]);
+        settle(sc, any_until[sc][r]);
+      end
+      CMD_PDE, CMD_SRE: begin
+        pwr_m[sc][r]     = (c.cmd == CMD_PDE) ? PWR_PD : PWR_SR;
+        any_until[sc][r] = cycle + t_cpded;
+        settle(sc, any_until[sc][r]);
+        if (c.cmd == CMD_SRE) refresh_want[sc][r] = 1'b0;
+      end
+      CMD_PDX, CMD_SRX: begin
+        pwr_m[sc][r]     = PWR_AWAKE;
+        any_until[sc][r] = cycle + ((c.cmd == CMD_PDX) ? t_xp : t_xs);
+        settle(sc, any_until[sc][r]);
+      end
+      default: ;
+    endcase
+    if (c.cmd == CMD_RFMAB) obligation_at[sc][r] = NEVER;
+    if (c.cmd == CMD_REFAB) refresh_want[sc][r] = 1'b0;
+    if (counts.exists(c.cmd)) counts[c.cmd]++;
+    else counts[c.cmd] = 1;
+  endfunction
+
+  function automatic tmc_phy_cmd_t make_cmd(tmc_cmd_e c, int r, int mra, int mrd);
+    tmc_phy_cmd_t x;
+    x       = '0;
+    x.valid = 1'b1;
+    x.cmd   = c;
+    x.rank  = RANK_W'(r);
+    x.mra   = MR_W'(mra);
+    x.mrd   = MR_W'(mrd);
+    x.phase = PHASE_W'(rnd_below(NUM_PHASES));
+    return x;
+  endfunction
+
+  // a maintenance request as the issue stage treats it: PREab first for a drain of an open rank
+  function automatic tmc_phy_cmd_t try_maint(int sc, tmc_maint_req_t q);
+    tmc_phy_cmd_t none;
+    int           r;
+    none = '0;
+    r    = int'(q.rank);
+    if (!q.valid) return none;
+    if (q.drain && open_m[sc][r] && pwr_m[sc][r] == PWR_AWAKE) begin
+      if (legal(sc, r, CMD_PREAB)) return make_cmd(CMD_PREAB, r, 0, 0);
+      return none;
+    end
+    if (legal(sc, r, q.cmd)) return make_cmd(q.cmd, r, int'(q.mra), int'(q.mrd));
+    return none;
+  endfunction
+
+  function automatic tmc_maint_req_t stub_request(int sc);
+    tmc_maint_req_t q;
+    q = '0;
+    if (seq_own[sc]) return q;
+    for (int r = 0; r < num_ranks && !q.valid; r++) begin
+      if (obligation_at[sc][r] != NEVER && pwr_m[sc][r] == PWR_AWAKE) begin
+        q.valid = 1'b1;
+        q.cmd   = CMD_RFMAB;
+        q.rank  = RANK_W'(r);
+        q.drain = 1'b1;
+      end
+    end
+    for (int r = 0; r < num_ranks && !q.valid; r++) begin
+      if (refresh_want[sc][r] && pwr_m[sc][r] == PWR_AWAKE) begin
+        q.valid = 1'b1;
+        q.cmd   = CMD_REFAB;
+        q.rank  = RANK_W'(r);
+        q.drain = 1'b1;
+      end
+    end
+    return q;
+  endfunction
+
+  // test scenario knobs
+  bit          pd_on;
+  bit          trace;
+  int          pd_idle;
+  bit          sr_toggle;
+  int          pulse_cycle[$];
+  seq_kind_e   pulse_kind[$];
+  int          reset_at;
+  bit          reset_in_prog;
+  bit          prev_hold;
+  logic [NUM_SC-1:0] prev_req;
+  logic [NUM_SC-1:0] prev_ack;
+  logic [NUM_SC-1:0] prev_reset_hold;
+  logic [MR_W-1:0] mrr_shown[NUM_SC];
+  bit          mrr_returned;
+  bit          mrr_valid_m;
+  int          last_instr;
+  int          sequences_started;
+  tmc_phy_cmd_t slot_cmd[NUM_SC][NUM_SLOTS];
+  bit          slot_seq[NUM_SC];
+
+  function automatic bit sc_obligation(int sc);
+    for (int r = 0; r < MAX_RANKS; r++) if (obligation_at[sc][r] != NEVER) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_obligation();
+    for (int sc = 0; sc < NUM_SC; sc++) if (sc_obligation(sc)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit model_idle();
+    for (int sc = 0; sc < NUM_SC; sc++)
+    for (int r = 0; r < MAX_RANKS; r++) if (entries[sc][r] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit all_asleep();
+    for (int sc = 0; sc < NUM_SC; sc++)
+    for (int r = 0; r < num_ranks; r++) if (pwr_m[sc][r] != PWR_SR) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int count_not_sr();
+    int n;
+    n = 0;
+    for (int sc = 0; sc < NUM_SC; sc++)
+    for (int r = 0; r < num_ranks; r++) if (pwr_m[sc][r] != PWR_SR) n++;
+    return n;
+  endfunction
+
+  // start a sequence by its command pulse
+  function automatic void start_sequence(seq_kind_e kind);
+    clear_tracking();
+    seq_kind  = kind;
+    seq_start = cycle;
+    sequences_started++;
+    seq_cfg.cold_start   = kind == SEQ_COLD;
+    seq_cfg.speed_change = kind == SEQ_SPEED;
+    seq_cfg.shadow_apply = kind == SEQ_APPLY;
+    if (kind == SEQ_COLD) begin
+      expect_program(COLD_ENTRY);
+      last_instr = COLD_ENTRY - 1;
+    end
+    if (kind == SEQ_SPEED) begin
+      expect_program(SPEED_ENTRY);
+      last_instr = SPEED_ENTRY - 1;
+    end
+    last_cmd_cycle = cycle;
+  endfunction
+
+  function automatic void end_sequence();
+    int all;
+    all = NUM_SC * num_ranks;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (expect_q[sc].size() != 0) begin
+        error($sformatf("sequence ended with %0d program commands of subchannel %0d missing",
+                        expect_q[sc].size(), sc));
+      end
+      if (reset_expect[sc].size() != 0) error("sequence ended with a DRAM reset missing");
+    end
+    case (seq_kind)
+      SEQ_COLD: begin
+        if (first_done && pre_count != all) error($sformatf("cold restart: %0d PREab", pre_count));
+      end
+      SEQ_SPEED: begin
+        if (pre_count != targets() || ref_count != targets() || sre_count != targets()) begin
+          error($sformatf("speed change: %0d PREab, %0d REFab, %0d SRE for %0d ranks", pre_count,
+                          ref_count, sre_count, awake_targets));
+        end
+        if (srx_count != all) error($sformatf("speed change: %0d SRX", srx_count));
+        if (copies != 1 || !acked[0] || !acked[1]) error("speed change: copy or clock handshake");
+      end
+      SEQ_APPLY: begin
+        if (copies != 1) error("shadow apply without exactly one copy");
+        if (pre_count != targets()) error($sformatf("shadow apply: %0d PREab", pre_count));
+      end
+      default: error("sequence end with no sequence started");
+    endcase
+    seq_kind   = SEQ_NONE;
+    first_done = 1'b1;
+    sequences_done++;
+  endfunction
+
+  // registered outputs and status, before this cycle's commands
+  function automatic void check_outputs();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (pwr_out[sc][r] !== pwr_m[sc][r]) begin
+          error($sformatf("o_pwr[%0d][%0d] is %s, commands say %s", sc, r, pwr_out[sc][r].name(),
+                          pwr_m[sc][r].name()));
+        end
+        if (status.pwr[sc][r] !== 2'(pwr_m[sc][r])) error("status power state");
+      end
+    end
+    if (prev_hold && !host_hold) end_sequence();
+    if (!first_done && (seq_own !== '1 || host_hold !== 1'b1)) begin
+      error("slots or host ports released before the first cold start ended");
+    end
+    if (first_done && status.busy !== host_hold) error("busy differs from the host hold");
+    if (status.init_done !== first_done) begin
+      error("init_done does not follow the end of the first cold start");
+    end
+    if (status.done_event !== (prev_hold && !host_hold)) error("done event");
+    if (host_hold && !prev_hold && seq_kind == SEQ_NONE) error("host hold without a sequence");
+    if (seq_kind != SEQ_NONE && first_done && cycle == seq_start + 1 && !host_hold) begin
+      error("command pulse ignored in normal operation");
+    end
+
+    // timing set copy
+    if (tim_copy) begin
+      if (!(seq_kind inside {SEQ_SPEED, SEQ_APPLY})) error("copy outside a speed change or apply");
+      if (seq_own !== '1 || !host_hold) error("copy while the slots are not owned");
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        if (cycle < settle_until[sc]) error($sformatf("copy with subchannel %0d not settled", sc));
+      end
+      if (seq_kind == SEQ_SPEED && !(acked[0] && acked[1] && all_asleep())) begin
+        error("copy before the clock change was acknowledged");
+      end
+      copies++;
+      copy_cycle = cycle;
+    end
+
+    // clock-change handshake
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (clk_chg_req[sc] && !prev_req[sc]) begin
+        if (seq_kind != SEQ_SPEED || acked[sc]) error("clock-change request outside its step");
+        if (!all_asleep() || any_obligation() || sre_count != targets()) begin
+          error("clock-change request before every rank is in self-refresh");
+        end
+        clock_phase_seen = 1'b1;
+      end
+      if (prev_req[sc] && !prev_ack[sc] && !clk_chg_req[sc]) error("request dropped before ack");
+      if (prev_req[sc] && prev_ack[sc]) begin
+        if (clk_chg_req[sc]) error("request held after its acknowledge");
+        acked[sc] = 1'b1;
+      end
+    end
+
+    // DRAM reset from the program
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (!dram_reset_n_hold[sc]) begin
+        reset_low[sc]++;
+        if (reset_expect[sc].size() == 0) error("DRAM reset held with no RESET instruction");
+      end else if (!prev_reset_hold[sc] && reset_expect[sc].size() != 0) begin
+        int n;
+        n = reset_expect[sc].pop_front();
+        if (reset_low[sc] < n || reset_low[sc] > n + 2) begin
+          error($sformatf("DRAM reset of subchannel %0d held %0d cycles for a wait of %0d", sc,
+                          reset_low[sc], n));
+        end
+        reset_low[sc] = 0;
+      end
+    end
+
+    // MRR capture
+    if (status.mrr_valid !== mrr_valid_m) error("mrr_valid differs from the MRR returns");
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (status.mrr_data[sc] !== mrr_shown[sc]) begin
+        error($sformatf("mrr_data[%0d] is %h, expected %h", sc, status.mrr_data[sc],
+                        mrr_shown[sc]));
+      end
+    end
+  endfunction
+
+  // a program command from the sequencer
+  function automatic void check_program_cmd(int sc, tmc_phy_cmd_t c);
+    expect_t e;
+    int      gap;
+    if (expect_q[sc].size() == 0) begin
+      error($sformatf("unexpected %s on subchannel %0d", c.cmd.name(), sc));
+      return;
+    end
+    e = expect_q[sc].pop_front();
+    if (c.cmd != e.cmd || int'(c.rank) != e.rank || int'(c.mra) != e.mra
+        || int'(c.mrd) != e.mrd) begin
+      error($sformatf("subchannel %0d: %s rank %0d %h %h, program entry %0d says %s rank %0d %h %h",
+                      sc, c.cmd.name(), c.rank, c.mra, c.mrd, e.instr, e.cmd.name(), e.rank,
+                      e.mra, e.mrd));
+    end
+    for (int k = 0; k < e.instr; k++) begin
+      if (instr_left[k] != 0) error($sformatf("entry %0d started before entry %0d ended", e.instr, k));
+    end
+    gap = 0;
+    for (int k = last_instr + 1; k < e.instr; k++) gap += wait_gap[k];
+    if (cycle - last_cmd_cycle < gap) begin
+      error($sformatf("entry %0d issued %0d cycles after the last command, waits need %0d",
+                      e.instr, cycle - last_cmd_cycle, gap));
+    end
+    if (seq_kind == SEQ_SPEED && (copies != 1 || srx_count != NUM_SC * num_ranks)) begin
+      error("speed-change program before every rank left self-refresh");
+    end
+    if (seq_kind == SEQ_COLD && first_done && pre_count != NUM_SC * num_ranks) begin
+      error("cold restart program before every rank was precharged");
+    end
+    instr_left[e.instr]--;
+    if (e.instr != last_instr) begin
+      last_instr     = e.instr;
+      last_cmd_cycle = cycle;
+    end else begin
+      last_cmd_cycle = cycle;
+    end
+  endfunction
+
+  function automatic int targets();
+    return (awake_targets < 0) ? 0 : awake_targets;
+  endfunction
+
+  // a quiesce command from the sequencer; while the queues drain only needed ranks are woken
+  function automatic void check_quiesce_cmd(int sc, tmc_phy_cmd_t c);
+    int r;
+    r = int'(c.rank);
+    if (pre_count + ref_count + sre_count + srx_count + pdx_count == 0 && !model_idle()) begin
+      if (!(c.cmd == CMD_PDX && (pending[sc][r] || wake[sc][r])
+            || c.cmd == CMD_SRX && pending[sc][r])) begin
+        error($sformatf("%s before the queues drained", c.cmd.name()));
+      end
+      return;
+    end
+    if (c.cmd == CMD_PREAB && awake_targets < 0) awake_targets = count_not_sr();
+    case (c.cmd)
+      CMD_PDX: begin
+        if (pre_count != 0) error("PDX after the precharge step");
+        pdx_count++;
+      end
+      CMD_SRX: begin
+        if (seq_kind == SEQ_SPEED ? copies != 1 : (seq_kind != SEQ_COLD || pre_count != 0)) begin
+          error("SRX out of order");
+        end
+        srx_count++;
+      end
+      CMD_PREAB: begin
+        if (ref_count != 0 || sre_count != 0 || seq_kind == SEQ_NONE) error("PREab out of order");
+        pre_count++;
+      end
+      CMD_REFAB: begin
+        if (seq_kind != SEQ_SPEED || pre_count != targets()) error("REFab out of order");
+        ref_count++;
+      end
+      CMD_SRE: begin
+        if (seq_kind != SEQ_SPEED || ref_count != targets()) error("SRE out of order");
+        if (sc_obligation(sc) || !rank_quiet(sc, int'(c.rank))) error("SRE under an obligation");
+        sre_count++;
+      end
+      default: error($sformatf("%s from the sequencer while quiescing", c.cmd.name()));
+    endcase
+  endfunction
+
+  // an automatic power command in normal operation
+  function automatic void check_power_cmd(int sc, tmc_phy_cmd_t c);
+    int r;
+    r = int'(c.rank);
+    case (c.cmd)
+      CMD_PDE: begin
+        if (!pd_on || seq_cfg.sr_req[r] || pending[sc][r] || wake[sc][r] || sc_obligation(sc)
+            || !rank_quiet(sc, r)) begin
+          error($sformatf("PDE to %0d.%0d while the rank is not idle", sc, r));
+        end
+        if (idle_run[sc][r] < pd_idle + 1) begin
+          error($sformatf("PDE to %0d.%0d after %0d idle cycles, programmed %0d", sc, r,
+                          idle_run[sc][r], pd_idle));
+        end
+      end
+      CMD_SRE: begin
+        if (!seq_cfg.sr_req[r] || sc_obligation(sc) || !rank_quiet(sc, r)) begin
+          error($sformatf("SRE to %0d.%0d without request or under an obligation", sc, r));
+        end
+      end
+      CMD_SRX: if (seq_cfg.sr_req[r]) error("SRX while self-refresh is requested");
+      CMD_PDX: if (cycle - wake_last_at[sc][r] > 2) error("PDX with no need to wake");
+      default: error($sformatf("%s from the sequencer in normal operation", c.cmd.name()));
+    endcase
+  endfunction
+
+  // inputs of this cycle: traffic, Alerts, refresh needs, returns and acknowledges
+  task automatic drive_inputs();
+    // host inserts stop while the host hold is high
+    if (!host_hold && traffic_pct > 0 && (cycle % 600) < 300 && rnd_below(100) < traffic_pct) begin
+      int sc;
+      int r;
+      sc = rnd_below(NUM_SC);
+      r  = rnd_below(num_ranks);
+      if (entries[sc][r] < 6) entries[sc][r]++;
+    end
+    if (first_done && seq_own == '0) begin
+      if (rnd_below(1000) < alert_permil) begin
+        int sc;
+        int r;
+        sc = rnd_below(NUM_SC);
+        r  = rnd_below(num_ranks);
+        if (pwr_m[sc][r] != PWR_SR && obligation_at[sc][r] == NEVER) obligation_at[sc][r] = cycle;
+      end
+      if (rnd_below(1000) < refresh_permil) begin
+        int sc;
+        int r;
+        sc = rnd_below(NUM_SC);
+        r  = rnd_below(num_ranks);
+        if (pwr_m[sc][r] != PWR_SR) refresh_want[sc][r] = 1'b1;
+      end
+    end
+
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      idle[sc]    = 1'b1;
+      settled[sc] = cycle >= settle_until[sc];
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        pending[sc][r]    = entries[sc][r] != 0;
+        obligation[sc][r] = obligation_at[sc][r] != NEVER;
+        wake[sc][r]       = pwr_m[sc][r] == PWR_PD && (obligation[sc][r] || refresh_want[sc][r]);
+        quiet[sc][r]      = rank_quiet(sc, r);
+        if (pending[sc][r]) idle[sc] = 1'b0;
+      end
+      mrr_valid[sc] = 1'b0;
+      mrr_data[sc]  = 'x;
+      if (mrr_due[sc].size() != 0 && mrr_due[sc][0] == cycle) begin
+        void'(mrr_due[sc].pop_front());
+        mrr_valid[sc] = 1'b1;
+        mrr_data[sc]  = mrr_value[sc].pop_front();
+      end
+      if (clk_chg_req[sc]) begin
+        clk_chg_ack[sc] = ack_delay[sc] == 0;
+        if (ack_delay[sc] != 0) ack_delay[sc]--;
+      end else begin
+        clk_chg_ack[sc] = 1'b0;
+        ack_delay[sc]   = 1 + rnd_below(15);
+      end
+    end
+  endtask
+
+  // the two slots of each subchannel: the sequencer request wins, then the other maintenance
+  // source unless the sequencer owns the slot, then a host ACT; the column slot serves the host
+  task automatic issue_cycle();
+    issue   = '0;
+    seq_ack = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      tmc_maint_req_t q;
+      tmc_phy_cmd_t   row;
+      tmc_phy_cmd_t   col;
+      int             drained;
+      row          = '0;
+      col          = '0;
+      slot_seq[sc] = 1'b0;
+      q            = seq_maint[sc];
+      if (q.valid) begin
+        if (!(q.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX, CMD_PREAB, CMD_REFAB, CMD_MRW,
+                            CMD_MRR, CMD_MPC}) || !present(int'(q.rank))) begin
+          error($sformatf("sequencer request %s to rank %0d", q.cmd.name(), q.rank));
+        end
+        row          = try_maint(sc, q);
+        slot_seq[sc] = row.valid && row.cmd == q.cmd;
+        seq_ack[sc]  = slot_seq[sc];
+      end else begin
+        q   = stub_request(sc);
+        row = try_maint(sc, q);
+      end
+      drained = (q.valid && (q.drain || q.block_act)) ? int'(q.rank) : -1;
+
+      if (!row.valid) begin
+        for (int r = 0; r < num_ranks && !row.valid; r++) begin
+          if (entries[sc][r] != 0 && !open_m[sc][r] && r != drained && legal(sc, r, CMD_ACT)) begin
+            row = make_cmd(CMD_ACT, r, 0, 0);
+          end
+        end
+      end
+      for (int r = 0; r < num_ranks && !col.valid; r++) begin
+        if (entries[sc][r] != 0 && open_m[sc][r] && pwr_m[sc][r] == PWR_AWAKE
+            && !(row.valid && int'(row.rank) == r)) begin
+          col = make_cmd(rnd_below(2) ? CMD_RD : CMD_WR, r, 0, 0);
+          entries[sc][r]--;
+        end
+      end
+      issue[sc][0].cmd = col;
+      issue[sc][1].cmd = row;
+      slot_cmd[sc][0] = col;
+      slot_cmd[sc][1] = row;
+    end
+  endtask
+
+  // checks on the commands of this cycle, then their effects on the model
+  function automatic void record_cycle();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        tmc_phy_cmd_t c;
+        c = slot_cmd[sc][s];
+        if (!c.valid) continue;
+        if (cycle - copy_cycle < COPY_QUIET_CYCLES) begin
+          error($sformatf("%s %0d cycles after the timing set copy", c.cmd.name(),
+                          cycle - copy_cycle));
+        end
+        if (!dram_reset_n_hold[sc]) error("command while the DRAM reset is held");
+        if (s == 1 && slot_seq[sc]) begin
+          if (c.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC}) begin
+            if (!host_hold || seq_kind == SEQ_NONE) error("program command in normal operation");
+            else check_program_cmd(sc, c);
+          end else if (host_hold) begin
+            if (seq_kind == SEQ_NONE) error("sequencer command with no sequence");
+            else check_quiesce_cmd(sc, c);
+          end else begin
+            check_power_cmd(sc, c);
+          end
+        end
+      end
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) if (slot_cmd[sc][s].valid) apply(sc, slot_cmd[sc][s]);
+    end
+  endfunction
+
+  // idle runs, obligation ages and the liveness of the power requests
+  function automatic void age_cycle();
+    int sleep_limit;
+    int pd_limit;
+    sleep_limit = t_ras + t_rp + t_quiet + t_rfc + t_pden + 24;
+    pd_limit    = pd_idle + t_rfc + t_pden + t_rp + t_ras + t_quiet + 16;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        bit awake_before;
+        bit idle_cond;
+        bit wake_cond;
+        bit sleep_cond;
+        awake_before = pwr_m[sc][r] == PWR_AWAKE || slot_cmd[sc][1].valid
+          && int'(slot_cmd[sc][1].rank) == r && slot_cmd[sc][1].cmd inside {CMD_PDE, CMD_SRE};
+        idle_cond = !host_hold && pd_on && awake_before && !seq_cfg.sr_req[r] && !pending[sc][r]
+          && !wake[sc][r] && !obligation[sc][r] && quiet[sc][r];
+        idle_run[sc][r] = idle_cond ? idle_run[sc][r] + 1 : 0;
+        if (idle_run[sc][r] > pd_limit && pwr_m[sc][r] == PWR_AWAKE) begin
+          error($sformatf("rank %0d.%0d idle for %0d cycles without PDE", sc, r, idle_run[sc][r]));
+          idle_run[sc][r] = 0;
+        end
+
+        wake_cond = pwr_m[sc][r] == PWR_PD
+          && (pending[sc][r] || wake[sc][r] || seq_cfg.sr_req[r]);
+        if (wake_cond) wake_last_at[sc][r] = cycle;
+        if (!wake_cond || host_hold) wake_want_at[sc][r] = NEVER;
+        else if (wake_want_at[sc][r] == NEVER) wake_want_at[sc][r] = cycle;
+        if (wake_want_at[sc][r] != NEVER && cycle - wake_want_at[sc][r] > WAKE_LIMIT + t_cpded) begin
+          error($sformatf("rank %0d.%0d needed but left in power-down", sc, r));
+          wake_want_at[sc][r] = NEVER;
+        end
+
+        sleep_cond = !host_hold && (seq_cfg.sr_req[r] ? pwr_m[sc][r] != PWR_SR && !sc_obligation(
+            sc) : pwr_m[sc][r] == PWR_SR);
+        if (!sleep_cond) sleep_want_at[sc][r] = NEVER;
+        else if (sleep_want_at[sc][r] == NEVER) sleep_want_at[sc][r] = cycle;
+        if (sleep_want_at[sc][r] != NEVER && cycle - sleep_want_at[sc][r] > sleep_limit) begin
+          error($sformatf("rank %0d.%0d self-refresh request not served", sc, r));
+          sleep_want_at[sc][r] = NEVER;
+        end
+
+        if (obligation_at[sc][r] != NEVER
+            && cycle - obligation_at[sc][r] > OBLIGATION_LIMIT + t_rfc + t_xp) begin
+          error($sformatf("obligation of rank %0d.%0d open for %0d cycles", sc, r,
+                          cycle - obligation_at[sc][r]));
+          obligation_at[sc][r] = NEVER;
+        end
+      end
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (slot_seq[sc] && slot_cmd[sc][1].cmd == CMD_MRR) mrr_valid_m = 1'b0;
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (mrr_valid[sc]) begin
+        mrr_shown[sc] = mrr_data[sc];
+        mrr_returned  = 1'b1;
+        mrr_valid_m   = 1'b1;
+      end
+    end
+    prev_hold       = host_hold;
+    prev_req        = clk_chg_req;
+    prev_ack        = clk_chg_ack;
+    prev_reset_hold = dram_reset_n_hold;
+  endfunction
+
+  // the timings of the model, small enough for short tests, varied by seed
+  task automatic set_timing();
+    t_mrw   = 2 + rnd_below(3);
+    t_mrd   = 3 + rnd_below(4);
+    t_mrr   = 2 + rnd_below(3);
+    t_xp    = 1 + rnd_below(3);
+    t_xs    = 8 + rnd_below(20);
+    t_cpded = 1 + rnd_below(2);
+    t_rfc   = 6 + rnd_below(20);
+    t_rfm   = 4 + rnd_below(10);
+    t_rp    = 2 + rnd_below(6);
+    t_ras   = 3 + rnd_below(6);
+    t_quiet = 2 + rnd_below(8);
+    t_pden  = 2 + rnd_below(10);
+  endtask
+
+  task automatic do_reset(int cycles);
+    issue   = '0;
+    seq_ack = '0;
+    seq_cfg.cold_start   = 1'b0;
+    seq_cfg.speed_change = 1'b0;
+    seq_cfg.shadow_apply = 1'b0;
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    clear_model();
+    prev_hold       = 1'b1;
+    prev_req        = '0;
+    prev_ack        = '0;
+    prev_reset_hold = '1;
+    for (int sc = 0; sc < NUM_SC; sc++) mrr_shown[sc] = '0;
+    mrr_valid_m = 1'b0;
+    sequences_started = sequences_done;
+  endtask
+
+  initial begin
+    int field;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "prog";
+    if (!$value$plusargs("ranks=%d", num_ranks)) num_ranks = 2;
+    if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 3000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pd_idle=%d", pd_idle)) pd_idle = 20;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (seed == 0) seed = 1;
+    trace = $test$plusargs("trace");
+    $display("test %s, %0d rank(s), seed %0d", test_name, num_ranks, seed);
+
+    set_timing();
+    cfg           = '0;
+    cfg.two_ranks = num_ranks == 2;
+    tim           = '0;
+    seq_cfg       = '0;
+    seq_cfg.cold_entry  = SEQ_IDX_W'(COLD_ENTRY);
+    seq_cfg.speed_entry = SEQ_IDX_W'(SPEED_ENTRY);
+    seq_cfg.pd_idle     = 16'(pd_idle);
+    traffic_pct    = 0;
+    alert_permil   = 0;
+    refresh_permil = 0;
+    pd_on          = 1'b0;
+    sr_toggle      = 1'b0;
+    reset_in_prog  = 1'b0;
+    errors         = 0;
+    sequences_done = 0;
+    sequences_started = 0;
+    mrr_returned   = 1'b0;
+    clk_chg_ack    = '0;
+    case (test_name)
+      "prog_random": load_random_program(1'b0);
+      "prog_full":   load_random_program(1'b1);
+      default:       load_fixed_programs();
+    endcase
+    if (test_name == "reset_prog") reset_in_prog = 1'b1;
+    if (test_name inside {"power", "selfref", "speed", "apply", "cold_rerun"}) begin
+      traffic_pct    = 35;
+      alert_permil   = 6;
+      refresh_permil = 4;
+      pd_on          = 1'b1;
+    end
+    if (test_name inside {"selfref", "speed", "cold_rerun"}) sr_toggle = 1'b1;
+    if (test_name == "speed") begin
+      pulse_cycle = '{1500, 4000};
+      pulse_kind  = '{SEQ_SPEED, SEQ_SPEED};
+    end
+    if (test_name == "apply") begin
+      pulse_cycle = '{1100, 2300, 3500};
+      pulse_kind  = '{SEQ_APPLY, SEQ_APPLY, SEQ_APPLY};
+    end
+    if (test_name == "cold_rerun") begin
+      pulse_cycle = '{1800};
+      pulse_kind  = '{SEQ_COLD};
+    end
+    if ($value$plusargs("traffic=%d", field)) traffic_pct = field;
+
+    do_reset(4);
+    cycle = 0;
+    while (cycle < num_cycles) begin
+      // the cold start comes in the first cycle after every reset
+      seq_cfg.cold_start   = 1'b0;
+      seq_cfg.speed_change = 1'b0;
+      seq_cfg.shadow_apply = 1'b0;
+      if (cycle == 0) start_sequence(SEQ_COLD);
+      if (first_done) begin
+        seq_cfg.pd_en = pd_on;
+        if (sr_toggle && cycle % 400 == 0) seq_cfg.sr_req = MAX_RANKS'(rnd_below(4));
+        if (pulse_cycle.size() != 0 && cycle >= pulse_cycle[0] && !host_hold
+            && seq_kind == SEQ_NONE) begin
+          void'(pulse_cycle.pop_front());
+          start_sequence(pulse_kind.pop_front());
+        end
+      end
+      if (pulse_cycle.size() != 0 && cycle >= pulse_cycle[0] + 1500) begin
+        error("pulse could not be given");
+        void'(pulse_cycle.pop_front());
+        void'(pulse_kind.pop_front());
+      end
+
+      drive_inputs();
+      #1;
+      check_outputs();
+      if (cycle == 0 && (seq_maint[0].valid || seq_maint[1].valid)) begin
+        error("request in the first cycle after reset");
+      end
+      issue_cycle();
+      if (trace) begin
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          if (seq_maint[sc].valid || slot_cmd[sc][1].valid || host_hold && cycle % 50 == 0) begin
+            $display("%0d sc%0d state %s hold %b own %b req %s.%0d slot1 %s.%0d seq %b settled %b idle %b obl %b quiet %b",
+                     cycle, sc, dut.state_r.name(), host_hold, seq_own, seq_maint[sc].cmd.name(),
+                     seq_maint[sc].rank, slot_cmd[sc][1].cmd.name(), slot_cmd[sc][1].rank,
+                     slot_seq[sc], settled, idle, obligation, quiet);
+          end
+        end
+      end
+      record_cycle();
+      age_cycle();
+
+      // reset in mid-program or in mid-traffic, then a cold start in the first cycle after it
+      if ((reset_in_prog && !first_done && expect_q[0].size() == 4) || cycle == reset_at) begin
+        reset_in_prog = 1'b0;
+        reset_at      = -1;
+        @(negedge clk);
+        do_reset(3);
+        if (seq_own !== '1 || !host_hold || clk_chg_req !== '0 || dram_reset_n_hold !== '1
+            || tim_copy || status.init_done) begin
+          error("outputs not at their reset values");
+        end
+        cycle = 0;
+        num_cycles = num_cycles - 1;
+        continue;
+      end
+      @(negedge clk);
+      cycle++;
+    end
+
+    // end of test
+    issue = '0;
+    if (seq_kind != SEQ_NONE) error("a sequence did not complete");
+    if (!first_done) error("the cold start never ended");
+    if (counts.exists(CMD_MRR) && !status.mrr_valid) error("mrr_valid low after MRR returns");
+    if (test_name == "power" && (!counts.exists(CMD_PDE) || !counts.exists(CMD_PDX))) begin
+      error("no power-down seen");
+    end
+    if (sr_toggle && (!counts.exists(CMD_SRE) || !counts.exists(CMD_SRX))) begin
+      error("no self-refresh seen");
+    end
+    if (sequences_done != sequences_started) error("sequences started but not done");
+    if (test_name inside {"speed", "apply"} && sequences_done < 3) error("too few sequences");
+    foreach (counts[c]) $display("  %-9s %0d", c.name(), counts[c]);
+    $display("%0d cycles, %0d sequences", cycle, sequences_done);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog expired");
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
