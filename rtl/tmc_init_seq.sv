@@ -279,9 +279,7 @@ module tmc_init_seq
               start_pass = 1'b1;
             end
             PASS_PREA: begin
-              if (kind_r == KIND_COLD) begin
-                start_prog = 1'b1;
-              end else if (kind_r == KIND_SPEED) begin
+              if (kind_r == KIND_SPEED) begin
                 pass_nxt   = PASS_REF;
                 start_pass = 1'b1;
               end else begin
@@ -301,10 +299,15 @@ module tmc_init_seq
         end
       end
 
-      // every timer of both subchannels has run out, and for a clock change no rank is busy
+      // Every timer of both subchannels has run out, and for a clock change no rank is busy. A
+      // cold restart keeps the slots for its whole program, so no obligation may be open then.
       ST_SETTLE: begin
         step_nxt = '0;
-        if (&i_settled && (kind_r != KIND_SPEED || (!any_obligation && all_quiet))) begin
+        if (kind_r == KIND_COLD) begin
+          if (!any_obligation && all_quiet) begin
+            start_prog = 1'b1;
+          end
+        end else if (&i_settled && (kind_r != KIND_SPEED || (!any_obligation && all_quiet))) begin
           if (kind_r == KIND_SPEED) begin
             state_nxt   = ST_CLOCK;
             chg_req_nxt = '1;
@@ -454,10 +457,15 @@ module tmc_init_seq
       logic           sleep_entry;
       pick        = (state_r inside {ST_RUN, ST_HOLD}) ? auto_req[sc] : eng_req_r[sc];
       sleep_entry = pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB};
-      if (sleep_entry && (|i_obligation[sc] || !i_quiet[sc][pick.rank])) begin
+      if (sleep_entry && |i_obligation[sc]) begin
         pick.valid = 1'b0;
       end
-      if (pick.cmd == CMD_PDE && (i_rank_pending[sc][pick.rank] || i_wake[sc][pick.rank])) begin
+      if (pick.cmd == CMD_PDE && (i_rank_pending[sc][pick.rank] || i_wake[sc][pick.rank]
+          || i_seq_cfg.sr_req[pick.rank])) begin
+        pick.valid = 1'b0;
+      end
+      if (state_r == ST_RUN && (pick.cmd == CMD_SRE) != i_seq_cfg.sr_req[pick.rank]
+          && pick.cmd inside {CMD_SRE, CMD_SRX}) begin
         pick.valid = 1'b0;
       end
       if (state_r == ST_HOLD && !(pick.cmd inside {CMD_PDX, CMD_SRX})) begin

@@ -457,8 +457,10 @@ module tb_init_seq;
     tmc_maint_req_t q;
     q = '0;
     if (seq_own[sc]) return q;
-    for (int r = 0; r < num_ranks && !q.valid; r++) begin
-      if (obligation_at[sc][r] != NEVER && pwr_m[sc][r] == PWR_AWAKE) begin
+    // the oldest obligation first, with ACTs to obligated ranks held back
+    for (int r = 0; r < num_ranks; r++) begin
+      if (obligation_at[sc][r] != NEVER && pwr_m[sc][r] == PWR_AWAKE
+          && (!q.valid || obligation_at[sc][r] < obligation_at[sc][q.rank])) begin
         q.valid = 1'b1;
         q.cmd   = CMD_RFMAB;
         q.rank  = RANK_W'(r);
@@ -709,7 +711,7 @@ module tb_init_seq;
     int r;
     r = int'(c.rank);
     if (pre_count + ref_count + sre_count + srx_count + pdx_count == 0 && !model_idle()) begin
-      if (!(c.cmd == CMD_PDX && (pending[sc][r] || wake[sc][r])
+      if (!(c.cmd == CMD_PDX && (pending[sc][r] || wake[sc][r] || seq_cfg.sr_req[r])
             || c.cmd == CMD_SRX && pending[sc][r])) begin
         error($sformatf("%s before the queues drained", c.cmd.name()));
       end
@@ -781,12 +783,19 @@ module tb_init_seq;
       if (entries[sc][r] < 6) entries[sc][r]++;
     end
     if (first_done && seq_own == '0) begin
+      // An Alert needs a rank whose quiet time still runs, and it obligates every rank of the
+      // subchannel that is not in self-refresh.
       if (rnd_below(1000) < alert_permil) begin
         int sc;
-        int r;
-        sc = rnd_below(NUM_SC);
-        r  = rnd_below(num_ranks);
-        if (pwr_m[sc][r] != PWR_SR && obligation_at[sc][r] == NEVER) obligation_at[sc][r] = cycle;
+        bit busy;
+        sc   = rnd_below(NUM_SC);
+        busy = 1'b0;
+        for (int r = 0; r < num_ranks; r++) if (!rank_quiet(sc, r)) busy = 1'b1;
+        for (int r = 0; r < num_ranks; r++) begin
+          if (busy && pwr_m[sc][r] != PWR_SR && obligation_at[sc][r] == NEVER) begin
+            obligation_at[sc][r] = cycle;
+          end
+        end
       end
       if (rnd_below(1000) < refresh_permil) begin
         int sc;
@@ -854,7 +863,8 @@ module tb_init_seq;
 
       if (!row.valid) begin
         for (int r = 0; r < num_ranks && !row.valid; r++) begin
-          if (entries[sc][r] != 0 && !open_m[sc][r] && r != drained && legal(sc, r, CMD_ACT)) begin
+          if (entries[sc][r] != 0 && !open_m[sc][r] && r != drained && legal(sc, r, CMD_ACT)
+              && obligation_at[sc][r] == NEVER) begin
             row = make_cmd(CMD_ACT, r, 0, 0);
           end
         end
@@ -1060,6 +1070,7 @@ module tb_init_seq;
       pulse_kind  = '{SEQ_COLD};
     end
     if ($value$plusargs("traffic=%d", field)) traffic_pct = field;
+    if ($value$plusargs("alerts=%d", field)) alert_permil = field;
 
     do_reset(4);
     cycle = 0;
