@@ -76,7 +76,8 @@ module tmc_init_seq_power
       want_exit[r] = present[r] && ((pwr_nxt[r] == PWR_PD
         && (i_rank_pending[r] || i_wake[r] || i_sr_req[r]))
         || (pwr_nxt[r] == PWR_SR && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
-      want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r] && !(|i_obligation);
+      want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r]
+        && !(|i_obligation);
       want_pde[r] = pwr_nxt[r] == PWR_AWAKE && idle_now[r] && idle_r[r] >= i_pd_idle;
     end
   end
