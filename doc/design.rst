@@ -18,9 +18,9 @@ of CK, with one synchronous reset.
    R <-- tmc_rob (one 128-line bank per subchannel) <-- read returns of A and B
    APB --> tmc_regs --> every unit
 
-The refresh engine, the PRAC manager, the RAS logger and the init and power sequencer are
-specified in the Interface document but not built yet. Their place in the subchannel is held
-by an idle maintenance request and an open ACT gate.
+The refresh engine, the PRAC manager and the RAS logger are specified in the Interface document
+but not built yet. Their place in the subchannel is held by an idle maintenance request and an
+open ACT gate.
 
 ============================= ======================= =========================================
 Unit                          Modules                 Job
@@ -41,8 +41,8 @@ Subchannel and top            tmc_subch, tmc_top      Wiring
 Refresh (not built)           tmc_refresh             REFab and REFsb, postpone and pull-in
 PRAC (not built)              tmc_prac                ABO obligations, cadence, RAA, throttling
 RAS (not built)               tmc_ras                 Error log, poison, patrol scrubber
-Init and power (not built)    tmc_init_seq            Init program, power-down, self-refresh,
-                                                      speed-bin change
+Init and power                tmc_init_seq,           Init program, power-down, self-refresh,
+                              tmc_init_seq_power      speed-bin change, shadow apply
 ============================= ======================= =========================================
 
 Shared types and widths live in ``tmc_pkg``. RAMs, synchronizers, FIFOs and the age matrix sit
@@ -249,8 +249,18 @@ Rank-wide commands have timers of their own, loaded by the same commands as the 
 they cover. REFab, RFMab, PDE and SRE wait until every bank of the rank could be activated,
 leaving out tRRD and tFAW. PREab waits for tRAS, tRTP and write recovery of every bank, and
 REFsb waits for the banks of its bank address in every bank group plus tREFSBRD after any
-REFsb. Every command to a rank waits tMRD after MRW, tMRR after MRR, tXP after PDX, tXS after
-SRX, tCPDED after PDE or SRE, tRFC after REFab and tRFM after RFMab. The data bus rules between
+REFsb. Every command to a rank waits tMRW after MRW, tMRR after MRR, tXP after PDX, tXS after
+SRX, tCPDED after PDE or SRE, tRFC after REFab and tRFM after RFMab. MRW, MRR and MPC also wait
+tMRD after an MRW or MPC, on a rank timer of their own. A rank timer loaded by RD, RDA and MRR
+with tRDPDEN and by WR and WRA with tWRPDEN holds PDE and SRE back until the last burst is
+done.
+
+The engine keeps its own copy of the power state of each rank from the PDE, PDX, SRE and SRX
+it sees. While a rank sleeps, every mask of the rank is zero except PDX in power-down and SRX
+in self-refresh, so neither the scheduler nor a maintenance source can reach a sleeping rank.
+``o_settled`` is the registered AND of bit 0 of every timer's next mask (each count is then
+zero), of the tFAW entries and of the CA spill. The init sequencer copies a new timing set only
+while it is set, which is how a timing set change avoids timers that hold old-set values. The data bus rules between
 ranks and directions are listed in the Interface document, section Commands.
 
 The two commands of one cycle constrain each other only on the CA bus, which the scheduler
@@ -260,7 +270,9 @@ phase 7 clears phase 0 of the next cycle's CA mask.
 
 ``o_quiet[r]`` is set once every alert quiet time of rank r has ended by phase 0 of the cycle.
 A quiet time starts at every ACT, PREpb and PREab, at ``T + tRTP`` for RDA and at
-``T + CWL + 8 + tWR`` for WRA. The refresh engine and the power sequencer will wait for it.
+``T + CWL + 8 + tWR`` for WRA. The masks of REFab, REFsb, PDE and SRE also AND in the phase
+mask of the quiet timer, so these commands never issue inside a quiet time whoever asks for
+them. RFMab does not wait for it, because it answers the Alert.
 All masks are zero in the first cycle after reset, and a ``*_soon`` bit means the command is
 legal by phase 7 of the cycle after next.
 
@@ -419,6 +431,94 @@ so neither depends on traffic.
 
 None of this is built yet. Today the maintenance request is tied off, no refresh or RFM is
 issued and Alerts are only registered.
+
+
+Init and power sequencer
+------------------------
+
+``tmc_init_seq`` is one state machine shared by both subchannels, with a power unit
+(``tmc_init_seq_power``) per subchannel beside it. In normal operation the power units drive
+the two maintenance requests. During a program or a quiesce the command engine of the state
+machine drives them instead.
+
+============== ======================================================================
+State          What happens
+============== ======================================================================
+UNINIT         After reset. Slots owned, host held, waiting for ``cold_start``
+RUN            Normal operation. The power units ask for PDE, PDX, SRE and SRX
+HOLD           Host held. Four cycles, then wait for both ``i_idle``. The power units
+               may only wake ranks here
+PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) on a
+               set of ranks
+SETTLE         Wait for ``i_settled`` of both subchannels, and for quiet ranks and no
+               obligation where the next step needs it
+CLOCK          Clock-change request and acknowledge
+OWN            Slots owned for two cycles, then the settled check
+COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
+FETCH, EXEC    One program instruction each, fetched into a register
+============== ======================================================================
+
+Command engine
+~~~~~~~~~~~~~~
+
+Every program instruction and every quiesce step becomes a target set of one bit per
+subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
+request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
+same command to the same rank while our request is up. A PREab that the issue stage puts in
+front of a drain does not match, so the request simply stays. The step is over once the target
+set is empty, so the next instruction starts two cycles after the last command of the previous
+one.
+
+Quiesce targets come from the registered power state, which is current when a step starts
+because the previous step ended a cycle after its last command. Moving out of HOLD also waits
+until no power-unit request is valid, so a PDX that issues in the last HOLD cycle cannot leave a
+stale PDX target behind.
+
+Power units
+~~~~~~~~~~~
+
+Each power unit tracks the power state of its ranks from both slots and keeps a 16-bit
+saturating idle count per rank. Its request is recomputed every cycle from the state after this
+cycle's commands, so a command never gets asked for twice. Exits (PDX, SRX) come first, then SRE,
+then PDE, lowest rank first. PDE and SRE requests carry ``drain``, which makes the issue stage
+close open rows with PREab and hold ACTs to the rank while the request is up.
+
+Gating
+~~~~~~
+
+The request of each subchannel passes one AND stage on its way out, using registered inputs
+only. PDE, SRE and REFab are withdrawn while any rank of the subchannel has an open obligation,
+because our request would hold the slot the RFMab need. PDE is also withdrawn for a queued
+request, a wake request or a self-refresh request to its rank, and in RUN an SRE or SRX that no
+longer matches ``sr_req`` is withdrawn. These cover the cycle between computing a request and
+presenting it. We do not gate on the quiet time, because dropping a drain request would let
+host ACTs reopen the rank after each PREab. The timing engine holds the command back instead.
+
+Timing set change
+~~~~~~~~~~~~~~~~~
+
+We chose to wait all timers out rather than reload them at the copy. Reloading would need the
+largest new-set value of every timer kind at the copy, which is a second copy of the reload
+logic, while the quiesce point already stops every command, so waiting costs at most the
+longest constraint (tRFC or tXS). OWN gives two cycles for ``o_seq_own`` to take effect in the
+subchannel multiplexers before ``i_settled`` is read, and COPY covers the cycle the register
+block needs to update the active set and the two register stages of the reload tables.
+
+Budgets and limits
+~~~~~~~~~~~~~~~~~~
+
+The instruction fetch is a 64-to-1 select of 43 bits into a register, and the request gating is
+a few gates behind registers, so nothing here is near the clock. The unit has no RAM.
+
+Known limits:
+
+* While a program owns the slots no RFMab can issue. The sequencer starts a program only once no
+  obligation is open and every rank is quiet, so an Alert can arise during it only from another
+  source than our own commands.
+* Host requests to a rank in self-refresh wait until software clears ``sr_req``, except during
+  a quiesce drain, which wakes the rank so that the drain ends.
+* A command pulse while a sequence runs is dropped, not queued. Software waits for ``busy`` to
+  fall.
 
 
 Budgets

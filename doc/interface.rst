@@ -204,8 +204,8 @@ The internal precharge of an RDA starts at ``T + tRTP`` and that of a WRA at
 
 No command ever violates a programmed timing at CK resolution. The constraints checked are
 tRCD, tRP, tRAS, tRC, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tCCD_L_WR, tWTR_S, tWTR_L, tRTP,
-tWR, tRFC, tRFCsb, tREFSBRD, tRFM, tMRW, tMRD, tMRR, tXP, tXS and tCPDED, each with its value
-from the active timing set, and the data bus rules below. A burst holds the data bus for 8 CK,
+tWR, tRFC, tRFCsb, tREFSBRD, tRFM, tMRW, tMRD, tMRR, tXP, tXS, tCPDED, tRDPDEN and tWRPDEN,
+each with its value from the active timing set, and the data bus rules below. A burst holds the data bus for 8 CK,
 so tCCD_S, tCCD_L and tCCD_L_WR are never taken below 8. The bus rules, in CK from the earlier
 command to the later one, are:
 
@@ -568,9 +568,9 @@ tREFI and the ABO window, so a speed-bin change also changes the window.
 The active set drives the controller. It can be written only while every port is disabled,
 and software must also wait until no read or write is outstanding, because a new value
 applies at once to requests already queued. The shadow set can be written at any time and has
-no effect until it is copied into the active set. That copy is made by the power sequencer at
-the quiesce point of a speed-bin change, or of a software request to apply the shadow set, so
-it is not available until the sequencer is built.
+no effect until it is copied into the active set. That copy is made by the init and power
+sequencer at the quiesce point of a speed-bin change or of a software request to apply the
+shadow set, once every timer has run out (see Init and power).
 
 .. include:: registers.rst
 
@@ -620,12 +620,9 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 Maintenance
 -----------
 
-The refresh engine, the PRAC manager, the RAS logger with its patrol scrubber and the init and
-power sequencer are specified here but not built yet. Until they are, the PHY interface carries
-only ACT, RD, RDA, WR, WRA and PREpb: no refresh, RFM, mode register, MPC, power-down or
-self-refresh command is issued, ``o_phy_clk_chg_req`` is held low and ``i_phy_clk_chg_ack`` is
-ignored. ``o_dram_reset_n`` is driven from its register. Alerts are registered and have no
-effect. ``i_temp_high`` and ``i_phy_ready`` are only reported in ``STATUS``. ECC errors are
+The refresh engine, the PRAC manager and the RAS logger with its patrol scrubber are specified
+here but not built yet. Until they are, no refresh or RFM command is issued and Alerts are
+registered and have no effect. ``i_temp_high`` and ``i_phy_ready`` are only reported in ``STATUS``. ECC errors are
 corrected or reported with SLVERR, but nothing is logged or counted.
 
 Refresh
@@ -689,13 +686,185 @@ write. An uncorrectable scrub result is logged and not written back.
 Init and power
 ~~~~~~~~~~~~~~
 
-The init sequencer runs a program of up to 64 software-loaded instructions (MRW, MRR into a
-capture register, MPC, wait, DRAM reset control and end) from a cold-start entry point and from
-a speed-change entry point. It idles ranks into precharge power-down and enters and leaves
-self-refresh on request.
+One init and power sequencer serves both subchannels. It runs the software-loaded init program,
+keeps the power state of every rank, puts idle ranks into precharge power-down, enters and
+leaves self-refresh on request, and carries out speed-bin changes and shadow applies. Its
+commands reach the slots through the maintenance request of each subchannel, where a valid
+sequencer request always wins over the refresh and PRAC requests. While the sequencer owns a
+subchannel (``o_seq_own``) no other maintenance command issues there at all.
 
-A speed-bin change stops host insertion, drains the queues, precharges, refreshes and enters
-self-refresh on every rank. It then raises the clock-change request, waits for the acknowledge,
-copies the shadow timing set into the active set, leaves self-refresh and runs the
-speed-change program. A software request to apply the shadow set under traffic uses the same
-quiesce point without self-refresh.
+Program
+^^^^^^^
+
+The program table holds 64 instructions. Each instruction has these fields:
+
+=========== ===== ===============================================================
+Field       Width Meaning
+=========== ===== ===============================================================
+op          3     Operation, from the table below
+sc_mask     2     Subchannels the instruction targets (bit 0 is A)
+rank_mask   2     Ranks the instruction targets
+mra         8     Mode register address of MRW and MRR
+mrd         8     Mode register data of MRW, or the MPC opcode
+wait_cycles 20    Length of WAIT and RESET, in controller cycles
+=========== ===== ===============================================================
+
+==== ===== ===========================================================================
+op   Name  Operation
+==== ===== ===========================================================================
+0    END   The program ends
+1    MRW   MRW (``mra``, ``mrd``) to every target rank
+2    MRR   MRR (``mra``) to every target rank. The returned value is captured
+3    MPC   MPC with opcode ``mrd`` to every target rank, for example ZQ calibration start
+           and latch
+4    WAIT  At least ``wait_cycles`` cycles pass between the last command of the
+           instructions before it and the first command of the instructions after it
+5    RESET ``o_dram_reset_n`` of every subchannel in ``sc_mask`` is held low for
+           ``wait_cycles + 1`` cycles, and no command is issued meanwhile
+6, 7       Reserved, the program ends as at END
+==== ===== ===========================================================================
+
+A target is a rank of ``rank_mask`` on a subchannel of ``sc_mask``. Rank 1 counts only when two
+ranks are enabled, so an instruction without targets does nothing. The two subchannels work in
+parallel and each takes its target ranks lowest first. An instruction starts only once every
+command of the previous one is on the slots, and the program also ends after entry 63. Mode
+register contents come only from the program, and unused fields of a command are sent as zero
+(``mra`` of MPC and ``mrd`` of MRR).
+
+We do not time the commands of a program ourselves. The timing engine spaces them as for any
+other command, with these rules added for mode register commands:
+
+=================== ================================ ==========
+Earlier command     Later command to the same rank   Distance
+=================== ================================ ==========
+MRW                 any                              tMRW
+MRW or MPC          MRW, MRR or MPC                  tMRD
+MRR                 any                              tMRR
+=================== ================================ ==========
+
+Longer waits, such as tZQCAL between ZQ calibration start and latch, are WAIT instructions.
+``o_dram_reset_n`` is low while either the DRAM_RESET register or a RESET instruction holds it.
+
+Each subchannel has a capture register for MRR. It holds bits 7:0 of UI 0 of the last MRR burst
+returned on that subchannel, and ``mrr_valid`` is cleared when a program MRR is issued and set
+by every MRR return. An MRR to both ranks therefore leaves the value of rank 1, so software
+reads one rank per MRR and collects the value after the program has ended.
+
+A typical cold-start program holds DRAM reset for the device's reset time with RESET, waits
+for its initialization time with WAIT, writes the mode registers with MRW, starts ZQ
+calibration with MPC, waits tZQCAL, latches the result with a second MPC and ends. The
+speed-change program writes the mode registers that depend on the speed bin.
+
+Entry points and holds
+^^^^^^^^^^^^^^^^^^^^^^
+
+Software starts the sequencer with three one-cycle command pulses of the init control
+register. A pulse that arrives while a sequence runs is ignored, and of pulses in the same
+cycle only the first in this list is taken:
+
+* ``cold_start`` runs the program from ``cold_entry``. The first one may come in the first
+  cycle after reset.
+* ``speed_change`` performs a speed-bin change and runs the program from ``speed_entry``.
+* ``shadow_apply`` copies the shadow timing set into the active set under traffic.
+
+From reset until the first cold-start program has ended, both subchannels are owned by the
+sequencer and the host arbiter grants nothing (``o_host_hold``), so only program commands are
+issued. When that program ends, ``init_done`` is set. Every sequence raises ``busy`` from the
+cycle after its pulse and ends with a one-cycle ``done_event``, after which host requests and
+maintenance flow again.
+
+================================ ========== ============================ ======================
+Phase                            Host hold  Slots owned                  Refresh and PRAC
+================================ ========== ============================ ======================
+Reset to end of first cold start yes        yes                          no commands
+Normal operation                 no         no                           as usual
+Drain, precharge, refresh, SRE   yes        no                           as usual
+Copy window (shadow copy)        yes        yes, about 7 cycles          held
+Speed-change SRX and program     yes        yes                          held
+Cold restart program             yes        yes                          held
+================================ ========== ============================ ======================
+
+Power states
+^^^^^^^^^^^^
+
+``o_pwr`` gives the state of every rank (awake, power-down or self-refresh), taken from the PDE,
+PDX, SRE and SRX on the slots whoever asked for them, and the register status mirrors it. A
+rank in power-down accepts only PDX and a rank in self-refresh only SRX, which the timing
+engine enforces. After PDX no command reaches the rank for tXP, and after SRX for tXS.
+
+With ``pd_en`` set, a rank is idle in a cycle when it is awake, has no queued request, has no
+wake request from the refresh engine or the PRAC manager, has no open Alert obligation, has no
+self-refresh request and its alert quiet time is over. Once a rank has been idle for
+``pd_idle`` consecutive cycles we ask for PDE, so the PDE is on the slots no earlier than
+``pd_idle + 1`` cycles after the first idle cycle. The request drains the rank, so open rows
+get a PREab first. Since PREab restarts the quiet time, the idle count then starts again. The
+request is withdrawn as soon as a request is queued for the rank, a wake request arrives, a
+self-refresh request is set or an obligation opens on the subchannel. PDE waits tRDPDEN after
+RD, RDA or MRR to the rank, tWRPDEN after WR or WRA, and the alert quiet time.
+
+A rank in power-down gets PDX as soon as a request for it is queued, the refresh engine or the
+PRAC manager asks for it (``i_wake``, for a REF or an RFMab), or self-refresh is requested for
+it.
+
+Setting ``sr_req[r]`` puts rank r of both subchannels into self-refresh. SRE is requested while
+no Alert obligation is open on the subchannel. It drains the rank first and waits for the alert
+quiet time, tRDPDEN and tWRPDEN like PDE. Clearing the bit gives SRX. Host requests for a rank
+in self-refresh wait in the queues until it leaves, so software stops traffic to the rank
+first. The refresh engine issues no REF to a rank in self-refresh and counts no tREFI tick for
+it, so its refresh debt at SRX is the debt it had at SRE.
+
+Both PDE and SRE requests step aside while any rank of the subchannel has an open obligation,
+because a waiting sequencer request would otherwise hold the slot that the RFMab need.
+
+Speed-bin change
+^^^^^^^^^^^^^^^^
+
+A ``speed_change`` pulse walks through these steps:
+
+1. The host hold is raised. After four cycles we wait until both subchannels are idle. Ranks in
+   power-down or self-refresh that still have queued requests are woken so that the drain ends.
+2. Every rank in power-down gets PDX.
+3. Every awake rank gets PREab, then every awake rank gets REFab, then every awake rank gets
+   SRE. REFab and SRE wait for the alert quiet time and are withdrawn while an obligation is
+   open on their subchannel.
+4. We wait until every timer of both timing engines has run out, every rank is quiet and no
+   obligation is open.
+5. ``o_phy_clk_chg_req`` of both subchannels rises. Each stays high until its
+   ``i_phy_clk_chg_ack`` is seen high and drops in the next cycle. The acknowledge is only
+   looked at while its request is high.
+6. With both acknowledges seen, we own the slots, check that the timers are still settled and
+   pulse ``o_tim_copy``, which copies the shadow set into the active set.
+7. Every rank in self-refresh gets SRX, including ranks put there by ``sr_req``.
+8. The program runs from ``speed_entry``. When it ends the hold is released, and ranks with
+   ``sr_req`` set go back to self-refresh.
+
+Shadow apply and cold restart
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A ``shadow_apply`` pulse uses the same quiesce point without self-refresh or a clock change.
+The host hold is raised, the queues drain, ranks in power-down get PDX and every awake rank gets
+PREab. Once every timer has run out, we own the slots, pulse ``o_tim_copy`` and release the
+hold. Ranks in self-refresh stay there.
+
+A ``cold_start`` pulse after the first cold start drains the same way, wakes every rank with
+PDX or SRX and gives every rank PREab. It then waits until no obligation is open and every rank
+is quiet, since no RFMab can issue while the program owns the slots, and runs the program from
+``cold_entry``.
+
+Timing set change
+^^^^^^^^^^^^^^^^^
+
+No timer of the timing engine carries a value loaded under the old set past the copy. Each
+timing engine reports ``o_settled`` when every one of its timers has run out. We own the slots
+for two cycles before we check it, so nothing can issue between the check and the copy, and
+the copy is made only if both subchannels are settled. Otherwise the slots are released and we
+wait again, which lets RFMab through. After the copy pulse in cycle c the active set changes in
+cycle c + 1 and the reload tables in cycle c + 3, so the slots stay owned through cycle c + 3.
+No command is on the slots from cycle c - 2 to cycle c + 3.
+
+Every constraint that starts before the copy has therefore ended under the old set, and every
+constraint that starts after it is measured with the new set. A device checker applies the new
+set to commands from cycle c + 4 on and may drop its history at the copy.
+An Alert obligation that opens while the slots are owned waits at most the seven cycles of the
+copy window. The quiet time has run out before the copy in every case, so no obligation can
+open during a program that follows it.
