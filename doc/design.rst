@@ -466,8 +466,8 @@ subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
 same command to the same rank while our request is up. A PREab that the issue stage puts in
 front of a drain does not match, so the request simply stays. The step is over once the target
-set is empty, so the next instruction starts two cycles after the last command of the previous
-one.
+set is empty, so the request of the next instruction is up three cycles after the last command
+of the previous one.
 
 Quiesce targets come from the registered power state, which is current when a step starts
 because the previous step ended a cycle after its last command. Moving out of HOLD also waits
