@@ -121,8 +121,7 @@ Weaknesses found while building and not fixed:
   stage, so it cannot close timing as a layout target of its own with the SDC's 40% I/O budgets.
 - The reference model checks allowed values per byte, which is weaker than the line atomicity
   the specification promises.
-- The timing engine does not model tPPD, tRDPDEN, tWRPDEN or tCCD_L from RD to WR. Timers loaded
-  before a change of the active timing set keep their old values.
+- The timing engine does not model tPPD or tCCD_L from RD to WR.
 - The scheduler can issue an RMW read for an entry whose mask a merge completed one cycle
   earlier (a wasted read, no data effect). Queue entries do not yet hold the source port, which
   ACT throttling will need.
