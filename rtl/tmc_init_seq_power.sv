@@ -146,6 +146,11 @@ module tmc_init_seq_power
       && !(i_issue[NUM_SLOTS-1].cmd.cmd inside {CMD_PDX, CMD_SRX})
       |-> pwr_r[i_issue[NUM_SLOTS-1].cmd.rank] == PWR_AWAKE)
   else $error("command to a rank in power-down or self-refresh");
+
+  a_sleeping_rank_no_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_issue[0].cmd.valid |-> pwr_r[i_issue[0].cmd.rank] == PWR_AWAKE)
+  else $error("column command to a rank in power-down or self-refresh");
 `endif
 
 endmodule
