@@ -811,7 +811,7 @@ no Alert obligation is open on the subchannel. It drains the rank first and wait
 quiet time, tRDPDEN and tWRPDEN like PDE. Clearing the bit gives SRX. Host requests for a rank
 in self-refresh wait in the queues until it leaves, so software stops traffic to the rank
 first. The refresh engine issues no REF to a rank in self-refresh and counts no tREFI tick for
-it, so its refresh debt at SRX is the debt it had at SRE.
+it, so its refresh debt at SRX is the debt it had at SRE (see Refresh).
 
 Both PDE and SRE requests step aside while any rank of the subchannel has an open obligation,
 because a waiting sequencer request would otherwise hold the slot that the RFMab need.
