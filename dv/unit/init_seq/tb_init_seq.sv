@@ -130,7 +130,6 @@ module tb_init_seq;
   int          mrr_due       [NUM_SC] [$];
   logic        [MR_W-1:0] mrr_value[NUM_SC][$];
   logic        [MR_W-1:0] mrr_last  [NUM_SC];
-  bit          mrr_seen;
   int          ack_delay     [NUM_SC];
   int          last_cmd_cycle;
 
@@ -143,7 +142,6 @@ module tb_init_seq;
   expect_t     expect_q      [NUM_SC] [$];
   int          instr_left    [SEQ_DEPTH];
   int          wait_gap      [SEQ_DEPTH];
-  int          prog_done;
   int          pre_count;
   int          ref_count;
   int          sre_count;
@@ -297,7 +295,6 @@ module tb_init_seq;
     awake_targets    = -1;
     clock_phase_seen = 1'b0;
     copies           = 0;
-    prog_done        = -1;
     last_cmd_cycle   = NEVER;
     for (int sc = 0; sc < NUM_SC; sc++) acked[sc] = 1'b0;
   endfunction
@@ -328,7 +325,6 @@ module tb_init_seq;
       mrr_last[sc] = '0;
       ack_delay[sc] = 0;
     end
-    mrr_seen   = 1'b0;
     seq_kind   = SEQ_NONE;
     first_done = 1'b0;
     copy_cycle = NEVER;
@@ -492,7 +488,6 @@ module tb_init_seq;
   logic [NUM_SC-1:0] prev_ack;
   logic [NUM_SC-1:0] prev_reset_hold;
   logic [MR_W-1:0] mrr_shown[NUM_SC];
-  bit          mrr_returned;
   bit          mrr_valid_m;
   int          last_instr;
   int          sequences_started;
@@ -569,7 +564,9 @@ module tb_init_seq;
                           ref_count, sre_count, awake_targets));
         end
         if (srx_count != all) error($sformatf("speed change: %0d SRX", srx_count));
-        if (copies != 1 || !acked[0] || !acked[1]) error("speed change: copy or clock handshake");
+        if (copies != 1 || !acked[0] || !acked[1] || !clock_phase_seen) begin
+          error("speed change: copy or clock handshake");
+        end
       end
       SEQ_APPLY: begin
         if (copies != 1) error("shadow apply without exactly one copy");
@@ -968,7 +965,6 @@ module tb_init_seq;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       if (mrr_valid[sc]) begin
         mrr_shown[sc] = mrr_data[sc];
-        mrr_returned  = 1'b1;
         mrr_valid_m   = 1'b1;
       end
     end
@@ -1042,7 +1038,6 @@ module tb_init_seq;
     errors         = 0;
     sequences_done = 0;
     sequences_started = 0;
-    mrr_returned   = 1'b0;
     clk_chg_ack    = '0;
     case (test_name)
       "prog_random": load_random_program(1'b0);
