@@ -477,6 +477,8 @@ module tb_init_seq;
   // test scenario knobs
   bit          pd_on;
   bit          trace;
+  bit          pulse_all;
+  bit          stray_pulses;
   int          pd_idle;
   bit          sr_toggle;
   int          pulse_cycle[$];
@@ -1019,6 +1021,8 @@ module tb_init_seq;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (seed == 0) seed = 1;
     trace = $test$plusargs("trace");
+    pulse_all = $test$plusargs("pulse_all");
+    stray_pulses = $test$plusargs("stray_pulses");
     $display("test %s, %0d rank(s), seed %0d", test_name, num_ranks, seed);
 
     set_timing();
@@ -1074,7 +1078,18 @@ module tb_init_seq;
       seq_cfg.cold_start   = 1'b0;
       seq_cfg.speed_change = 1'b0;
       seq_cfg.shadow_apply = 1'b0;
-      if (cycle == 0) start_sequence(SEQ_COLD);
+      if (cycle == 0) begin
+        start_sequence(SEQ_COLD);
+        seq_cfg.speed_change = pulse_all;
+        seq_cfg.shadow_apply = pulse_all;
+      end
+
+      // pulses while a sequence runs are dropped
+      if (first_done && host_hold && stray_pulses && rnd_below(40) == 0) begin
+        seq_cfg.cold_start   = rnd_below(2);
+        seq_cfg.speed_change = rnd_below(2);
+        seq_cfg.shadow_apply = rnd_below(2);
+      end
       if (first_done) begin
         seq_cfg.pd_en = pd_on;
         if (sr_toggle && cycle % 400 == 0) seq_cfg.sr_req = MAX_RANKS'(rnd_below(4));
