@@ -450,10 +450,10 @@ HOLD           Host held. Four cycles, then wait for both ``i_idle``. The power 
                may only wake ranks here
 PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) on a
                set of ranks
-SETTLE         Wait for ``i_settled`` of both subchannels, and for quiet ranks and no
-               obligation where the next step needs it
+SETTLE         Wait for quiet ranks and no obligation, and before a clock change also for
+               ``i_settled`` of both subchannels
 CLOCK          Clock-change request and acknowledge
-OWN            Slots owned for two cycles, then the settled check
+OWN            Slots owned, ``i_settled`` read from the third cycle on
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
 FETCH, EXEC    One program instruction each, fetched into a register
 ============== ======================================================================
@@ -500,9 +500,12 @@ Timing set change
 We chose to wait all timers out rather than reload them at the copy. Reloading would need the
 largest new-set value of every timer kind at the copy, which is a second copy of the reload
 logic, while the quiesce point already stops every command, so waiting costs at most the
-longest constraint (tRFC or tXS). OWN gives two cycles for ``o_seq_own`` to take effect in the
-subchannel multiplexers before ``i_settled`` is read, and COPY covers the cycle the register
-block needs to update the active set and the two register stages of the reload tables.
+longest constraint (tRFC or tXS). We only take the slots once every rank is quiet and no
+obligation is open, because the refresh engine could otherwise keep one timer running for as
+long as its pull-in allows, and an owned wait must not hold back an RFMab. OWN gives two cycles
+for ``o_seq_own`` to take effect in the subchannel multiplexers before ``i_settled`` is read,
+and COPY covers the cycle the register block needs to update the active set and the two
+register stages of the reload tables.
 
 Budgets and limits
 ~~~~~~~~~~~~~~~~~~

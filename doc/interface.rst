@@ -779,7 +779,7 @@ Phase                            Host hold  Slots owned                  Refresh
 Reset to end of first cold start yes        yes                          no commands
 Normal operation                 no         no                           as usual
 Drain, precharge, refresh, SRE   yes        no                           as usual
-Copy window (shadow copy)        yes        yes, about 7 cycles          held
+Timer wait and copy             yes        yes, see Timing set change   held
 Speed-change SRX and program     yes        yes                          held
 Cold restart program             yes        yes                          held
 ================================ ========== ============================ ======================
@@ -832,8 +832,8 @@ A ``speed_change`` pulse walks through these steps:
 5. ``o_phy_clk_chg_req`` of both subchannels rises. Each stays high until its
    ``i_phy_clk_chg_ack`` is seen high and drops in the next cycle. The acknowledge is only
    looked at while its request is high.
-6. With both acknowledges seen, we own the slots, check that the timers are still settled and
-   pulse ``o_tim_copy``, which copies the shadow set into the active set.
+6. With both acknowledges seen, we own the slots and pulse ``o_tim_copy``, which copies the
+   shadow set into the active set (see Timing set change).
 7. Every rank in self-refresh gets SRX, including ranks put there by ``sr_req``.
 8. The program runs from ``speed_entry``. When it ends the hold is released, and ranks with
    ``sr_req`` set go back to self-refresh.
@@ -843,8 +843,8 @@ Shadow apply and cold restart
 
 A ``shadow_apply`` pulse uses the same quiesce point without self-refresh or a clock change.
 The host hold is raised, the queues drain, ranks in power-down get PDX and every awake rank gets
-PREab. Once every timer has run out, we own the slots, pulse ``o_tim_copy`` and release the
-hold. Ranks in self-refresh stay there.
+PREab. Once every rank is quiet and no obligation is open, we own the slots, wait for the timers,
+pulse ``o_tim_copy`` and release the hold. Ranks in self-refresh stay there.
 
 A ``cold_start`` pulse after the first cold start drains the same way, wakes every rank with
 PDX or SRX and gives every rank PREab. It then waits until no obligation is open and every rank
@@ -855,16 +855,19 @@ Timing set change
 ^^^^^^^^^^^^^^^^^
 
 No timer of the timing engine carries a value loaded under the old set past the copy. Each
-timing engine reports ``o_settled`` when every one of its timers has run out. We own the slots
-for two cycles before we check it, so nothing can issue between the check and the copy, and
-the copy is made only if both subchannels are settled. Otherwise the slots are released and we
-wait again, which lets RFMab through. After the copy pulse in cycle c the active set changes in
-cycle c + 1 and the reload tables in cycle c + 3, so the slots stay owned through cycle c + 3.
-No command is on the slots from cycle c - 2 to cycle c + 3.
+timing engine reports ``o_settled`` when every one of its timers has run out, and the copy is
+made only while both are set and the slots are ours.
+
+We take the slots once every rank is quiet and no obligation is open. From then on no Alert can
+be caused by our ranks, because no ACT or PRE issues, so holding back RFMab is safe, and refresh
+waits. For a speed change this point comes after the clock-change acknowledge. The timers then
+run out within the longest constraint in flight (tRFC, tRFM or tXS at most), and ``o_settled``
+is read from the third owned cycle on, so nothing issues between the read and the copy. After the
+copy pulse in cycle c the active set changes in cycle c + 1 and the reload tables in cycle
+c + 3, so the slots stay owned through cycle c + 3. No command is on the slots from two cycles
+before the copy to cycle c + 3. Should an obligation open while we wait, the slots are released
+for its RFMab and the wait starts over.
 
 Every constraint that starts before the copy has therefore ended under the old set, and every
 constraint that starts after it is measured with the new set. A device checker applies the new
 set to commands from cycle c + 4 on and may drop its history at the copy.
-An Alert obligation that opens while the slots are owned waits at most the seven cycles of the
-copy window. The quiet time has run out before the copy in every case, so no obligation can
-open during a program that follows it.

@@ -1070,6 +1070,7 @@ module tb_init_seq;
     end
     if ($value$plusargs("traffic=%d", field)) traffic_pct = field;
     if ($value$plusargs("alerts=%d", field)) alert_permil = field;
+    if ($value$plusargs("refresh=%d", field)) refresh_permil = field;
 
     do_reset(4);
     cycle = 0;
