@@ -779,7 +779,7 @@ Phase                            Host hold  Slots owned                  Refresh
 Reset to end of first cold start yes        yes                          no commands
 Normal operation                 no         no                           as usual
 Drain, precharge, refresh, SRE   yes        no                           as usual
-Timer wait and copy             yes        yes, see Timing set change   held
+Timer wait and copy              yes        yes, see Timing set change   held
 Speed-change SRX and program     yes        yes                          held
 Cold restart program             yes        yes                          held
 ================================ ========== ============================ ======================
