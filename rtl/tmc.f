@@ -42,5 +42,7 @@ rtl/tmc_prac_cadence.sv
 rtl/tmc_prac_raa.sv
 rtl/tmc_prac_throttle.sv
 rtl/tmc_prac.sv
+rtl/tmc_init_seq_power.sv
+rtl/tmc_init_seq.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv
