@@ -1,0 +1,650 @@
+// Unit testbench of the refresh engine against a debt and arbitration model of its own
+module tb_refresh;
+  import tmc_pkg::*;
+
+  localparam int NUM_BAS = 1 << BA_W;
+  localparam int MAX_ERRORS = 20;
+  localparam int SLOT_ROW = 1;
+
+  // model state
+  typedef struct {
+    int        debt;
+    int        ck;
+    bit [3:0]  round;
+    bit        act_block;
+    bit        wake;
+  } rank_model_t;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  tmc_cfg_t                             cfg;
+  tmc_timing_t                          tim;
+  tmc_ref_cfg_t                         ref_cfg;
+  tmc_prac_cfg_t                        prac_cfg;
+  logic                                 temp_high;
+  tmc_issue_t     [NUM_SLOTS-1:0]       issue;
+  tmc_pwr_e       [MAX_RANKS-1:0]       pwr;
+  logic           [MAX_RANKS-1:0]       rank_pending;
+  tmc_maint_src_t                       prac_req;
+  tmc_maint_req_t                       maint;
+  logic           [MAX_RANKS-1:0]       act_block;
+  logic           [MAX_RANKS-1:0]       wake;
+  logic           [MAX_RANKS-1:0][ 4:0] debt;
+  logic                                 refsb_fallback;
+
+  tmc_refresh dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_cfg           (cfg),
+    .i_tim           (tim),
+    .i_ref_cfg       (ref_cfg),
+    .i_prac_cfg      (prac_cfg),
+    .i_temp_high     (temp_high),
+    .i_issue         (issue),
+    .i_pwr           (pwr),
+    .i_rank_pending  (rank_pending),
+    .i_prac_req      (prac_req),
+    .o_maint         (maint),
+    .o_act_block     (act_block),
+    .o_wake          (wake),
+    .o_debt          (debt),
+    .o_refsb_fallback(refsb_fallback)
+  );
+
+  // settings of the run
+  string       test;
+  int          cycles;
+  int          seed;
+  int          ranks;
+  int          banks;
+  int          refi;
+  int          postpone;
+  int          pullin;
+  int          reset_at;
+  int          serve_pct;
+  int          max_wait;
+  int          busy_max;
+  int          pending_pct;
+  int          temp_period;
+  int          act_pct;
+
+  // model
+  rank_model_t model            [MAX_RANKS];
+  tmc_maint_src_t model_ref_req;
+  int          model_rr;
+  int          errors;
+  int          cycle;
+
+  // environment
+  int          busy             [MAX_RANKS];
+  int          wait_cycles;
+  tmc_maint_req_t last_maint;
+  int          prac_gap;
+  int          prac_hold;
+  int          pwr_hold         [MAX_RANKS];
+  int          wake_wait        [MAX_RANKS];
+  bit          issued_prac;
+
+  // tallies that every test needs above zero for what it covers
+  int          n_refab;
+  int          n_refsb;
+  int          n_rounds;
+  int          n_urgent;
+  int          n_opp;
+  int          n_normal;
+  int          n_ticks;
+  int          n_prac_won;
+  int          n_ref_won;
+  int          n_acts_blocked;
+  int          n_wake;
+  int          n_sr_cycles;
+  int          n_fallback;
+  int          n_floor;
+  int          n_limit;
+  int          n_foreign;
+  int          max_debt_seen;
+  int          min_debt_seen;
+
+  // CK counted per rank since refresh was enabled, for the closed-form tick count
+  longint      total_ck         [MAX_RANKS];
+  int          rank_ticks       [MAX_RANKS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endfunction
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  // limits as the specification defines them
+  function automatic int limit_hi();
+    if (ref_cfg.postpone_max == 0) return 1;
+    if (ref_cfg.postpone_max > 8) return 8;
+    return int'(ref_cfg.postpone_max);
+  endfunction
+
+  function automatic int limit_lo();
+    if (ref_cfg.pullin_max > 8) return -8;
+    return -int'(ref_cfg.pullin_max);
+  endfunction
+
+  function automatic bit rank_present(int r);
+    return r == 0 || cfg.two_ranks;
+  endfunction
+
+  function automatic int bas_in_round();
+    return cfg.banks32 ? NUM_BAS : NUM_BAS / 2;
+  endfunction
+
+  function automatic bit refsb_fits();
+    int drain;
+    drain = int'(tim.t_ras) + int'(tim.t_rp);
+    if (int'(tim.cwl) + 8 + int'(tim.t_wr) + int'(tim.t_rp) > drain) begin
+      drain = int'(tim.cwl) + 8 + int'(tim.t_wr) + int'(tim.t_rp);
+    end
+    return int'(tim.t_rfcsb) + drain <= int'(tim.t_abo);
+  endfunction
+
+  // the engine sees a timing change three cycles late
+  bit          fits_hist        [3];
+
+  function automatic bit fallback_now();
+    return ref_cfg.same_bank && prac_cfg.prac_en && !fits_hist[2];
+  endfunction
+
+  function automatic bit use_refsb();
+    return ref_cfg.same_bank && !fallback_now();
+  endfunction
+
+  function automatic tmc_maint_req_t expected_maint();
+    if (prac_req.req.valid && (!model_ref_req.req.valid || prac_req.pri >= model_ref_req.pri)) begin
+      return prac_req.req;
+    end
+    return model_ref_req.req;
+  endfunction
+
+  function automatic void model_reset();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      model[r] = '{debt: 0, ck: 0, round: '0, act_block: 0, wake: 0};
+    end
+    model_ref_req = '0;
+    model_rr = 0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      total_ck[r] = 0;
+      rank_ticks[r] = 0;
+    end
+    fits_hist = '{0, 0, 0};
+  endfunction
+
+  // One cycle of the specification: ticks, REFs seen on the row slot, debt, then the request
+  // and gates that the engine presents in the next cycle.
+  function automatic void model_step();
+    tmc_phy_cmd_t   row;
+    tmc_maint_src_t req;
+    int             best;
+    int             pick;
+    int             cls        [MAX_RANKS];
+    bit             en;
+    bit             ts;
+    int             step;
+    row  = issue[SLOT_ROW].cmd;
+    en   = ref_cfg.enable;
+    ts   = prac_cfg.ts_en;
+    step = temp_high ? 16 : 8;
+
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      bit tick;
+      bit done;
+      bit here;
+      bit touched;
+      int next_debt;
+      here = row.valid && int'(row.rank) == r;
+      touched = here && row.cmd inside {CMD_REFAB, CMD_REFSB, CMD_SRE, CMD_PDE};
+      tick = 0;
+      if (!en || !rank_present(r)) begin
+        model[r].ck = (r == 1) ? int'(tim.t_refi) / 2 : 0;
+        total_ck[r] = model[r].ck;
+      end else if (pwr[r] == PWR_SR) begin
+        model[r].ck = 0;
+      end else begin
+        model[r].ck += step;
+        total_ck[r] += step;
+        if (model[r].ck >= int'(tim.t_refi)) begin
+          tick = 1;
+          rank_ticks[r]++;
+          model[r].ck -= int'(tim.t_refi);
+        end
+      end
+      done = 0;
+      if (here && row.cmd == CMD_REFAB) done = 1;
+      if (here && row.cmd == CMD_REFSB) begin
+        bit full;
+        model[r].round[row.ba] = 1;
+        full = 1;
+        for (int a = 0; a < bas_in_round(); a++) full &= model[r].round[a];
+        if (full) begin
+          done = 1;
+          model[r].round = '0;
+          if (en) n_rounds++;
+        end
+      end
+      if (!en) model[r].round = '0;
+      if (tick) n_ticks++;
+      if (tick && !done && model[r].debt >= limit_hi() && !ts) begin
+        fail($sformatf("rank %0d: tick at the postponement limit (environment too slow)", r));
+      end
+
+      // the choice for the next cycle uses the debt before this cycle's update
+      cls[r] = int'(MPRI_NONE);
+      if (en && !ts && rank_present(r) && pwr[r] == PWR_AWAKE && !touched &&
+          model[r].debt > limit_lo()) begin
+        if (model[r].debt >= limit_hi()) cls[r] = int'(MPRI_URGENT);
+        else if (model[r].debt > 0) cls[r] = int'(MPRI_NORMAL);
+        else if (!rank_pending[r]) cls[r] = int'(MPRI_OPP);
+      end
+
+      next_debt = model[r].debt + int'(tick) - int'(done);
+      if (next_debt > limit_hi()) next_debt = limit_hi();
+      if (next_debt < limit_lo()) next_debt = limit_lo();
+      if (!en || !rank_present(r)) next_debt = 0;
+      model[r].debt = next_debt;
+      model[r].act_block = en && !ts && next_debt >= limit_hi();
+      model[r].wake = en && !ts && rank_present(r) && pwr[r] == PWR_PD && next_debt > 0;
+    end
+
+    best = int'(MPRI_NONE);
+    pick = model_rr;
+    for (int k = 0; k < MAX_RANKS; k++) begin
+      int r;
+      r = (model_rr + k) % MAX_RANKS;
+      if (cls[r] > best) begin
+        best = cls[r];
+        pick = r;
+      end
+    end
+    req = '0;
+    if (best != int'(MPRI_NONE)) begin
+      req.pri = tmc_mpri_e'(best);
+      req.req.valid = 1;
+      req.req.rank = RANK_W'(pick);
+      req.req.drain = 1;
+      req.req.block_act = best == int'(MPRI_URGENT);
+      if (use_refsb()) begin
+        req.req.cmd = CMD_REFSB;
+        for (int a = NUM_BAS - 1; a >= 0; a--) begin
+          if (!model[pick].round[a]) req.req.ba = BA_W'(a);
+        end
+      end else begin
+        req.req.cmd = CMD_REFAB;
+      end
+    end
+    model_ref_req = req;
+    if (row.valid && row.cmd inside {CMD_REFAB, CMD_REFSB}) model_rr = (int'(row.rank) + 1) % MAX_RANKS;
+  endfunction
+
+  // outputs against the model, each cycle
+  task automatic check_outputs();
+    tmc_maint_req_t exp;
+    exp = expected_maint();
+    if (maint !== exp) begin
+      fail($sformatf("o_maint %p, expected %p", maint, exp));
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if ($signed(debt[r]) != model[r].debt) begin
+        fail($sformatf("rank %0d debt %0d, expected %0d", r, $signed(debt[r]), model[r].debt));
+      end
+      if (act_block[r] !== model[r].act_block) begin
+        fail($sformatf("rank %0d act_block %0b, expected %0b", r, act_block[r], model[r].act_block));
+      end
+      if (wake[r] !== model[r].wake) begin
+        fail($sformatf("rank %0d wake %0b, expected %0b", r, wake[r], model[r].wake));
+      end
+      if (model[r].debt > max_debt_seen) max_debt_seen = model[r].debt;
+      if (model[r].debt < min_debt_seen) min_debt_seen = model[r].debt;
+      if (ref_cfg.enable && rank_present(r) && model[r].debt == limit_hi()) n_limit++;
+      if (ref_cfg.enable && rank_present(r) && limit_lo() < 0 && model[r].debt == limit_lo()) n_floor++;
+      if (pwr[r] == PWR_SR) n_sr_cycles++;
+    end
+    if (refsb_fallback !== fallback_now()) begin
+      fail($sformatf("refsb_fallback %0b, expected %0b", refsb_fallback, fallback_now()));
+    end
+    if (refsb_fallback) n_fallback++;
+    if (maint.valid && maint.cmd inside {CMD_REFAB, CMD_REFSB} && pwr[maint.rank] != PWR_AWAKE &&
+        !prac_cfg.ts_en) begin
+      fail($sformatf("REF requested for rank %0d in power state %s", maint.rank, pwr[maint.rank].name()));
+    end
+  endtask
+
+  // the PRAC request stream: RFMab of the three PRAC classes, and cadence REFab in
+  // timing-safe mode, with bounded bursts of Alert obligations
+  task automatic drive_prac();
+    if (issued_prac) begin
+      prac_req = '0;
+      issued_prac = 0;
+      prac_gap = urand(1, 6);
+      return;
+    end
+    if (prac_req.req.valid) begin
+      if (prac_hold > 0) prac_hold--;
+      else if (chance(20)) prac_req = '0;
+      return;
+    end
+    if (prac_gap > 0) begin
+      prac_gap--;
+      return;
+    end
+    if (test == "arb_order" || test == "random") begin
+      if (chance(30)) begin
+        int r;
+        r = urand(0, ranks - 1);
+        if (pwr[r] != PWR_AWAKE) return;
+        prac_req.req.valid = 1;
+        prac_req.req.cmd = CMD_RFMAB;
+        prac_req.req.rank = RANK_W'(r);
+        prac_req.req.drain = 1;
+        case (urand(0, 2))
+          0: prac_req.pri = MPRI_ABO;
+          1: prac_req.pri = MPRI_CADENCE;
+          default: prac_req.pri = MPRI_RAA;
+        endcase
+        prac_hold = urand(0, 8);
+      end
+    end else if (test == "ts_mode") begin
+      if (chance(5)) begin
+        int r;
+        r = urand(0, ranks - 1);
+        if (pwr[r] != PWR_AWAKE) return;
+        prac_req.req.valid = 1;
+        prac_req.req.cmd = chance(50) ? CMD_REFAB : CMD_RFMAB;
+        prac_req.req.rank = RANK_W'(r);
+        prac_req.req.drain = 1;
+        prac_req.pri = MPRI_CADENCE;
+        prac_hold = 2;
+      end
+    end
+  endtask
+
+  // Issue stage: takes the presented request when the rank is not busy, at once for an urgent
+  // REF or a PRAC request and at the test's rate otherwise, and never later than max_wait.
+  // Between maintenance commands it places ACTs that obey the gates.
+  task automatic drive_issue();
+    tmc_phy_cmd_t cmd;
+    bit           take;
+    cmd  = '0;
+    take = 0;
+    if (maint.valid && maint == last_maint) wait_cycles++;
+    else wait_cycles = 0;
+    last_maint = maint;
+
+    if (maint.valid && busy[maint.rank] == 0 && pwr[maint.rank] == PWR_AWAKE) begin
+      if (maint == prac_req.req && prac_req.req.valid) take = chance(60) || wait_cycles >= max_wait;
+      else if (maint.block_act) take = chance(70) || wait_cycles >= max_wait;
+      else take = chance(serve_pct) || (wait_cycles >= max_wait && serve_pct > 0);
+    end
+    if (take) begin
+      cmd.valid = 1;
+      cmd.cmd   = maint.cmd;
+      cmd.rank  = maint.rank;
+      cmd.ba    = maint.cmd == CMD_REFSB ? maint.ba : '0;
+      cmd.phase = PHASE_W'(urand(0, 7));
+      if (maint == prac_req.req && prac_req.req.valid) begin
+        issued_prac = 1;
+        n_prac_won++;
+      end else begin
+        n_ref_won++;
+        if (maint.block_act) n_urgent++;
+      end
+      busy[maint.rank] = maint.cmd == CMD_REFSB ? urand(1, busy_max / 4 + 1) : urand(1, busy_max);
+      wait_cycles = 0;
+    end else if (test == "foreign" && chance(3)) begin
+      int r;
+      r = urand(0, ranks - 1);
+      if (pwr[r] == PWR_AWAKE && busy[r] == 0) begin
+        cmd.valid = 1;
+        cmd.cmd   = CMD_REFAB;
+        cmd.rank  = RANK_W'(r);
+        busy[r]   = urand(1, busy_max);
+        n_foreign++;
+      end
+    end else if (chance(act_pct)) begin
+      int r;
+      r = urand(0, ranks - 1);
+      if (act_block[r] || (maint.valid && maint.rank == RANK_W'(r) && (maint.drain || maint.block_act)))
+      begin
+        n_acts_blocked++;
+      end else if (pwr[r] == PWR_AWAKE && busy[r] == 0) begin
+        cmd.valid = 1;
+        cmd.cmd   = CMD_ACT;
+        cmd.rank  = RANK_W'(r);
+        cmd.bg    = BG_W'(urand(0, 7));
+        cmd.ba    = BA_W'(urand(0, bas_in_round() - 1));
+      end
+    end
+    issue = '0;
+    issue[SLOT_ROW].cmd = cmd;
+    if (cmd.valid && cmd.cmd == CMD_REFAB) n_refab++;
+    if (cmd.valid && cmd.cmd == CMD_REFSB) n_refsb++;
+    if (maint.valid && !maint.block_act && maint.cmd inside {CMD_REFAB, CMD_REFSB} &&
+        !(maint == prac_req.req && prac_req.req.valid)) begin
+      if (model_ref_req.pri == MPRI_OPP) n_opp++;
+      if (model_ref_req.pri == MPRI_NORMAL) n_normal++;
+    end
+  endtask
+
+  // power-down and self-refresh, with their entry and exit commands on the row slot when the
+  // issue stage left it free; a rank asking to wake leaves power-down within a few cycles
+  task automatic drive_power(output tmc_pwr_e next[MAX_RANKS]);
+    for (int r = 0; r < MAX_RANKS; r++) next[r] = pwr[r];
+    if (test != "sleep" && test != "random") return;
+    for (int r = 0; r < ranks; r++) begin
+      if (pwr_hold[r] > 0) pwr_hold[r]--;
+      if (wake[r]) wake_wait[r]++;
+      else wake_wait[r] = 0;
+      if (wake[r]) n_wake++;
+    end
+    if (issue[SLOT_ROW].cmd.valid) return;
+    for (int r = 0; r < ranks; r++) begin
+      tmc_cmd_e c;
+      c = CMD_NOP;
+      if (pwr[r] == PWR_AWAKE && pwr_hold[r] == 0 && busy[r] == 0 && chance(4)) begin
+        c = chance(50) ? CMD_SRE : CMD_PDE;
+      end else if (pwr[r] == PWR_PD && (wake_wait[r] > urand(0, 6) || (pwr_hold[r] == 0 && chance(3)))) begin
+        c = CMD_PDX;
+      end else if (pwr[r] == PWR_SR && pwr_hold[r] == 0 && chance(3)) begin
+        c = CMD_SRX;
+      end
+      if (c != CMD_NOP) begin
+        issue[SLOT_ROW].cmd.valid = 1;
+        issue[SLOT_ROW].cmd.cmd = c;
+        issue[SLOT_ROW].cmd.rank = RANK_W'(r);
+        next[r] = c == CMD_SRE ? PWR_SR : c == CMD_PDE ? PWR_PD : PWR_AWAKE;
+        pwr_hold[r] = urand(5, 80);
+        break;
+      end
+    end
+  endtask
+
+  function automatic void set_timing(bit fit);
+    tim = '0;
+    tim.t_refi = REFI_W'(refi);
+    tim.t_ras = 61;
+    tim.t_rp = 137;
+    tim.cwl = 60;
+    tim.t_wr = 114;
+    tim.t_rfcsb = 494;
+    // 813 CK of tRFCsb and drain; a window of 900 fits it and 684 does not
+    tim.t_abo = fit ? 900 : 684;
+    if (fit && chance(50)) begin
+      // the read drain decides this time
+      tim.t_ras = 400;
+      tim.t_abo = 1031;
+    end
+  endfunction
+
+  initial begin
+    tmc_pwr_e next_pwr[MAX_RANKS];
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ranks=%d", ranks)) ranks = 2;
+    if (!$value$plusargs("banks=%d", banks)) banks = 32;
+    if (!$value$plusargs("refi=%d", refi)) refi = 1024;
+    if (!$value$plusargs("postpone=%d", postpone)) postpone = 4;
+    if (!$value$plusargs("pullin=%d", pullin)) pullin = 2;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("serve=%d", serve_pct)) serve_pct = 50;
+    if (!$value$plusargs("max_wait=%d", max_wait)) max_wait = 6;
+    if (!$value$plusargs("busy=%d", busy_max)) busy_max = 20;
+    if (!$value$plusargs("pending=%d", pending_pct)) pending_pct = 50;
+    if (!$value$plusargs("temp_period=%d", temp_period)) temp_period = 0;
+    if (!$value$plusargs("act=%d", act_pct)) act_pct = 40;
+    void'($urandom(seed));
+
+    cfg = '0;
+    cfg.two_ranks = ranks == 2;
+    cfg.banks32 = banks == 32;
+    set_timing(test != "prac_fallback");
+    ref_cfg = '0;
+    ref_cfg.enable = 1;
+    ref_cfg.same_bank = test inside {"refsb_rounds", "prac_fallback"} ||
+                        (test == "random" && chance(50));
+    ref_cfg.postpone_max = 4'(postpone);
+    ref_cfg.pullin_max = 4'(pullin);
+    prac_cfg = '0;
+    prac_cfg.prac_en = test == "prac_fallback";
+    prac_cfg.ts_en = test == "ts_mode";
+    temp_high = 0;
+    issue = '0;
+    pwr = {MAX_RANKS{PWR_AWAKE}};
+    rank_pending = '0;
+    prac_req = '0;
+    last_maint = '0;
+    issued_prac = 0;
+    prac_gap = 0;
+    prac_hold = 0;
+    wait_cycles = 0;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      busy[r] = 0;
+      pwr_hold[r] = 20;
+      wake_wait[r] = 0;
+    end
+    max_debt_seen = 0;
+    min_debt_seen = 0;
+    errors = 0;
+
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    model_reset();
+
+    for (cycle = 0; cycle < cycles; cycle++) begin
+      // settings that change during the run
+      if (temp_period > 0) temp_high = (cycle / temp_period) % 2 == 1;
+      if (test == "prac_fallback" && cycle % 3000 == 2999) begin
+        set_timing(!refsb_fits());
+        prac_cfg.prac_en = chance(80);
+      end
+      if (test == "random" && cycle % 4000 == 3999) begin
+        ref_cfg.same_bank = chance(50);
+      end
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        rank_pending[r] = chance(pending_pct);
+        if (busy[r] > 0) busy[r]--;
+      end
+      drive_prac();
+      #1;
+      check_outputs();
+      drive_issue();
+      drive_power(next_pwr);
+      #1;
+      model_step();
+      fits_hist[2] = fits_hist[1];
+      fits_hist[1] = fits_hist[0];
+      fits_hist[0] = refsb_fits();
+
+      @(posedge clk);
+      #1;
+      for (int r = 0; r < MAX_RANKS; r++) pwr[r] = next_pwr[r];
+
+      if (cycle == reset_at) begin
+        rst_n = 0;
+        issue = '0;
+        prac_req = '0;
+        pwr = {MAX_RANKS{PWR_AWAKE}};
+        repeat (2) @(posedge clk);
+        #1;
+        rst_n = 1;
+        model_reset();
+        for (int r = 0; r < MAX_RANKS; r++) busy[r] = 0;
+        last_maint = '0;
+        wait_cycles = 0;
+        issued_prac = 0;
+      end
+      @(negedge clk);
+    end
+
+    $display("refab %0d refsb %0d rounds %0d ticks %0d urgent %0d normal %0d opp %0d", n_refab,
+             n_refsb, n_rounds, n_ticks, n_urgent, n_normal, n_opp);
+    $display("prac won %0d ref won %0d acts held %0d wake %0d sr cycles %0d fallback %0d foreign %0d",
+             n_prac_won, n_ref_won, n_acts_blocked, n_wake, n_sr_cycles, n_fallback, n_foreign);
+    $display("debt range seen [%0d, %0d], cycles at limit %0d at floor %0d", min_debt_seen,
+             max_debt_seen, n_limit, n_floor);
+
+    // what each test must have exercised
+    if (n_ticks == 0) fail("no tREFI tick");
+    if (n_refab + n_refsb == 0) fail("no REF issued");
+    case (test)
+      "postpone": begin
+        if (n_urgent == 0 || n_limit == 0) fail("the postponement limit was never reached");
+        if (n_acts_blocked == 0) fail("no ACT was held back by an urgent refresh");
+      end
+      "pullin": begin
+        if (n_opp == 0 || n_floor == 0) fail("the pull-in limit was never reached");
+      end
+      "refsb_rounds": if (n_rounds == 0 || n_refab != 0) fail("no same-bank round, or an REFab");
+      "prac_fallback": if (n_fallback == 0 || n_refab == 0 || n_refsb == 0) fail("no fallback seen");
+      "arb_order": if (n_prac_won == 0 || n_ref_won == 0) fail("one source never won");
+      "sleep": if (n_wake == 0 || n_sr_cycles == 0) fail("no wake request or no self-refresh");
+      "ts_mode": if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
+      "foreign": if (n_foreign == 0) fail("no REF from another source");
+      "temp", "tick_rate": begin
+        if (test == "temp" && temp_period == 0) fail("temperature flag not toggled");
+        // one tick per tREFI of counted CK, rank 1 half a tREFI ahead
+        for (int r = 0; r < ranks; r++) begin
+          if (longint'(rank_ticks[r]) != total_ck[r] / longint'(refi)) begin
+            fail($sformatf("rank %0d: %0d ticks for %0d CK at tREFI %0d", r, rank_ticks[r],
+                           total_ck[r], refi));
+          end
+        end
+      end
+      default: ;
+    endcase
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #100000000;
+    $display("TEST FAILED: watchdog expired");
+    $finish;
+  end
+
+endmodule
