@@ -18,9 +18,8 @@ of CK, with one synchronous reset.
    R <-- tmc_rob (one 128-line bank per subchannel) <-- read returns of A and B
    APB --> tmc_regs --> every unit
 
-The refresh engine, the PRAC manager, the RAS logger and the init and power sequencer are
-specified in the Interface document but not built yet. Their place in the subchannel is held
-by an idle maintenance request and an open ACT gate.
+The PRAC manager, the RAS logger and the init and power sequencer are specified in the
+Interface document but not built yet.
 
 ============================= ======================= =========================================
 Unit                          Modules                 Job
@@ -38,7 +37,8 @@ ECC                           tmc_ecc_enc,            RS(10,8) encode and decode
 Read return                   tmc_rob                 Reorder buffer and per-ID R bursts
 Registers                     tmc_regs                APB4, timing sets, interrupts
 Subchannel and top            tmc_subch, tmc_top      Wiring
-Refresh (not built)           tmc_refresh             REFab and REFsb, postpone and pull-in
+Refresh                       tmc_refresh,            REFab and REFsb, postpone and pull-in,
+                              tmc_maint_arb           maintenance arbitration
 PRAC (not built)              tmc_prac                ABO obligations, cadence, RAA, throttling
 RAS (not built)               tmc_ras                 Error log, poison, patrol scrubber
 Init and power (not built)    tmc_init_seq            Init program, power-down, self-refresh,
@@ -401,25 +401,67 @@ until the second visit. With lines present, every port sends one beat per cycle.
 Maintenance
 -----------
 
-Each subchannel will have one maintenance request (command, rank, bank, drain, block-ACT)
-into slot 1, fed by the refresh engine, with the PRAC manager and the init sequencer behind it.
-Requests are served in this order:
+Each subchannel has one maintenance request (command, rank, bank, drain, block-ACT) into
+slot 1. ``tmc_subch`` picks the init sequencer's request whenever it is valid or the sequencer
+owns the subchannel, and the refresh engine's otherwise. The refresh engine has already set its
+own REF request against the PRAC manager's request. Requests are served in this order:
 
 1. Alert obligations (N RFMab per awake rank, first one inside the ABO window)
 2. Urgent refresh (debt at the postponement limit)
-3. Timing-safe cadence RFMs, RAA RFMs and normal refresh
-4. Opportunistic refresh (debt at or below zero, rank idle)
+3. Timing-safe cadence RFMs and REFs
+4. RAA RFMs
+5. Normal refresh
+6. Opportunistic refresh (debt at or below zero, rank idle)
 
-After an Alert sequence on a rank whose refresh is urgent, that rank's REF is issued before
-its next ACT. The registered Alert goes straight to the ACT gate of stage 3, so the ACT count
-after an Alert is exact. Drain cut-offs come from the active timing set: an ACT may still
-issue while tRAS plus tRP fits before the deadline, and a column command while its recovery
-plus tRP fits. In timing-safe mode the cadence and the refresh points are one fixed schedule,
-so neither depends on traffic.
+The registered Alert goes straight to the ACT gate of stage 3, so the ACT count after an Alert
+is exact. Drain cut-offs come from the active timing set: an ACT may still issue while tRAS
+plus tRP fits before the deadline, and a column command while its recovery plus tRP fits. In
+timing-safe mode the cadence and the refresh points are one fixed schedule, so neither depends
+on traffic.
 
-None of this is built yet. Today the maintenance request is tied off, no refresh or RFM is
-issued and Alerts are only registered.
+Refresh engine
+~~~~~~~~~~~~~~
 
+``tmc_refresh`` keeps three things per rank: a 17-bit tREFI phase in CK, a 5-bit signed debt
+and a 4-bit same-bank round. The phase adds 8 or 16 CK per cycle and we tick when the sum
+reaches tREFI, taking tREFI off in the same add, so a tREFI that is not a multiple of 8 CK
+keeps its exact average rate. The sum and the difference are computed side by side, which is
+one 17-bit add and one 18-bit subtract in the cycle. The debt then adds the tick, subtracts a
+REFab or a completed round seen on the row slot, and clamps. Everything the engine sees on the
+slots comes from ``i_issue``, so REFs of the PRAC manager and the sequencer are counted like
+our own and there is no separate acknowledge.
+
+From the debt each rank gets a class (urgent, normal, opportunistic or none), and one rank is
+picked, highest class first and round robin within a class. The pick is registered as
+``ref_req_r`` together with its class. A rank that has a REF, SRE or PDE on the row slot in
+this cycle is left out of the pick, so the registered request never repeats a REF that has
+just issued and never follows a rank into sleep. That costs one idle cycle after every REF,
+which is nothing next to tRFC. The ACT block and the wake request are registered from the
+next debt, so they already include the REF or tick of the current cycle.
+
+``tmc_maint_arb`` sits after the register. It compares the class of ``ref_req_r`` with the
+class of the PRAC request, which is registered inside ``tmc_prac``, and passes the higher one.
+The two sources use different classes, so they never tie. Keeping this compare after both
+registers adds no cycle of latency to Alert obligations, and a PRAC request that drops is
+never seen stale.
+
+Every refresh request carries drain, so the issue stage closes the rank with PREab and holds
+its ACTs while it is presented. Urgent adds ``o_act_block`` for the rank, which stays set
+while an Alert sequence holds the slot. Take two ranks with ``postpone_max`` 2 where rank 0
+reaches debt 2 while an Alert obligation is open. Rank 0 gets no ACT from the next cycle on,
+the RFMab go first, and in the cycle after the last one the REFab of rank 0 is the highest
+request, so it is issued before any ACT to rank 0 can be.
+
+Same-bank mode asks for the lowest bank address missing from the round, and the round
+completes when every bank address in use (four with 32 banks, two with 16) has been seen. An
+urgent rank gets a REFab instead, because it is closed to ACTs anyway. The PRAC check of
+same-bank refresh is a three-stage pipeline (tRAS plus tRP and CWL plus 8 plus tWR plus tRP,
+then their maximum, then the compare with tABO minus tRFCsb), so no stage holds more than one
+add. Its reset value means no fit, and all of its inputs take the same three cycles.
+
+The timing engine's REFab, REFsb, SRE and PDE masks do not include the alert quiet time. Until
+they do, ``tmc_subch`` clears those masks for a rank whose ``o_quiet`` bit is low. That costs
+up to seven CK against the exact quiet time and never issues early.
 
 Budgets
 -------

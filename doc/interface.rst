@@ -620,32 +620,124 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 Maintenance
 -----------
 
-The refresh engine, the PRAC manager, the RAS logger with its patrol scrubber and the init and
-power sequencer are specified here but not built yet. Until they are, the PHY interface carries
-only ACT, RD, RDA, WR, WRA and PREpb: no refresh, RFM, mode register, MPC, power-down or
+The PRAC manager, the RAS logger with its patrol scrubber and the init and power sequencer
+are specified here but not built yet. Until they are, the PHY interface carries only ACT, RD,
+RDA, WR, WRA, PREpb, PREab, REFab and REFsb: no RFM, mode register, MPC, power-down or
 self-refresh command is issued, ``o_phy_clk_chg_req`` is held low and ``i_phy_clk_chg_ack`` is
 ignored. ``o_dram_reset_n`` is driven from its register. Alerts are registered and have no
-effect. ``i_temp_high`` and ``i_phy_ready`` are only reported in ``STATUS``. ECC errors are
+effect. ``i_phy_ready`` is only reported in ``STATUS``. ECC errors are
 corrected or reported with SLVERR, but nothing is logged or counted.
 
 Refresh
 ~~~~~~~
 
-Each rank has a tREFI tick, which runs twice as fast while the subchannel temperature flag is
-set, and a refresh debt. Each tick adds one to the debt and each REFab, or each complete round
-of REFsb over every bank index, subtracts one. The debt ranges from minus the programmed
-pull-in limit to the programmed postponement limit and never leaves that range. A REF is
-issued opportunistically while the debt is at or below zero and the rank is idle, normally
-above zero, and urgently at the limit, in which case the rank is drained and refreshed before
-its next ACT.
+Each rank has a tREFI phase and a refresh debt. In every cycle in which refresh is enabled and
+the rank is neither absent nor in self-refresh, its phase grows by 8 CK, or by 16 CK while the
+synchronized ``i_temp_high`` of the subchannel is set. When the phase reaches ``tREFI``, the rank
+ticks in that cycle and ``tREFI`` is taken off the phase. A tick adds one to the debt. Every
+REFab to the rank on the slots subtracts one, and so does every REFsb that completes a round,
+whichever unit issued it (refresh engine, PRAC manager in timing-safe mode or power
+sequencer). Both apply at the end of the cycle, so a tick and a REF in the same cycle cancel.
+``tREFI`` must be at least 64 CK while refresh is enabled.
 
-All-bank or same-bank refresh is chosen by register. With PRAC enabled, same-bank refresh is
-used only if tRFCsb plus the drain time fits within the ABO window. Otherwise all-bank refresh
-is used and a status bit says so. After an Alert sequence on a rank whose refresh is urgent,
-its REF is issued before its next ACT.
+The debt stays between ``-U`` and ``P``:
 
-Maintenance requests are served in this order: Alert obligations, urgent refresh, then
-timing-safe cadence RFMs, RAA RFMs and normal refresh, then opportunistic refresh.
+============ =============================================================================
+Limit        Value
+============ =============================================================================
+``P``        ``ref.postpone_max``, where 0 is read as 1 and values above 8 as 8
+``U``        ``ref.pullin_max``, where values above 8 are read as 8
+============ =============================================================================
+
+The refresh engine asks for a REF according to the debt ``d`` of the rank. It asks only for an
+awake rank, and only while ``d > -U``, so its own REFs never pull in more than ``U``:
+
+====================== ================================ ========================== ==========
+Debt                   Condition                        Request                    Class
+====================== ================================ ========================== ==========
+``d = P``              none                             REFab, drain, ACT block    urgent
+``0 < d < P``          none                             REF, drain                 normal
+``-U < d <= 0``        no queued request for the rank   REF, drain                 opportunistic
+====================== ================================ ========================== ==========
+
+A drain request makes the issue stage close the rank's open rows with PREab and hold its ACTs
+while the request is presented. Urgent goes further. From the cycle after the debt reaches
+``P`` until the cycle after its REF, no ACT to the rank is issued at all, even while another
+maintenance request holds the slot. The REF therefore comes before the rank's next ACT, and
+this also holds after an Alert sequence on an urgent rank. An urgent REF is always REFab, in
+same-bank mode as well, because the rank is closed to ACTs anyway and one REFab pays the whole
+tick back.
+
+A tick at ``d = P`` without a REF in the same cycle is lost. The debt stays at ``P`` and the
+device misses that refresh. This cannot happen as long as the urgent REF is issued within one
+tREFI (at the rate of that moment) of the tick that made the rank urgent. It can happen only if
+the environment breaks that bound, for example if Alert obligations hold the slot for a whole
+tREFI or a rank in power-down is not woken when asked. The testbench reports a lost tick as a
+failure. A REF that would take the debt below ``-U`` (only possible from another unit) is
+carried out but not counted.
+
+Same-bank refresh
+^^^^^^^^^^^^^^^^^
+
+With ``ref.same_bank`` set, the normal and opportunistic requests are REFsb. A round is one
+REFsb per bank address of the rank (BA 0 to 3 with 32 banks, BA 0 and 1 with 16 banks), each of
+which refreshes that bank address in every bank group. The engine asks for the lowest bank
+address not yet done in the current round. Every REFsb to the rank, from any unit, marks its
+bank address, and the REFsb that marks the last one completes the round and subtracts one from
+the debt. A REFab leaves the round as it is. For example, with 32 banks and a debt of 1 the
+engine asks for REFsb BA 0, 1, 2 and 3 in turn, and the debt drops to 0 with BA 3. tREFSBRD and
+tRFCsb are kept by the timing engine.
+
+With ``prac.prac_en`` set, same-bank refresh is used only if it cannot push an Alert response
+past the ABO window, because a rank inside tRFCsb does not postpone the window. The drain time
+is ``D = max(tRAS + tRP, CWL + 8 + tWR + tRP)``, from the active timing set. If
+``tRFCsb + D <= tABO``, REFsb is used. Otherwise the engine issues REFab and sets
+``refsb_fallback`` in the maintenance status. With the DDR5-7600 set of the testbench, for
+example, ``D = 60 + 8 + 114 + 137 = 319`` CK and ``494 + 319 = 813`` exceeds 684, so REFab is
+used. The decision follows a change of the active timing set three cycles later.
+
+Power states and timing-safe mode
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+No REF is issued to a rank in power-down or self-refresh. The power state ``i_pwr`` of a rank
+must change in the cycle after its PDE, PDX, SRE or SRX is on the slots. A rank in power-down
+whose debt is above zero raises ``o_wake``, and the power sequencer must then issue PDX, after
+which the REF is issued. An opportunistic REF never wakes a rank.
+
+A rank in self-refresh refreshes itself. Its phase is held at 0 and it has no ticks, and its
+debt is kept as it was at SRE, since postponed and pulled-in REFs count across a self-refresh
+stay. After SRX the rank therefore has the same debt and a whole tREFI before its next tick.
+Self-refresh may be entered at any debt, including ``P``.
+
+In timing-safe mode (``prac.ts_en``) the refresh engine issues no REF, sets no ACT block and
+raises no wake request. The PRAC manager issues the fixed-schedule REFab instead, and the
+debt still counts them. Software must program that schedule to give each rank at least one
+REFab per tREFI (per half tREFI while the temperature flag can be set). Otherwise the debt
+settles at ``P`` and ticks are lost, which is not reported.
+
+While refresh is disabled the debt is 0, the round is empty, the phase of rank 0 is 0 and the
+phase of rank 1 is ``tREFI / 2`` (rounded down), so once refresh is enabled the two ranks fall due
+half a tREFI apart. A reset clears both phases, the debts and the rounds.
+
+Maintenance order
+^^^^^^^^^^^^^^^^^
+
+Each subchannel presents one maintenance request to the issue stage. The classes are served in
+this order:
+
+1. Alert obligations (RFMab)
+2. Urgent refresh
+3. Timing-safe cadence RFMab and REFab
+4. RAA RFMab
+5. Normal refresh
+6. Opportunistic refresh
+
+Between two ranks with refresh requests of the same class, the rank after the one that last
+received a REF is served first. A PRAC request and a refresh request of the same class cannot
+occur with the classes above, but if they did, the PRAC request would be served. The power sequencer's request takes the slot whenever it is
+valid and for as long as the sequencer owns the subchannel. The refresh request is registered,
+and in the cycle after a REF to a rank is on the slots the engine presents no request for that
+rank. Its next request for the rank follows one cycle later, from the updated debt.
 
 PRAC and RFM
 ~~~~~~~~~~~~

@@ -415,6 +415,95 @@ speed-bin change and the scrubber, whose units are not built. The device model's
 ABO check are ready for them.
 
 
+Refresh engine testbench
+------------------------
+
+``dv/unit/refresh`` drives one ``tmc_refresh`` directly. Its model is written from the Refresh
+section of the Interface document: the tREFI phase, the debt with its clamps, the same-bank
+round, the class and round-robin pick of the next request, the PRAC fallback three cycles
+behind the timing set, the ACT block and the wake request. Every cycle the testbench compares
+``o_maint``, ``o_debt``, ``o_act_block``, ``o_wake`` and ``o_refsb_fallback`` with the model.
+The tick and temperature tests also count the ticks of each rank against
+``floor(counted CK / tREFI)``.
+
+Around the engine sit an issue stage that takes the presented request when its rank is not
+busy (an urgent REF or a PRAC request at once, others at a chosen rate, none later than a
+chosen wait), ACTs that obey the gates, a PRAC request stream of the three RFM classes, and a
+power sequencer that enters and leaves power-down and self-refresh with their commands on the
+slots and answers a wake request within six cycles. A tick lost at the limit fails the test.
+
+.. list-table:: Refresh tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it covers
+   * - tick_rate_r2, tick_rate_r1
+     - Tick count per rank for tREFI values that are not multiples of 8 CK
+   * - temp_double
+     - The temperature flag toggled every 700 cycles
+   * - postpone_limit, postpone_max8, postpone_one_rank
+     - Only urgent REFs are served, so the debt rides at the limit; ACTs held back while urgent
+   * - pullin_idle, pullin_busy
+     - Opportunistic REFs down to the pull-in limit, never past it
+   * - refsb_rounds_b32, refsb_rounds_b16, refsb_postpone
+     - REFsb rounds in bank-address order, a REFab only when urgent
+   * - prac_fallback
+     - PRAC on and off with timing sets that do and do not fit, REFsb and REFab in turn
+   * - arb_order, arb_order_postponed
+     - A random PRAC request stream against normal and urgent refresh
+   * - sleep, sleep_one_rank
+     - Power-down with wake requests and self-refresh with the debt kept
+   * - ts_mode
+     - Timing-safe mode: no REF of the engine, cadence REFs counted
+   * - foreign_refs
+     - REFab from another unit counted, and not counted past the pull-in limit
+   * - random_1 to random_3
+     - Everything at once, with reset in mid-run on two of them
+
+
+Formal
+------
+
+``dv/formal/refresh_debt.sby`` checks ``tmc_refresh`` by bounded model check from reset to a
+depth of 64 cycles, with Bitwuzla. The environment in ``refresh_debt_env.sv`` chooses every
+input freely within these rules: any presented request is issued by its second cycle, Alert
+obligations hold the slot for at most two cycles with three free cycles after each burst, a
+rank stays at least four cycles in a power state, a rank asking to wake leaves power-down
+within two cycles, and REFab from other units may come at any time. The settings are chosen
+once, at reset: one or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or
+1, tREFI from 320 to 400 CK, with the temperature flag free in every cycle. At 64 cycles each
+rank sees at least two ticks at the lower rate and up to six at the doubled rate.
+
+The properties are the concurrent assertions of ``tmc_refresh``, each one expression, and the
+same assertions run in every Verilator test:
+
+.. list-table:: Refresh properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - a_debt_in_range
+     - The debt lies within ``[-pullin_max, postpone_max]``
+   * - a_no_lost_tick
+     - No tick arrives at the postponement limit without a REF in the same cycle
+   * - a_own_ref_above_floor
+     - The engine never asks for a REF at the pull-in limit
+   * - a_no_ref_to_sleeper
+     - No REF on the slots to a rank in power-down or self-refresh
+   * - a_no_act_while_urgent
+     - No ACT to a rank whose ACT block is set
+   * - a_block_iff_urgent
+     - The ACT block is set exactly while the debt is at the limit
+   * - a_refi_range
+     - tREFI is at least 64 CK while refresh is enabled
+
+The first three, with the environment above, are what the proof is about. The clamps in the
+debt update would hide a lost tick, so a_no_lost_tick is the property that shows the debt
+stays in range by itself.
+
+
 Coverage
 --------
 

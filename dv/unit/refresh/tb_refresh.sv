@@ -284,7 +284,7 @@ module tb_refresh;
       req.req.rank = RANK_W'(pick);
       req.req.drain = 1;
       req.req.block_act = best == int'(MPRI_URGENT);
-      if (use_refsb()) begin
+      if (use_refsb() && best != int'(MPRI_URGENT)) begin
         req.req.cmd = CMD_REFSB;
         for (int a = NUM_BAS - 1; a >= 0; a--) begin
           if (!model[pick].round[a]) req.req.ba = BA_W'(a);
@@ -348,7 +348,7 @@ module tb_refresh;
       prac_gap--;
       return;
     end
-    if (test == "arb_order" || test == "random") begin
+    if (test inside {"arb_order", "arb_tie", "random"}) begin
       if (chance(30)) begin
         int r;
         r = urand(0, ranks - 1);
@@ -362,6 +362,8 @@ module tb_refresh;
           1: prac_req.pri = MPRI_CADENCE;
           default: prac_req.pri = MPRI_RAA;
         endcase
+        // any class at all, to meet the refresh request on its own class
+        if (test == "arb_tie") prac_req.pri = tmc_mpri_e'(urand(1, 6));
         prac_hold = urand(0, 8);
       end
     end else if (test == "ts_mode") begin
@@ -617,9 +619,13 @@ module tb_refresh;
       "pullin": begin
         if (n_opp == 0 || n_floor == 0) fail("the pull-in limit was never reached");
       end
-      "refsb_rounds": if (n_rounds == 0 || n_refab != 0) fail("no same-bank round, or an REFab");
+      "refsb_rounds": begin
+        if (serve_pct > 0 && n_rounds == 0) fail("no complete same-bank round");
+        if (serve_pct == 0 && n_urgent == 0) fail("no urgent refresh in same-bank mode");
+        if (n_refab != n_urgent) fail("REFab other than an urgent one in same-bank mode");
+      end
       "prac_fallback": if (n_fallback == 0 || n_refab == 0 || n_refsb == 0) fail("no fallback seen");
-      "arb_order": if (n_prac_won == 0 || n_ref_won == 0) fail("one source never won");
+      "arb_order", "arb_tie": if (n_prac_won == 0 || n_ref_won == 0) fail("one source never won");
       "sleep": if (n_wake == 0 || n_sr_cycles == 0) fail("no wake request or no self-refresh");
       "ts_mode": if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
       "foreign": if (n_foreign == 0) fail("no REF from another source");

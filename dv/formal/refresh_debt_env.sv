@@ -1,0 +1,214 @@
+// Environment of the refresh debt proof around one tmc_refresh
+//
+// Every input the solver drives is free within these rules: the issue stage takes any presented
+// request within ISSUE_BOUND cycles, Alert obligations hold the slot for at most ABO_BURST
+// cycles with ABO_GAP free cycles after each burst, a rank stays in a power state for at least
+// PWR_HOLD cycles, and a rank asking to wake leaves power-down within WAKE_BOUND cycles. The
+// settings are chosen once, at reset. The properties are the assertions of tmc_refresh.
+module refresh_debt_env
+  import tmc_pkg::*;
+#(
+  parameter int ISSUE_BOUND = 2,
+  parameter int ABO_BURST   = 2,
+  parameter int ABO_GAP     = 3,
+  parameter int PWR_HOLD    = 4,
+  parameter int WAKE_BOUND  = 2,
+  parameter int REFI_MIN    = 320,
+  parameter int REFI_MAX    = 400
+) (
+  input logic                            clk,
+  // settings, taken in the reset cycle
+  input tmc_ref_cfg_t                    i_ref_cfg,
+  input logic                            i_prac_en,
+  input logic                            i_two_ranks,
+  input logic                            i_banks32,
+  input logic           [    REFI_W-1:0] i_refi,
+  input logic           [     TIM_W-1:0] i_rfcsb,
+  input logic           [     TIM_W-1:0] i_abo,
+  // choices of every cycle
+  input logic                            i_temp_high,
+  input logic           [ MAX_RANKS-1:0] i_rank_pending,
+  input tmc_maint_src_t                  i_prac_req,
+  input logic                            i_take,
+  input logic                            i_foreign,
+  input logic           [    RANK_W-1:0] i_foreign_rank,
+  input logic                            i_pwr_change,
+  input logic           [    RANK_W-1:0] i_pwr_rank,
+  input logic                            i_pwr_to_sr
+);
+
+  localparam int SLOT_ROW = 1;
+  localparam int AGE_W = 4;
+
+  logic                                  started_r = 1'b0;
+  logic                                  rst_n;
+  tmc_cfg_t                              cfg_r;
+  tmc_timing_t                           tim_r;
+  tmc_ref_cfg_t                          ref_cfg_r;
+  tmc_prac_cfg_t                         prac_cfg_r;
+  tmc_issue_t     [     NUM_SLOTS-1:0]   issue;
+  tmc_pwr_e       [     MAX_RANKS-1:0]   pwr_r;
+  tmc_maint_req_t                        maint;
+  tmc_maint_req_t                        maint_prev_r;
+  logic           [     MAX_RANKS-1:0]   act_block;
+  logic           [     MAX_RANKS-1:0]   wake;
+  logic           [     MAX_RANKS-1:0][4:0] debt;
+  logic                                  refsb_fallback;
+  logic                                  take;
+  logic           [         AGE_W-1:0]   age_r;
+  logic           [         AGE_W-1:0]   abo_run_r;
+  logic           [         AGE_W-1:0]   abo_gap_r;
+  logic           [     MAX_RANKS-1:0][AGE_W-1:0] hold_r;
+  logic           [     MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
+  logic                                  abo_now;
+  logic                                  pwr_ok;
+  tmc_cmd_e                              pwr_cmd;
+
+  always_ff @(posedge clk) started_r <= 1'b1;
+  assign rst_n = started_r;
+
+  // settings held from the reset cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_r                  <= '0;
+      cfg_r.two_ranks        <= i_two_ranks;
+      cfg_r.banks32          <= i_banks32;
+      tim_r                  <= '0;
+      tim_r.t_refi           <= i_refi;
+      tim_r.t_rfcsb          <= i_rfcsb;
+      tim_r.t_abo            <= i_abo;
+      tim_r.t_ras            <= TIM_W'(61);
+      tim_r.t_rp             <= TIM_W'(137);
+      tim_r.cwl              <= TIM_W'(60);
+      tim_r.t_wr             <= TIM_W'(114);
+      ref_cfg_r              <= i_ref_cfg;
+      prac_cfg_r             <= '0;
+      prac_cfg_r.prac_en     <= i_prac_en;
+    end
+  end
+
+  always_comb begin
+    assume (int'(tim_r.t_refi) >= REFI_MIN && int'(tim_r.t_refi) <= REFI_MAX);
+    assume (ref_cfg_r.postpone_max inside {4'd1, 4'd2});
+    assume (ref_cfg_r.pullin_max inside {4'd0, 4'd1});
+  end
+
+  // PRAC side: RFMab of its three classes, Alert obligations in bounded bursts
+  assign abo_now = i_prac_req.req.valid && i_prac_req.pri > MPRI_URGENT;
+
+  always_comb begin
+    assume (!i_prac_req.req.valid || (i_prac_req.req.cmd == CMD_RFMAB &&
+      i_prac_req.pri inside {MPRI_RAA, MPRI_CADENCE, MPRI_ABO}));
+    assume (!i_prac_req.req.valid || i_two_ranks || i_prac_req.req.rank == '0);
+    assume (!abo_now || (abo_run_r < AGE_W'(ABO_BURST) && abo_gap_r == '0));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abo_run_r <= '0;
+      abo_gap_r <= '0;
+    end else if (abo_now) begin
+      abo_run_r <= abo_run_r + 1'b1;
+      abo_gap_r <= '0;
+    end else begin
+      abo_run_r <= '0;
+      abo_gap_r <= abo_run_r != '0 ? AGE_W'(ABO_GAP) : abo_gap_r != '0 ? abo_gap_r - 1'b1 : '0;
+    end
+  end
+
+  // issue stage: a request presented unchanged is taken by its ISSUE_BOUND-th cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_r        <= '0;
+      maint_prev_r <= '0;
+    end else begin
+      maint_prev_r <= maint;
+      age_r        <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
+    end
+  end
+
+  assign take = maint.valid && i_take;
+
+  always_comb begin
+    assume (!(maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1)) || take);
+  end
+
+  // power changes, each rank held PWR_HOLD cycles in a state
+  always_comb begin
+    pwr_cmd = CMD_NOP;
+    if (pwr_r[i_pwr_rank] == PWR_AWAKE) begin
+      pwr_cmd = i_pwr_to_sr ? CMD_SRE : CMD_PDE;
+    end else if (pwr_r[i_pwr_rank] == PWR_PD) begin
+      pwr_cmd = CMD_PDX;
+    end else begin
+      pwr_cmd = CMD_SRX;
+    end
+    pwr_ok = i_pwr_change && !take && hold_r[i_pwr_rank] == '0 &&
+      (i_pwr_rank == '0 || cfg_r.two_ranks);
+  end
+
+  always_comb begin
+    issue = '0;
+    if (take) begin
+      issue[SLOT_ROW].cmd.valid = 1'b1;
+      issue[SLOT_ROW].cmd.cmd   = maint.cmd;
+      issue[SLOT_ROW].cmd.rank  = maint.rank;
+      issue[SLOT_ROW].cmd.ba    = maint.ba;
+    end else if (pwr_ok) begin
+      issue[SLOT_ROW].cmd.valid = 1'b1;
+      issue[SLOT_ROW].cmd.cmd   = pwr_cmd;
+      issue[SLOT_ROW].cmd.rank  = i_pwr_rank;
+    end else if (i_foreign && pwr_r[i_foreign_rank] == PWR_AWAKE &&
+                 (i_foreign_rank == '0 || cfg_r.two_ranks)) begin
+      issue[SLOT_ROW].cmd.valid = 1'b1;
+      issue[SLOT_ROW].cmd.cmd   = CMD_REFAB;
+      issue[SLOT_ROW].cmd.rank  = i_foreign_rank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pwr_r      <= {MAX_RANKS{PWR_AWAKE}};
+      hold_r     <= '0;
+      wake_age_r <= '0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (pwr_ok && !take && i_pwr_rank == RANK_W'(r)) begin
+          pwr_r[r]  <= pwr_cmd == CMD_SRE ? PWR_SR : pwr_cmd == CMD_PDE ? PWR_PD : PWR_AWAKE;
+          hold_r[r] <= AGE_W'(PWR_HOLD);
+        end else if (hold_r[r] != '0) begin
+          hold_r[r] <= hold_r[r] - 1'b1;
+        end
+        wake_age_r[r] <= wake[r] && pwr_r[r] == PWR_PD ? wake_age_r[r] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // a rank asking to wake gets its PDX in time, whatever the hold
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      assume (!(wake[r] && pwr_r[r] == PWR_PD && wake_age_r[r] >= AGE_W'(WAKE_BOUND - 1)) ||
+        (pwr_ok && i_pwr_rank == RANK_W'(r)));
+    end
+  end
+
+  tmc_refresh dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_cfg           (cfg_r),
+    .i_tim           (tim_r),
+    .i_ref_cfg       (ref_cfg_r),
+    .i_prac_cfg      (prac_cfg_r),
+    .i_temp_high     (i_temp_high),
+    .i_issue         (issue),
+    .i_pwr           (pwr_r),
+    .i_rank_pending  (i_rank_pending),
+    .i_prac_req      (i_prac_req),
+    .o_maint         (maint),
+    .o_act_block     (act_block),
+    .o_wake          (wake),
+    .o_debt          (debt),
+    .o_refsb_fallback(refsb_fallback)
+  );
+
+endmodule
