@@ -246,9 +246,11 @@ module tmc_refresh
     ref_req_nxt               = '0;
     ref_req_nxt.pri           = best;
     ref_req_nxt.req.valid     = best != MPRI_NONE;
-    ref_req_nxt.req.cmd       = same_bank ? CMD_REFSB : CMD_REFAB;
+    // An urgent rank takes no ACT until it is refreshed, so it gets one REFab rather than the
+    // rest of a same-bank round.
+    ref_req_nxt.req.cmd       = same_bank && best != MPRI_URGENT ? CMD_REFSB : CMD_REFAB;
     ref_req_nxt.req.rank      = pick;
-    ref_req_nxt.req.ba        = same_bank ? next_ba[pick] : '0;
+    ref_req_nxt.req.ba        = same_bank && best != MPRI_URGENT ? next_ba[pick] : '0;
     ref_req_nxt.req.drain     = 1'b1;
     ref_req_nxt.req.block_act = best == MPRI_URGENT;
     if (!ref_req_nxt.req.valid) begin
