@@ -459,10 +459,6 @@ same-bank refresh is a three-stage pipeline (tRAS plus tRP and CWL plus 8 plus t
 then their maximum, then the compare with tABO minus tRFCsb), so no stage holds more than one
 add. Its reset value means no fit, and all of its inputs take the same three cycles.
 
-The timing engine's REFab, REFsb, SRE and PDE masks do not include the alert quiet time. Until
-they do, ``tmc_subch`` clears those masks for a rank whose ``o_quiet`` bit is low. That costs
-up to seven CK against the exact quiet time and never issues early.
-
 Budgets
 -------
 

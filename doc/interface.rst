@@ -702,7 +702,9 @@ Power states and timing-safe mode
 No REF is issued to a rank in power-down or self-refresh. The power state ``i_pwr`` of a rank
 must change in the cycle after its PDE, PDX, SRE or SRX is on the slots. A rank in power-down
 whose debt is above zero raises ``o_wake``, and the power sequencer must then issue PDX, after
-which the REF is issued. An opportunistic REF never wakes a rank.
+which the REF is issued. The sequencer enters power-down only on a rank whose debt is at or
+below zero, so PDE and PDX cannot take turns ahead of a due REF. An opportunistic REF never
+wakes a rank.
 
 A rank in self-refresh refreshes itself. Its phase is held at 0 and it has no ticks, and its
 debt is kept as it was at SRE, since postponed and pulled-in REFs count across a self-refresh

@@ -466,14 +466,16 @@ Formal
 ------
 
 ``dv/formal/refresh_debt.sby`` checks ``tmc_refresh`` by bounded model check from reset to a
-depth of 64 cycles, with Bitwuzla. The environment in ``refresh_debt_env.sv`` chooses every
+depth of 96 cycles, with Bitwuzla. It passes in about four minutes of processor time. The environment in ``refresh_debt_env.sv`` chooses every
 input freely within these rules: any presented request is issued by its second cycle, Alert
 obligations hold the slot for at most two cycles with three free cycles after each burst, a
 rank stays at least four cycles in a power state, a rank asking to wake leaves power-down
 within two cycles, and REFab from other units may come at any time. The settings are chosen
 once, at reset: one or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or
-1, tREFI from 320 to 400 CK, with the temperature flag free in every cycle. At 64 cycles each
-rank sees at least two ticks at the lower rate and up to six at the doubled rate.
+1, tREFI from 320 to 400 CK, with the temperature flag free in every cycle. In 96 cycles a rank
+sees up to two ticks at the lower rate and up to four at the doubled rate, which takes a
+``postpone_max`` of 1 past its limit at either rate and a ``postpone_max`` of 2 at the doubled
+rate.
 
 The properties are the concurrent assertions of ``tmc_refresh``, each one expression, and the
 same assertions run in every Verilator test:

@@ -10,6 +10,7 @@ rtl/tmc_fifo.sv
 rtl/tmc_ram_1r1w.sv
 rtl/tmc_age_matrix.sv
 rtl/tmc_regs.sv
+rtl/tmc_regs_map.sv
 rtl/tmc_addr_map.sv
 rtl/tmc_axi_port_lookup.sv
 rtl/tmc_axi_port_stage.sv
@@ -34,5 +35,17 @@ rtl/tmc_ecc_dec.sv
 rtl/tmc_phy_if_wdata.sv
 rtl/tmc_phy_if_rdata.sv
 rtl/tmc_phy_if.sv
+rtl/tmc_prac_abo.sv
+rtl/tmc_prac_cadence.sv
+rtl/tmc_prac_raa.sv
+rtl/tmc_prac_throttle.sv
+rtl/tmc_prac.sv
+rtl/tmc_maint_arb.sv
+rtl/tmc_refresh.sv
+rtl/tmc_ras_log.sv
+rtl/tmc_ras_scrub.sv
+rtl/tmc_ras.sv
+rtl/tmc_init_seq_power.sv
+rtl/tmc_init_seq.sv
 rtl/tmc_subch.sv
 rtl/tmc_top.sv

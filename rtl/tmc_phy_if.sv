@@ -1,8 +1,7 @@
-// PHY interface: command slots, write data placement, read tracking and assembly, Alert sampling
-//
-// The two issued slots are registered onto the PHY unchanged, with the fields their command does
-// not use driven to zero. WR slots feed the write placement, RD, RDA and MRR slots the read
-// tracker. The Alert pin is registered once and passed on with no filter.
+// PHY interface: slots registered with unused fields zeroed, write data placement, read tracking
+// and assembly, and Alert sampling. Each read enters the tracker with its tag and DRAM address. A
+// RD carries no row, so we keep the row that each bank was opened with. The Alert pin is
+// registered once and passed on with no filter.
 module tmc_phy_if
   import tmc_pkg::*;
 (
@@ -28,6 +27,7 @@ module tmc_phy_if
   // assembled read bursts in issue order
   output logic                                   o_rd_valid,
   output tmc_tag_t                               o_rd_tag,
+  output tmc_daddr_t                             o_rd_addr,
   output logic         [  BURST_W-1:0]           o_rd_burst,
   output logic                                   o_rd_fenced,
   // registered Alert
@@ -111,6 +111,32 @@ module tmc_phy_if
     end
   end
 
+  // open row of every bank, written by the ACTs on the PHY
+  logic       [ NUM_BANKS-1:0][ROW_W-1:0] open_row_r;
+  logic       [BANK_IDX_W-1:0]            rd_bank;
+  tmc_daddr_t [ NUM_SLOTS-1:0]            rd_addr;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (o_phy_cmd[s].valid && o_phy_cmd[s].cmd == CMD_ACT) begin
+        open_row_r[{o_phy_cmd[s].rank, o_phy_cmd[s].bg, o_phy_cmd[s].ba}] <= o_phy_cmd[s].row;
+      end
+    end
+  end
+
+  // A RD follows its ACT by tRCD, always more than a cycle, so the table already holds its row.
+  // MRR has no address.
+  assign rd_bank = {o_phy_cmd[SLOT_COL].rank, o_phy_cmd[SLOT_COL].bg, o_phy_cmd[SLOT_COL].ba};
+
+  always_comb begin
+    rd_addr                = '0;
+    rd_addr[SLOT_COL].rank = o_phy_cmd[SLOT_COL].rank;
+    rd_addr[SLOT_COL].bg   = o_phy_cmd[SLOT_COL].bg;
+    rd_addr[SLOT_COL].ba   = o_phy_cmd[SLOT_COL].ba;
+    rd_addr[SLOT_COL].row  = open_row_r[rd_bank];
+    rd_addr[SLOT_COL].col  = o_phy_cmd[SLOT_COL].col[COL_W-1-:LCOL_W];
+  end
+
   // data commands on the PHY this cycle
   always_comb begin
     wr_valid = o_phy_cmd[SLOT_COL].valid && o_phy_cmd[SLOT_COL].cmd inside {CMD_WR, CMD_WRA};
@@ -143,10 +169,12 @@ module tmc_phy_if
     .i_rd_valid   (rd_valid),
     .i_rd_phase   (rd_phase),
     .i_rd_tag     (tag_r),
+    .i_rd_addr    (rd_addr),
     .i_rdata      (i_phy_rdata),
     .i_rdata_valid(i_phy_rdata_valid),
     .o_valid      (o_rd_valid),
     .o_tag        (o_rd_tag),
+    .o_addr       (o_rd_addr),
     .o_burst      (o_rd_burst),
     .o_fenced     (o_rd_fenced),
     .o_fence      (o_fence),

@@ -1,10 +1,10 @@
 // Read tracking and burst assembly, with the PHY read timeout fence
 //
-// Every read on the PHY enters an in-flight queue with its tag and the last cycle by which its
-// burst must be complete. Valid UIs are compacted and appended to the burst being assembled, 16
-// to a burst, and a burst completes the read at the head of the queue. When the head misses its
-// deadline, or the queue is about to overflow, we fence: every queued read then completes in
-// order as fenced, one per cycle, and every later UI is dropped.
+// Every read on the PHY enters an in-flight queue with its tag, its DRAM address and the last
+// cycle by which its burst must be complete. Valid UIs are compacted and appended to the burst
+// being assembled, 16 to a burst, and a burst completes the read at the head of the queue. When
+// the head misses its deadline, or the queue is about to overflow, we fence: every queued read
+// then completes in order as fenced, one per cycle, and every later UI is dropped.
 module tmc_phy_if_rdata
   import tmc_pkg::*;
 #(
@@ -12,26 +12,28 @@ module tmc_phy_if_rdata
   // reads in flight at which we fence rather than risk an overflow
   parameter int FENCE_LEVEL = DEPTH - 8
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  logic     [    TIM_W-1:0]              i_cl,
-  input  logic     [    TIM_W-1:0]              i_rd_lat,
-  input  logic     [          7:0]              i_rd_window,
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  logic       [    TIM_W-1:0]              i_cl,
+  input  logic       [    TIM_W-1:0]              i_rd_lat,
+  input  logic       [          7:0]              i_rd_window,
   // reads on the PHY this cycle
-  input  logic     [NUM_SLOTS-1:0]              i_rd_valid,
-  input  logic     [NUM_SLOTS-1:0][PHASE_W-1:0] i_rd_phase,
-  input  tmc_tag_t [NUM_SLOTS-1:0]              i_rd_tag,
+  input  logic       [NUM_SLOTS-1:0]              i_rd_valid,
+  input  logic       [NUM_SLOTS-1:0][PHASE_W-1:0] i_rd_phase,
+  input  tmc_tag_t   [NUM_SLOTS-1:0]              i_rd_tag,
+  input  tmc_daddr_t [NUM_SLOTS-1:0]              i_rd_addr,
   // PHY read data
-  input  logic     [   NUM_UI-1:0][   UI_W-1:0] i_rdata,
-  input  logic     [   NUM_UI-1:0]              i_rdata_valid,
+  input  logic       [   NUM_UI-1:0][   UI_W-1:0] i_rdata,
+  input  logic       [   NUM_UI-1:0]              i_rdata_valid,
   // completed bursts
-  output logic                                  o_valid,
-  output tmc_tag_t                              o_tag,
-  output logic     [  BURST_W-1:0]              o_burst,
-  output logic                                  o_fenced,
-  output logic                                  o_fence,
-  output logic                                  o_timeout,
-  output logic                                  o_unexpected
+  output logic                                    o_valid,
+  output tmc_tag_t                                o_tag,
+  output tmc_daddr_t                              o_addr,
+  output logic       [  BURST_W-1:0]              o_burst,
+  output logic                                    o_fenced,
+  output logic                                    o_fence,
+  output logic                                    o_timeout,
+  output logic                                    o_unexpected
 );
 
   localparam int PTR_W = $clog2(DEPTH);
@@ -45,6 +47,7 @@ module tmc_phy_if_rdata
 
   typedef struct packed {
     tmc_tag_t        tag;
+    tmc_daddr_t      addr;
     logic [TS_W-1:0] deadline;
   } entry_t;
 
@@ -102,6 +105,7 @@ module tmc_phy_if_rdata
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       push_entry[s].tag      = i_rd_tag[s];
+      push_entry[s].addr     = i_rd_addr[s];
       push_entry[s].deadline = now_r + deadline_off_r[i_rd_phase[s]];
     end
     pushes     = 2'(i_rd_valid[0]) + 2'(i_rd_valid[1]);
@@ -198,12 +202,14 @@ module tmc_phy_if_rdata
     if (!rst_n) begin
       o_valid      <= 1'b0;
       o_tag        <= '0;
+      o_addr       <= '0;
       o_fenced     <= 1'b0;
       o_timeout    <= 1'b0;
       o_unexpected <= 1'b0;
     end else begin
       o_valid      <= pop;
       o_tag        <= head.tag;
+      o_addr       <= head.addr;
       o_fenced     <= fence_r && pop;
       o_timeout    <= timeout;
       o_unexpected <= unexpected;

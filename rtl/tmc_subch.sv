@@ -1,50 +1,83 @@
-// One subchannel: queues and scheduler, write buffer, timing engine, ECC and PHY interface.
-// The refresh engine and PRAC manager join here through the maintenance port and ACT gate,
-// which are held idle until those units are built.
+// One subchannel: queues and scheduler, write buffer, timing engine, ECC, PHY interface, PRAC
+// manager and refresh engine
 module tmc_subch
   import tmc_pkg::*;
 (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
-  input  tmc_cfg_t                                        i_cfg,
-  input  tmc_timing_t                                     i_tim,
+  input  logic                                               clk,
+  input  logic                                               rst_n,
+  input  tmc_cfg_t                                           i_cfg,
+  input  tmc_timing_t                                        i_tim,
+  input  tmc_ref_cfg_t                                       i_ref_cfg,
+  input  tmc_prac_cfg_t                                      i_prac_cfg,
+  input  logic                                               i_temp_high,
+  // power sequencer
+  input  tmc_pwr_e          [MAX_RANKS-1:0]                  i_pwr,
+  input  tmc_maint_req_t                                     i_seq_maint,
+  input  logic                                               i_seq_own,
+  output logic                                               o_seq_maint_ack,
+  output tmc_issue_t        [NUM_SLOTS-1:0]                  o_issue,
+  output logic              [MAX_RANKS-1:0]                  o_wake,
+  output logic              [MAX_RANKS-1:0]                  o_rank_pending,
+  output logic                                               o_idle,
+  output logic              [MAX_RANKS-1:0]                  o_obligation,
+  output logic              [MAX_RANKS-1:0]                  o_quiet,
+  output tmc_maint_status_t                                  o_maint_status,
+  output logic                                               o_mrr_valid,
+  output logic              [     MR_W-1:0]                  o_mrr_data,
+  // RAS
+  output logic                                               o_ecc_valid,
+  output tmc_err_rec_t                                       o_ecc_rec,
+  input  logic                                               i_scrub_rd_valid,
+  input  tmc_req_t                                           i_scrub_rd,
+  output logic                                               o_scrub_rd_ready,
+  output logic                                               o_scrub_ret_valid,
+  output tmc_ecc_status_e                                    o_scrub_ret_status,
+  output logic              [   LINE_W-1:0]                  o_scrub_ret_data,
+  input  logic                                               i_scrub_wr_valid,
+  input  tmc_req_t                                           i_scrub_wr,
+  input  logic              [   LINE_W-1:0]                  i_scrub_wr_data,
+  output logic                                               o_scrub_wr_ready,
+  output logic                                               o_scrub_wr_drop,
+  output logic              [          1:0]                  o_wr_event_valid,
+  output logic              [          1:0][LINE_ADDR_W-1:0] o_wr_event_line,
   // inserts
-  input  logic                                            i_rd_ins_valid,
-  input  tmc_rd_ins_t                                     i_rd_ins,
-  output logic                                            o_rq_ready,
-  input  logic                                            i_wr_ins_valid,
-  input  tmc_req_t                                        i_wr_ins,
-  input  logic           [   LINE_W-1:0]                  i_wr_ins_data,
-  input  logic           [   MASK_W-1:0]                  i_wr_ins_mask,
-  output logic                                            o_wr_ins_ready,
+  input  logic                                               i_rd_ins_valid,
+  input  tmc_rd_ins_t                                        i_rd_ins,
+  output logic                                               o_rq_ready,
+  input  logic                                               i_wr_ins_valid,
+  input  tmc_req_t                                           i_wr_ins,
+  input  logic              [   LINE_W-1:0]                  i_wr_ins_data,
+  input  logic              [   MASK_W-1:0]                  i_wr_ins_mask,
+  output logic                                               o_wr_ins_ready,
   // lookup state for the ports
-  output logic           [ WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_wq_line,
-  output logic           [ WQ_DEPTH-1:0]                  o_wq_pending,
-  output logic           [NUM_BANKS-1:0]                  o_bank_open,
-  output logic           [NUM_BANKS-1:0][      ROW_W-1:0] o_bank_row,
+  output logic              [ WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_wq_line,
+  output logic              [ WQ_DEPTH-1:0]                  o_wq_pending,
+  output logic              [NUM_BANKS-1:0]                  o_bank_open,
+  output logic              [NUM_BANKS-1:0][      ROW_W-1:0] o_bank_row,
   // reorder buffer
-  output logic                                            o_hint_valid,
-  output logic           [ROB_IDX_W-1:0]                  o_hint_slot,
-  output logic                                            o_ret_valid,
-  output logic           [ROB_IDX_W-1:0]                  o_ret_slot,
-  output logic           [   LINE_W-1:0]                  o_ret_data,
-  output logic                                            o_ret_err,
-  output logic                                            o_fwd_valid,
-  output logic           [ROB_IDX_W-1:0]                  o_fwd_slot,
-  output logic           [   LINE_W-1:0]                  o_fwd_data,
-  input  logic                                            i_fwd_credit,
-  output logic                                            o_err_valid,
-  output logic           [ROB_IDX_W-1:0]                  o_err_slot,
-  input  logic                                            i_err_ready,
+  output logic                                               o_hint_valid,
+  output logic              [ROB_IDX_W-1:0]                  o_hint_slot,
+  output logic                                               o_ret_valid,
+  output logic              [ROB_IDX_W-1:0]                  o_ret_slot,
+  output logic              [   LINE_W-1:0]                  o_ret_data,
+  output logic                                               o_ret_err,
+  output logic                                               o_fwd_valid,
+  output logic              [ROB_IDX_W-1:0]                  o_fwd_slot,
+  output logic              [   LINE_W-1:0]                  o_fwd_data,
+  input  logic                                               i_fwd_credit,
+  output logic                                               o_err_valid,
+  output logic              [ROB_IDX_W-1:0]                  o_err_slot,
+  input  logic                                               i_err_ready,
   // PHY
-  output tmc_phy_cmd_t   [NUM_SLOTS-1:0]                  o_phy_cmd,
-  output logic           [   NUM_UI-1:0][       UI_W-1:0] o_phy_wdata,
-  output logic           [   NUM_UI-1:0]                  o_phy_wdata_en,
-  input  logic           [   NUM_UI-1:0][       UI_W-1:0] i_phy_rdata,
-  input  logic           [   NUM_UI-1:0]                  i_phy_rdata_valid,
-  input  logic                                            i_phy_alert,
+  output tmc_phy_cmd_t      [NUM_SLOTS-1:0]                  o_phy_cmd,
+  output logic              [   NUM_UI-1:0][       UI_W-1:0] o_phy_wdata,
+  output logic              [   NUM_UI-1:0]                  o_phy_wdata_en,
+  input  logic              [   NUM_UI-1:0][       UI_W-1:0] i_phy_rdata,
+  input  logic              [   NUM_UI-1:0]                  i_phy_rdata_valid,
+  input  logic                                               i_phy_alert,
   // status
-  output tmc_sc_status_t                                  o_status
+  output tmc_sc_status_t                                     o_status,
+  output logic                                               o_settled
 );
 
   tmc_issue_t      [ NUM_SLOTS-1:0]                 issue;
@@ -87,7 +120,7 @@ module tmc_subch
   tmc_tag_t                                         dec_tag;
   logic            [    LINE_W-1:0]                 dec_data;
   tmc_ecc_status_e                                  dec_status;
-  logic            [    NUM_CW-1:0][   2*SYM_W-1:0] dec_syndrome;
+  logic            [   2*SYM_W-1:0]                 dec_syndrome;
   logic            [           3:0]                 dec_device;
   logic                                             dec_bad;
 
@@ -98,13 +131,83 @@ module tmc_subch
   logic                                             timeout;
   logic                                             rdata_unexpected;
 
-  // maintenance sources not built yet
+  tmc_daddr_t                                       rd_addr;
+  tmc_daddr_t                                       dec_addr;
+  logic            [           2:0]                 dec_codeword;
+  logic                                             wbuf_ins_scrub;
+  logic            [    PORT_W-1:0]                 act_port;
+
+  // maintenance
+  tmc_maint_src_t                                   prac_req;
+  tmc_act_gate_t                                    prac_gate;
+  tmc_act_gate_t                                    act_gate;
+  logic            [ MAX_RANKS-1:0]                 prac_wake;
+  logic            [ MAX_RANKS-1:0]                 ref_wake;
+  logic            [ MAX_RANKS-1:0]                 ref_act_block;
+  tmc_maint_req_t                                   ref_maint;
   tmc_maint_req_t                                   maint;
   logic                                             maint_ack;
-  logic            [ MAX_RANKS-1:0]                 act_block;
+  logic                                             seq_sel;
+  logic            [          31:0]                 alert_count;
+  logic                                             alert_event;
+  logic                                             throttled;
+  logic                                             throttle_on;
+  logic                                             raa_rfm;
+  logic                                             refsb_fallback;
+  logic            [ MAX_RANKS-1:0][           4:0] ref_debt;
 
-  assign maint     = '0;
-  assign act_block = '0;
+  tmc_prac u_prac (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .i_cfg        (i_cfg),
+    .i_tim        (i_tim),
+    .i_prac_cfg   (i_prac_cfg),
+    .i_alert      (alert),
+    .i_issue      (issue),
+    .i_act_port   (act_port),
+    .i_pwr        (i_pwr),
+    .o_req        (prac_req),
+    .o_gate       (prac_gate),
+    .o_obligation (o_obligation),
+    .o_wake       (prac_wake),
+    .o_alert_count(alert_count),
+    .o_alert_event(alert_event),
+    .o_throttled  (throttled),
+    .o_throttle_on(throttle_on),
+    .o_raa_rfm    (raa_rfm)
+  );
+
+  tmc_refresh u_refresh (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_cfg           (i_cfg),
+    .i_tim           (i_tim),
+    .i_ref_cfg       (i_ref_cfg),
+    .i_prac_cfg      (i_prac_cfg),
+    .i_temp_high     (i_temp_high),
+    .i_issue         (issue),
+    .i_pwr           (i_pwr),
+    .i_rank_pending  (o_rank_pending),
+    .i_prac_req      (prac_req),
+    .o_maint         (ref_maint),
+    .o_act_block     (ref_act_block),
+    .o_wake          (ref_wake),
+    .o_debt          (ref_debt),
+    .o_refsb_fallback(refsb_fallback)
+  );
+
+  // The sequencer takes the slot whenever it has a request and for as long as it owns the
+  // subchannel, which holds the PRAC and refresh requests back.
+  assign seq_sel         = i_seq_own || i_seq_maint.valid;
+  assign maint           = seq_sel ? i_seq_maint : ref_maint;
+  assign o_seq_maint_ack = seq_sel && maint_ack;
+
+  always_comb begin
+    act_gate           = prac_gate;
+    act_gate.act_block = prac_gate.act_block | ref_act_block;
+  end
+
+  assign o_wake = prac_wake | ref_wake;
 
   tmc_sched u_sched (
     .clk             (clk),
@@ -118,6 +221,14 @@ module tmc_subch
     .i_wr_ins        (i_wr_ins),
     .i_wr_ins_mask   (i_wr_ins_mask),
     .o_wr_ins_ready  (o_wr_ins_ready),
+    .i_scrub_rd_valid(i_scrub_rd_valid),
+    .i_scrub_rd      (i_scrub_rd),
+    .o_scrub_rd_ready(o_scrub_rd_ready),
+    .i_scrub_wr_valid(i_scrub_wr_valid),
+    .i_scrub_wr      (i_scrub_wr),
+    .o_scrub_wr_ready(o_scrub_wr_ready),
+    .o_scrub_wr_drop (o_scrub_wr_drop),
+    .o_wbuf_ins_scrub(wbuf_ins_scrub),
     .o_wbuf_ins_valid(wbuf_ins_valid),
     .o_wbuf_ins_idx  (wbuf_ins_idx),
     .o_wbuf_ins_merge(wbuf_ins_merge),
@@ -141,6 +252,9 @@ module tmc_subch
     .i_wr_soon       (wr_soon),
     .i_pre_soon      (pre_soon),
     .o_issue         (issue),
+    .o_act_port      (act_port),
+    .o_rank_pending  (o_rank_pending),
+    .o_idle          (o_idle),
     .i_fill_valid    (fill_valid),
     .i_fill_idx      (dec_tag.idx[WQ_IDX_W-1:0]),
     .i_fill_ue       (dec_status inside {ECC_UE, ECC_POISON}),
@@ -153,7 +267,7 @@ module tmc_subch
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_act_block     (act_block)
+    .i_gate          (act_gate)
   );
 
   tmc_wbuf u_wbuf (
@@ -162,8 +276,8 @@ module tmc_subch
     .i_ins_valid  (wbuf_ins_valid),
     .i_ins_idx    (wbuf_ins_idx),
     .i_ins_merge  (wbuf_ins_merge),
-    .i_ins_data   (i_wr_ins_data),
-    .i_ins_mask   (i_wr_ins_mask),
+    .i_ins_data   (wbuf_ins_scrub ? i_scrub_wr_data : i_wr_ins_data),
+    .i_ins_mask   (wbuf_ins_scrub ? '1 : i_wr_ins_mask),
     .i_fill_valid (fill_valid && dec_status != ECC_FENCED),
     .i_fill_idx   (dec_tag.idx[WQ_IDX_W-1:0]),
     .i_fill_data  (dec_data),
@@ -196,7 +310,8 @@ module tmc_subch
     .o_rd_soon  (rd_soon),
     .o_wr_soon  (wr_soon),
     .o_pre_soon (pre_soon),
-    .o_quiet    (quiet)
+    .o_quiet    (quiet),
+    .o_settled  (o_settled)
   );
 
   tmc_ecc_enc u_ecc_enc (
@@ -226,6 +341,7 @@ module tmc_subch
     .i_phy_alert       (i_phy_alert),
     .o_rd_valid        (rd_valid),
     .o_rd_tag          (rd_tag),
+    .o_rd_addr         (rd_addr),
     .o_rd_burst        (rd_burst),
     .o_rd_fenced       (rd_fenced),
     .o_alert           (alert),
@@ -240,12 +356,15 @@ module tmc_subch
     .i_cfg       (i_cfg),
     .i_valid     (rd_valid),
     .i_tag       (rd_tag),
+    .i_addr      (rd_addr),
     .i_burst     (rd_burst),
     .i_fenced    (rd_fenced),
     .o_hint_valid(dec_hint_valid),
     .o_hint_tag  (dec_hint_tag),
     .o_valid     (dec_valid),
     .o_tag       (dec_tag),
+    .o_addr      (dec_addr),
+    .o_codeword  (dec_codeword),
     .o_data      (dec_data),
     .o_status    (dec_status),
     .o_syndrome  (dec_syndrome),
@@ -253,19 +372,62 @@ module tmc_subch
   );
 
   // return routing by read kind
-  assign dec_bad                   = dec_status inside {ECC_UE, ECC_POISON, ECC_FENCED};
-  assign fill_valid                = dec_valid && dec_tag.kind == RD_RMW;
+  assign dec_bad = dec_status inside {ECC_UE, ECC_POISON, ECC_FENCED};
+  assign fill_valid = dec_valid && dec_tag.kind == RD_RMW;
 
-  assign o_hint_valid              = dec_hint_valid && dec_hint_tag.kind == RD_HOST;
-  assign o_hint_slot               = dec_hint_tag.idx;
-  assign o_ret_valid               = dec_valid && dec_tag.kind == RD_HOST;
-  assign o_ret_slot                = dec_tag.idx;
-  assign o_ret_data                = dec_data;
-  assign o_ret_err                 = dec_bad;
+  assign o_hint_valid = dec_hint_valid && dec_hint_tag.kind == RD_HOST;
+  assign o_hint_slot = dec_hint_tag.idx;
+  assign o_ret_valid = dec_valid && dec_tag.kind == RD_HOST;
+  assign o_ret_slot = dec_tag.idx;
+  assign o_ret_data = dec_data;
+  assign o_ret_err = dec_bad;
 
-  assign o_fwd_valid               = wline_valid && wline_fwd;
-  assign o_fwd_slot                = wline_slot;
-  assign o_fwd_data                = wline_data;
+  assign o_fwd_valid = wline_valid && wline_fwd;
+  assign o_fwd_slot = wline_slot;
+  assign o_fwd_data = wline_data;
+
+  assign o_issue = issue;
+  assign o_quiet = quiet;
+
+  // MRR data is raw UI 0 of the burst, ahead of the decoder
+  assign o_mrr_valid = rd_valid && rd_tag.kind == RD_MRR && !rd_fenced;
+  assign o_mrr_data = rd_burst[MR_W-1:0];
+
+  // RAS events
+  assign o_ecc_valid               = dec_valid && dec_tag.kind != RD_MRR &&
+    dec_status inside {ECC_CE, ECC_UE, ECC_POISON};
+  always_comb begin
+    o_ecc_rec          = '0;
+    o_ecc_rec.valid    = o_ecc_valid;
+    o_ecc_rec.kind     = dec_status;
+    o_ecc_rec.scrub    = dec_tag.kind == RD_SCRUB;
+    o_ecc_rec.addr     = dec_addr;
+    o_ecc_rec.codeword = dec_codeword;
+    o_ecc_rec.syndrome = dec_syndrome;
+    o_ecc_rec.device   = dec_device;
+  end
+
+  assign o_scrub_ret_valid   = dec_valid && dec_tag.kind == RD_SCRUB;
+  assign o_scrub_ret_status  = dec_status;
+  assign o_scrub_ret_data    = dec_data;
+
+  // writes seen by the scrubber: host insert, then WR issue
+  assign o_wr_event_valid[0] = wbuf_ins_valid && !wbuf_ins_scrub;
+  assign o_wr_event_line[0]  = i_wr_ins.line;
+  assign o_wr_event_valid[1] = wbuf_rd_valid && !wbuf_rd_fwd;
+  assign o_wr_event_line[1]  = o_wq_line[wbuf_rd_idx];
+
+  always_comb begin
+    o_maint_status                = '0;
+    o_maint_status.alert_count    = alert_count;
+    o_maint_status.alert_event    = alert_event;
+    o_maint_status.throttled      = throttled;
+    o_maint_status.throttle_on    = throttle_on;
+    o_maint_status.obligation     = o_obligation;
+    o_maint_status.raa_rfm        = raa_rfm;
+    o_maint_status.refsb_fallback = refsb_fallback;
+    o_maint_status.ref_debt       = ref_debt;
+  end
 
   assign o_status.phy_timeout      = timeout;
   assign o_status.fenced           = fence;

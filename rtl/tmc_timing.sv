@@ -1,10 +1,8 @@
 // DDR5 timing engine: per-bank, bank-group, rank and bus timers as phase masks
 //
-// Every constraint is a timer that holds the CK left to its earliest legal CK. A command issued
-// in this cycle reloads the timers it affects with a value picked from per-phase tables, and the
-// legal phases of every command in the next cycle are the AND of the timers that apply to it,
-// registered. Rank-wide commands see the largest count over the banks they cover through timers
-// of their own, loaded by the same commands as the bank timers.
+// Every constraint is a timer holding the CK left to its earliest legal CK, reloaded from
+// per-phase tables by the commands of this cycle. The legal phases of each command next cycle
+// are the registered AND of its timers, and a sleeping rank accepts only its exit command.
 module tmc_timing
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
@@ -31,7 +29,9 @@ module tmc_timing
   output logic           [ NUM_BANKS-1:0]                 o_wr_soon,
   output logic           [ NUM_BANKS-1:0]                 o_pre_soon,
   // alert quiet time over
-  output logic           [ MAX_RANKS-1:0]                 o_quiet
+  output logic           [ MAX_RANKS-1:0]                 o_quiet,
+  // every timer has run out
+  output logic                                            o_settled
 );
 
   localparam int NUM_RANK_BGS = MAX_RANKS * NUM_BGS_PER_RANK;
@@ -60,7 +60,7 @@ module tmc_timing
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_rd_load;
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_wr_load;
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_any_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_mrw_load;
+  slot_reload_t      [   MAX_RANKS-1:0]                            rank_mode_load;
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_idle_load;
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_refsb_load;
   slot_reload_t      [   MAX_RANKS-1:0]                            rank_preall_load;
@@ -78,7 +78,7 @@ module tmc_timing
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_rd_legal;
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_wr_legal;
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_any_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_mrw_legal;
+  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_mode_legal;
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_idle_legal;
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_refsb_legal;
   tmc_legal_t        [   MAX_RANKS-1:0]                            rank_preall_legal;
@@ -173,7 +173,7 @@ module tmc_timing
     tmc_reload_pick_t row_wr_same;
     tmc_reload_pick_t row_wr_other;
     tmc_reload_pick_t row_any;
-    tmc_reload_pick_t row_mrw;
+    tmc_reload_pick_t row_mode;
     tmc_reload_pick_t row_refsb;
     tmc_reload_pick_t row_quiet;
     logic             row_opens_bank;
@@ -203,10 +203,10 @@ module tmc_timing
     row_rd_other = row_reload(row.mrr, DLY_RR_RANK);
     row_wr_same = row_reload(row.mrr, DLY_RTW);
     row_wr_other = row_reload(row.mrr, DLY_RTW_RANK);
-    row_any = row_reload(row.mrw, DLY_MRD) | row_reload(row.mrr, DLY_MRR) | row_reload(
+    row_any = row_reload(row.mrw, DLY_MRW) | row_reload(row.mrr, DLY_MRR) | row_reload(
       row.pdx, DLY_XP) | row_reload(row.srx, DLY_XS) | row_reload(row.pde || row.sre, DLY_CPDED) |
       row_reload(row.refab, DLY_RFC) | row_reload(row.rfm, DLY_RFM);
-    row_mrw = row_reload(row.mrw, DLY_MRW);
+    row_mode = row_reload(row.mrw || row.mpc, DLY_MRD);
     row_refsb = row_reload(row.refsb, DLY_REFSBRD);
     row_quiet = row_reload(row.act || row.prepb || row.preab, DLY_QUIET);
     row_opens_bank = row.act || row.prepb;
@@ -279,8 +279,8 @@ module tmc_timing
       // maintenance and power
       rank_any_load[r][SLOT_COL]    = '0;
       rank_any_load[r][SLOT_ROW]    = gate(row_any, row_same);
-      rank_mrw_load[r][SLOT_COL]    = '0;
-      rank_mrw_load[r][SLOT_ROW]    = gate(row_mrw, row_same);
+      rank_mode_load[r][SLOT_COL]   = '0;
+      rank_mode_load[r][SLOT_ROW]   = gate(row_mode, row_same);
 
       // every bank of the rank, for the all-bank commands
       rank_idle_load[r][SLOT_COL]   = gate(col_act, col_same);
@@ -373,11 +373,11 @@ module tmc_timing
       .i_reload   (rank_any_load[r]),
       .o_legal_nxt(rank_any_legal[r])
     );
-    tmc_timing_timer u_mrw (
+    tmc_timing_timer u_mode (
       .clk        (clk),
       .rst_n      (rst_n),
-      .i_reload   (rank_mrw_load[r]),
-      .o_legal_nxt(rank_mrw_legal[r])
+      .i_reload   (rank_mode_load[r]),
+      .o_legal_nxt(rank_mode_legal[r])
     );
     tmc_timing_timer u_idle (
       .clk        (clk),
@@ -432,6 +432,105 @@ module tmc_timing
     end
   end
 
+  // power-down entry after RD, MRR and WR
+  slot_reload_t [MAX_RANKS-1:0] rank_pden_load;
+  tmc_legal_t   [MAX_RANKS-1:0] rank_pden_legal;
+
+  always_comb begin
+    tmc_reload_pick_t col_pden;
+    tmc_reload_pick_t row_pden;
+    col_pden = col_reload(slot[SLOT_COL].rd, DLY_RDPDEN) |
+      col_reload(slot[SLOT_COL].wr, DLY_WRPDEN);
+    row_pden = row_reload(slot[SLOT_ROW].mrr, DLY_RDPDEN);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_pden_load[r][SLOT_COL] = gate(col_pden, slot[SLOT_COL].rank == RANK_W'(r));
+      rank_pden_load[r][SLOT_ROW] = gate(row_pden, slot[SLOT_ROW].rank == RANK_W'(r));
+    end
+  end
+
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_pden
+    tmc_timing_timer u_pden (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_reload   (rank_pden_load[r]),
+      .o_legal_nxt(rank_pden_legal[r])
+    );
+  end
+
+  // power state of each rank after this cycle
+  logic [MAX_RANKS-1:0] down_r;
+  logic [MAX_RANKS-1:0] down_nxt;
+  logic [MAX_RANKS-1:0] self_r;
+  logic [MAX_RANKS-1:0] self_nxt;
+  logic [MAX_RANKS-1:0] awake_nxt;
+
+  always_comb begin
+    down_nxt = down_r;
+    self_nxt = self_r;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (slot[SLOT_ROW].rank == RANK_W'(r)) begin
+        if (slot[SLOT_ROW].pde) begin
+          down_nxt[r] = 1'b1;
+        end
+        if (slot[SLOT_ROW].pdx) begin
+          down_nxt[r] = 1'b0;
+        end
+        if (slot[SLOT_ROW].sre) begin
+          self_nxt[r] = 1'b1;
+        end
+        if (slot[SLOT_ROW].srx) begin
+          self_nxt[r] = 1'b0;
+        end
+      end
+    end
+    awake_nxt = ~down_nxt & ~self_nxt;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      down_r <= '0;
+      self_r <= '0;
+    end else begin
+      down_r <= down_nxt;
+      self_r <= self_nxt;
+    end
+  end
+
+  // every count at zero once this cycle's reloads are in
+  logic settled_nxt;
+
+  always_comb begin
+    settled_nxt = ca_legal.mask[0];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      settled_nxt &= bank_act_legal[b].mask[0] & bank_col_legal[b].mask[0]
+                   & bank_pre_legal[b].mask[0];
+    end
+    for (int g = 0; g < NUM_RANK_BGS; g++) begin
+      settled_nxt &= bg_act_legal[g].mask[0] & bg_rd_legal[g].mask[0] & bg_wr_legal[g].mask[0];
+    end
+    for (int i = 0; i < NUM_RANK_BAS; i++) begin
+      settled_nxt &= ba_idle_legal[i].mask[0];
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      settled_nxt &= rank_act_legal[r].mask[0] & rank_rd_legal[r].mask[0]
+                   & rank_wr_legal[r].mask[0] & rank_any_legal[r].mask[0]
+                   & rank_mode_legal[r].mask[0] & rank_idle_legal[r].mask[0]
+                   & rank_refsb_legal[r].mask[0] & rank_preall_legal[r].mask[0]
+                   & rank_quiet_legal[r].mask[0] & rank_pden_legal[r].mask[0];
+      for (int i = 0; i < FAW_ACTS; i++) begin
+        settled_nxt &= faw_nxt[r][i] == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_settled <= 1'b0;
+    end else begin
+      o_settled <= settled_nxt;
+    end
+  end
+
   // CA bus: a two-CK command at phase 7 holds phase 0 of the next cycle
   always_comb begin
     ca_legal = LEGAL_ALL;
@@ -463,6 +562,7 @@ module tmc_timing
       tmc_legal_t rd;
       tmc_legal_t wr;
       tmc_legal_t pre;
+      logic       live;
       r = b >> (BG_W + BA_W);
       g = b >> BA_W;
       act             = bank_act_legal[b] & bg_act_legal[g] & rank_act_legal[r] & faw_legal[r]
@@ -470,34 +570,41 @@ module tmc_timing
       rd = bank_col_legal[b] & bg_rd_legal[g] & rank_rd_legal[r] & rank_any_legal[r] & ca_legal;
       wr = bank_col_legal[b] & bg_wr_legal[g] & rank_wr_legal[r] & rank_any_legal[r] & ca_legal;
       pre = bank_pre_legal[b] & rank_any_legal[r] & ca_legal;
-      act_mask_nxt[b] = bank_on[b] ? act.mask : '0;
-      rd_mask_nxt[b] = bank_on[b] ? rd.mask : '0;
-      wr_mask_nxt[b] = bank_on[b] ? wr.mask : '0;
-      pre_mask_nxt[b] = bank_on[b] ? pre.mask : '0;
-      act_soon_nxt[b] = bank_on[b] && act.soon;
-      rd_soon_nxt[b] = bank_on[b] && rd.soon;
-      wr_soon_nxt[b] = bank_on[b] && wr.soon;
-      pre_soon_nxt[b] = bank_on[b] && pre.soon;
+      live = bank_on[b] && awake_nxt[r];
+      act_mask_nxt[b] = live ? act.mask : '0;
+      rd_mask_nxt[b] = live ? rd.mask : '0;
+      wr_mask_nxt[b] = live ? wr.mask : '0;
+      pre_mask_nxt[b] = live ? pre.mask : '0;
+      act_soon_nxt[b] = live && act.soon;
+      rd_soon_nxt[b] = live && rd.soon;
+      wr_soon_nxt[b] = live && wr.soon;
+      pre_soon_nxt[b] = live && pre.soon;
     end
 
     for (int r = 0; r < MAX_RANKS; r++) begin
+      logic [NUM_PHASES-1:0] exit;
       logic [NUM_PHASES-1:0] any;
       logic [NUM_PHASES-1:0] idle;
-      any                    = rank_on[r] ? rank_any_legal[r].mask & ca_legal.mask : '0;
+      logic [NUM_PHASES-1:0] sleep;
+      exit                   = rank_on[r] ? rank_any_legal[r].mask & ca_legal.mask : '0;
+      any                    = awake_nxt[r] ? exit : '0;
       idle                   = any & rank_idle_legal[r].mask;
+
+      // REF, PDE and SRE wait for the alert quiet time, and the entries for the end of the bursts
+      sleep                  = idle & rank_quiet_legal[r].mask & rank_pden_legal[r].mask;
       rank_mask_nxt[r].prea  = any & rank_preall_legal[r].mask;
-      rank_mask_nxt[r].refab = idle;
+      rank_mask_nxt[r].refab = idle & rank_quiet_legal[r].mask;
       rank_mask_nxt[r].rfm   = idle;
-      rank_mask_nxt[r].pde   = idle;
-      rank_mask_nxt[r].sre   = idle;
-      rank_mask_nxt[r].mrw   = any & rank_mrw_legal[r].mask;
-      rank_mask_nxt[r].mrr   = any & rank_rd_legal[r].mask;
-      rank_mask_nxt[r].mpc   = any;
-      rank_mask_nxt[r].pdx   = any;
-      rank_mask_nxt[r].srx   = any;
+      rank_mask_nxt[r].pde   = sleep;
+      rank_mask_nxt[r].sre   = sleep;
+      rank_mask_nxt[r].mrw   = any & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].mrr   = any & rank_rd_legal[r].mask & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].mpc   = any & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].pdx   = down_nxt[r] ? exit : '0;
+      rank_mask_nxt[r].srx   = self_nxt[r] ? exit : '0;
       for (int a = 0; a < NUM_BAS; a++) begin
         rank_mask_nxt[r].refsb[a] = any & ba_idle_legal[r*NUM_BAS+a].mask
-                                  & rank_refsb_legal[r].mask;
+                                  & rank_refsb_legal[r].mask & rank_quiet_legal[r].mask;
       end
       quiet_nxt[r] = rank_quiet_legal[r].mask[0];
     end

@@ -55,10 +55,12 @@ package tmc_timing_pkg;
     DLY_RFM,
     DLY_QUIET,
     DLY_QUIET_RDA,
-    DLY_QUIET_WRA
+    DLY_QUIET_WRA,
+    DLY_RDPDEN,
+    DLY_WRPDEN
   } tmc_delay_e;
 
-  localparam int NUM_DELAYS = int'(DLY_QUIET_WRA) + 1;
+  localparam int NUM_DELAYS = int'(DLY_WRPDEN) + 1;
 
   typedef logic [NUM_DELAYS-1:0][NUM_PHASES-1:0][CNT_W-1:0] tmc_reload_t;
 
@@ -84,6 +86,7 @@ package tmc_timing_pkg;
     logic              rfm;
     logic              mrw;
     logic              mrr;
+    logic              mpc;
     logic              pde;
     logic              pdx;
     logic              sre;
@@ -127,6 +130,7 @@ package tmc_timing_pkg;
     dec.rfm   = cmd.valid && cmd.cmd == CMD_RFMAB;
     dec.mrw   = cmd.valid && cmd.cmd == CMD_MRW;
     dec.mrr   = cmd.valid && cmd.cmd == CMD_MRR;
+    dec.mpc   = cmd.valid && cmd.cmd == CMD_MPC;
     dec.pde   = cmd.valid && cmd.cmd == CMD_PDE;
     dec.pdx   = cmd.valid && cmd.cmd == CMD_PDX;
     dec.sre   = cmd.valid && cmd.cmd == CMD_SRE;

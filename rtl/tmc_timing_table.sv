@@ -73,6 +73,8 @@ module tmc_timing_table
     delay_nxt[DLY_QUIET] = ck(i_tim.t_alert_quiet);
     delay_nxt[DLY_QUIET_RDA] = ck(i_tim.t_rtp) + ck(i_tim.t_alert_quiet);
     delay_nxt[DLY_QUIET_WRA] = (write_end + ck(i_tim.t_wr)) + ck(i_tim.t_alert_quiet);
+    delay_nxt[DLY_RDPDEN] = ck(i_tim.t_rdpden);
+    delay_nxt[DLY_WRPDEN] = ck(i_tim.t_wrpden);
   end
 
   // per-phase reload values, clamped at zero

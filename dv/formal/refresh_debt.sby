@@ -1,8 +1,8 @@
 # Refresh debt of tmc_refresh stays within its limits and no tREFI tick is lost,
-# bounded model check from reset to a depth of 64 cycles (tREFI 320 to 400 CK)
+# bounded model check from reset to a depth of 96 cycles (tREFI 320 to 400 CK)
 [options]
 mode bmc
-depth 64
+depth 96
 
 [engines]
 smtbmc bitwuzla

@@ -1,0 +1,598 @@
+// Init and power sequencer, shared by both subchannels
+//
+// A state machine runs the software-loaded program from its cold-start or speed-change entry
+// point and walks a speed-bin change or a shadow apply through its quiesce point. Each program
+// instruction or quiesce step becomes a set of (subchannel, rank) targets, and each subchannel
+// presents one registered maintenance request for its lowest target until that command is seen
+// on the slots. In normal operation the power units of the subchannels drive the requests instead.
+module tmc_init_seq
+  import tmc_pkg::*;
+(
+  input  logic                                           clk,
+  input  logic                                           rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  // only the rank count is used here
+  input  tmc_cfg_t                                       i_cfg,
+  // the sequencer reads no timing field, the timing engine applies them
+  input  tmc_timing_t                                    i_tim,
+  // verilator lint_on UNUSEDSIGNAL
+  input  tmc_seq_cfg_t                                   i_seq_cfg,
+  input  tmc_seq_instr_t  [SEQ_DEPTH-1:0]                i_prog,
+  input  tmc_issue_t      [   NUM_SC-1:0][NUM_SLOTS-1:0] i_issue,
+  output tmc_maint_req_t  [   NUM_SC-1:0]                o_seq_maint,
+  output logic            [   NUM_SC-1:0]                o_seq_own,
+  input  logic            [   NUM_SC-1:0]                i_seq_maint_ack,
+  output tmc_pwr_e        [   NUM_SC-1:0][MAX_RANKS-1:0] o_pwr,
+  input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_wake,
+  input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_rank_pending,
+  input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_obligation,
+  input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_quiet,
+  input  logic            [   NUM_SC-1:0]                i_idle,
+  input  logic            [   NUM_SC-1:0]                i_settled,
+  input  logic            [   NUM_SC-1:0]                i_mrr_valid,
+  input  logic            [   NUM_SC-1:0][     MR_W-1:0] i_mrr_data,
+  output logic                                           o_host_hold,
+  output logic                                           o_tim_copy,
+  output logic            [   NUM_SC-1:0]                o_phy_clk_chg_req,
+  input  logic            [   NUM_SC-1:0]                i_phy_clk_chg_ack,
+  output logic            [   NUM_SC-1:0]                o_dram_reset_n_hold,
+  output tmc_seq_status_t                                o_status
+);
+
+  // cycles from raising the host hold to trusting the idle flags
+  localparam int HOLD_CYCLES = 4;
+  // cycles the slots stay ours before the copy, and after it until the reloads are rebuilt
+  localparam int OWN_CYCLES = 2;
+  localparam int COPY_CYCLES = 4;
+  localparam int STEP_W = 3;
+  localparam int WAIT_W = 20;
+
+  typedef enum logic [3:0] {
+    ST_UNINIT,
+    ST_RUN,
+    ST_HOLD,
+    ST_PASS,
+    ST_SETTLE,
+    ST_CLOCK,
+    ST_OWN,
+    ST_COPY,
+    ST_FETCH,
+    ST_EXEC
+  } state_e;
+
+  typedef enum logic [1:0] {
+    KIND_COLD,
+    KIND_SPEED,
+    KIND_APPLY
+  } kind_e;
+
+  // quiesce steps, each one command on a set of ranks
+  typedef enum logic [2:0] {
+    PASS_PDX,
+    PASS_SRX,
+    PASS_PREA,
+    PASS_REF,
+    PASS_SRE,
+    PASS_WAKE
+  } pass_e;
+
+  typedef logic [NUM_SC-1:0][MAX_RANKS-1:0] target_t;
+
+  state_e                                        state_r;
+  state_e                                        state_nxt;
+  kind_e                                         kind_r;
+  kind_e                                         kind_nxt;
+  pass_e                                         pass_r;
+  pass_e                                         pass_nxt;
+  logic           [SEQ_IDX_W-1:0]                pc_r;
+  logic           [SEQ_IDX_W-1:0]                pc_nxt;
+  tmc_seq_instr_t                                instr_r;
+  tmc_seq_instr_t                                instr_nxt;
+  logic           [   WAIT_W-1:0]                wait_r;
+  logic           [   WAIT_W-1:0]                wait_nxt;
+  logic           [   STEP_W-1:0]                step_r;
+  logic           [   STEP_W-1:0]                step_nxt;
+
+  // command engine
+  target_t                                       todo_r;
+  target_t                                       todo_nxt;
+  target_t                                       issued;
+  tmc_cmd_e                                      cmd_r;
+  tmc_cmd_e                                      cmd_nxt;
+  logic           [     MR_W-1:0]                mra_r;
+  logic           [     MR_W-1:0]                mra_nxt;
+  logic           [     MR_W-1:0]                mrd_r;
+  logic           [     MR_W-1:0]                mrd_nxt;
+  tmc_maint_req_t [   NUM_SC-1:0]                eng_req_r;
+  tmc_maint_req_t [   NUM_SC-1:0]                eng_req_nxt;
+
+  // power units
+  tmc_pwr_e       [   NUM_SC-1:0][MAX_RANKS-1:0] pwr;
+  tmc_maint_req_t [   NUM_SC-1:0]                auto_req;
+  tmc_maint_req_t [   NUM_SC-1:0]                req;
+
+  // handshakes and status
+  logic           [   NUM_SC-1:0]                reset_hold_r;
+  logic           [   NUM_SC-1:0]                reset_hold_nxt;
+  logic           [   NUM_SC-1:0]                chg_req_r;
+  logic           [   NUM_SC-1:0]                chg_req_nxt;
+  logic           [   NUM_SC-1:0]                chg_ack_r;
+  logic           [   NUM_SC-1:0]                chg_ack_nxt;
+  logic                                          copy_r;
+  logic                                          copy_nxt;
+  logic                                          done_r;
+  logic                                          init_done_r;
+  logic                                          init_done_nxt;
+  logic           [   NUM_SC-1:0][     MR_W-1:0] mrr_data_r;
+  logic                                          mrr_valid_r;
+  logic                                          mrr_clear;
+
+  logic           [MAX_RANKS-1:0]                present;
+  logic                                          all_quiet;
+  logic                                          auto_busy;
+  logic                                          any_obligation;
+  logic                                          load;
+  target_t                                       load_targets;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      present[r] = (r == 0) || i_cfg.two_ranks;
+    end
+  end
+
+  // power units of the subchannels
+  for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_power
+    tmc_init_seq_power u_power (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_two_ranks   (i_cfg.two_ranks),
+      .i_enable      (state_r == ST_RUN),
+      .i_drain       (state_r == ST_HOLD),
+      .i_pd_en       (i_seq_cfg.pd_en),
+      .i_pd_idle     (i_seq_cfg.pd_idle),
+      .i_sr_req      (i_seq_cfg.sr_req),
+      .i_issue       (i_issue[sc]),
+      .i_wake        (i_wake[sc]),
+      .i_rank_pending(i_rank_pending[sc]),
+      .i_obligation  (i_obligation[sc]),
+      .i_quiet       (i_quiet[sc]),
+      .o_pwr         (pwr[sc]),
+      .o_req         (auto_req[sc])
+    );
+  end
+
+  always_comb begin
+    auto_busy      = 1'b0;
+    all_quiet      = 1'b1;
+    any_obligation = |i_obligation;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      auto_busy |= auto_req[sc].valid;
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (present[r] && !i_quiet[sc][r]) begin
+          all_quiet = 1'b0;
+        end
+      end
+    end
+  end
+
+  // targets of a quiesce step
+  function automatic target_t pass_targets(pass_e pass);
+    target_t targets;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        unique case (pass)
+          PASS_PDX:            targets[sc][r] = pwr[sc][r] == PWR_PD;
+          PASS_SRX, PASS_WAKE: targets[sc][r] = pwr[sc][r] == PWR_SR;
+          default:             targets[sc][r] = pwr[sc][r] == PWR_AWAKE;
+        endcase
+        targets[sc][r] = targets[sc][r] && present[r];
+      end
+    end
+    return targets;
+  endfunction
+
+  function automatic tmc_cmd_e pass_cmd(pass_e pass);
+    unique case (pass)
+      PASS_PDX:            return CMD_PDX;
+      PASS_SRX, PASS_WAKE: return CMD_SRX;
+      PASS_PREA:           return CMD_PREAB;
+      PASS_REF:            return CMD_REFAB;
+      default:             return CMD_SRE;
+    endcase
+  endfunction
+
+  // main state machine
+  always_comb begin
+    tmc_seq_instr_t                 fetched;
+    logic                           advance;
+    logic                           finish;
+    logic                           start_pass;
+    logic                           start_prog;
+    logic           [SEQ_IDX_W-1:0] entry;
+
+    state_nxt      = state_r;
+    kind_nxt       = kind_r;
+    pass_nxt       = pass_r;
+    pc_nxt         = pc_r;
+    instr_nxt      = instr_r;
+    wait_nxt       = wait_r;
+    step_nxt       = step_r;
+    reset_hold_nxt = reset_hold_r;
+    chg_req_nxt    = chg_req_r;
+    chg_ack_nxt    = chg_ack_r;
+    copy_nxt       = 1'b0;
+    init_done_nxt  = init_done_r;
+    load           = 1'b0;
+    load_targets   = '0;
+    cmd_nxt        = cmd_r;
+    mra_nxt        = mra_r;
+    mrd_nxt        = mrd_r;
+    advance        = 1'b0;
+    finish         = 1'b0;
+    start_pass     = 1'b0;
+    start_prog     = 1'b0;
+    entry          = i_seq_cfg.cold_entry;
+    fetched        = i_prog[pc_r];
+
+    unique case (state_r)
+      ST_UNINIT: begin
+        if (i_seq_cfg.cold_start) begin
+          kind_nxt   = KIND_COLD;
+          start_prog = 1'b1;
+        end
+      end
+
+      ST_RUN: begin
+        if (i_seq_cfg.cold_start) begin
+          kind_nxt  = KIND_COLD;
+          state_nxt = ST_HOLD;
+        end else if (i_seq_cfg.speed_change) begin
+          kind_nxt  = KIND_SPEED;
+          state_nxt = ST_HOLD;
+        end else if (i_seq_cfg.shadow_apply) begin
+          kind_nxt  = KIND_APPLY;
+          state_nxt = ST_HOLD;
+        end
+        step_nxt = '0;
+      end
+
+      ST_HOLD: begin
+        if (step_r != STEP_W'(HOLD_CYCLES)) begin
+          step_nxt = step_r + 1'b1;
+        end else if (&i_idle && !auto_busy) begin
+          pass_nxt   = PASS_PDX;
+          start_pass = 1'b1;
+        end
+      end
+
+      ST_PASS: begin
+        if (todo_r == '0) begin
+          unique case (pass_r)
+            PASS_PDX: begin
+              pass_nxt   = (kind_r == KIND_COLD) ? PASS_SRX : PASS_PREA;
+              start_pass = 1'b1;
+            end
+            PASS_SRX: begin
+              pass_nxt   = PASS_PREA;
+              start_pass = 1'b1;
+            end
+            PASS_PREA: begin
+              if (kind_r == KIND_SPEED) begin
+                pass_nxt   = PASS_REF;
+                start_pass = 1'b1;
+              end else begin
+                state_nxt = ST_SETTLE;
+              end
+            end
+            PASS_REF: begin
+              pass_nxt   = PASS_SRE;
+              start_pass = 1'b1;
+            end
+            PASS_SRE: state_nxt = ST_SETTLE;
+            default: begin
+              entry      = i_seq_cfg.speed_entry;
+              start_prog = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      // Every timer of both subchannels has run out, and for a clock change no rank is busy. A
+      // cold restart keeps the slots for its whole program, so no obligation may be open then.
+      ST_SETTLE: begin
+        step_nxt = '0;
+        if (kind_r == KIND_COLD) begin
+          if (!any_obligation && all_quiet) begin
+            start_prog = 1'b1;
+          end
+        end else if (&i_settled && (kind_r != KIND_SPEED || (!any_obligation && all_quiet))) begin
+          if (kind_r == KIND_SPEED) begin
+            state_nxt   = ST_CLOCK;
+            chg_req_nxt = '1;
+            chg_ack_nxt = '0;
+          end else begin
+            state_nxt = ST_OWN;
+          end
+        end
+      end
+
+      ST_CLOCK: begin
+        chg_ack_nxt = chg_ack_r | (chg_req_r & i_phy_clk_chg_ack);
+        chg_req_nxt = chg_req_r & ~i_phy_clk_chg_ack;
+        if (&chg_ack_r) begin
+          state_nxt = ST_OWN;
+        end
+      end
+
+      // Nothing else can issue while we own the slots, so a settled flag seen after that point
+      // stays true through the copy. Otherwise we give the slots back and wait again.
+      ST_OWN: begin
+        if (step_r != STEP_W'(OWN_CYCLES)) begin
+          step_nxt = step_r + 1'b1;
+        end else if (&i_settled) begin
+          copy_nxt  = 1'b1;
+          step_nxt  = '0;
+          state_nxt = ST_COPY;
+        end else begin
+          state_nxt = ST_SETTLE;
+        end
+      end
+
+      ST_COPY: begin
+        if (step_r != STEP_W'(COPY_CYCLES - 1)) begin
+          step_nxt = step_r + 1'b1;
+        end else if (kind_r == KIND_SPEED) begin
+          pass_nxt   = PASS_WAKE;
+          start_pass = 1'b1;
+        end else begin
+          finish = 1'b1;
+        end
+      end
+
+      ST_FETCH: begin
+        instr_nxt = fetched;
+        state_nxt = ST_EXEC;
+        wait_nxt  = fetched.wait_cycles;
+        unique case (fetched.op)
+          SEQ_MRW, SEQ_MRR, SEQ_MPC: begin
+            load = 1'b1;
+            for (int sc = 0; sc < NUM_SC; sc++) begin
+              load_targets[sc] = fetched.sc_mask[sc] ? fetched.rank_mask & present : '0;
+            end
+            cmd_nxt   = (fetched.op == SEQ_MRW) ? CMD_MRW : (fetched.op == SEQ_MRR) ? CMD_MRR :
+              CMD_MPC;
+            mra_nxt = (fetched.op == SEQ_MPC) ? '0 : fetched.mra;
+            mrd_nxt = (fetched.op == SEQ_MRR) ? '0 : fetched.mrd;
+          end
+          SEQ_WAIT:  ;
+          SEQ_RESET: reset_hold_nxt = fetched.sc_mask;
+          default:   finish = 1'b1;
+        endcase
+      end
+
+      ST_EXEC: begin
+        unique case (instr_r.op)
+          SEQ_WAIT, SEQ_RESET: begin
+            if (wait_r == '0) begin
+              reset_hold_nxt = '0;
+              advance        = 1'b1;
+            end else begin
+              wait_nxt = wait_r - 1'b1;
+            end
+          end
+          default: advance = todo_r == '0;
+        endcase
+      end
+
+      default: state_nxt = ST_UNINIT;
+    endcase
+
+    // The last table entry ends the program like an END.
+    if (advance) begin
+      if (pc_r == SEQ_IDX_W'(SEQ_DEPTH - 1)) begin
+        finish = 1'b1;
+      end else begin
+        pc_nxt    = pc_r + 1'b1;
+        state_nxt = ST_FETCH;
+      end
+    end
+
+    if (finish) begin
+      state_nxt = ST_RUN;
+      if (kind_r == KIND_COLD) begin
+        init_done_nxt = 1'b1;
+      end
+    end
+
+    if (start_prog) begin
+      pc_nxt    = entry;
+      state_nxt = ST_FETCH;
+    end
+
+    if (start_pass) begin
+      state_nxt    = ST_PASS;
+      load         = 1'b1;
+      load_targets = pass_targets(pass_nxt);
+      cmd_nxt      = pass_cmd(pass_nxt);
+      mra_nxt      = '0;
+      mrd_nxt      = '0;
+    end
+  end
+
+  // command engine: one request per subchannel, for its lowest rank still to do
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        issued[sc][r] = eng_req_r[sc].valid && eng_req_r[sc].rank == RANK_W'(r)
+          && i_issue[sc][NUM_SLOTS-1].cmd.valid && i_issue[sc][NUM_SLOTS-1].cmd.rank == RANK_W'(r)
+          && i_issue[sc][NUM_SLOTS-1].cmd.cmd == eng_req_r[sc].cmd;
+      end
+    end
+    mrr_clear = |issued && cmd_r == CMD_MRR;
+
+    todo_nxt  = load ? load_targets : todo_r & ~issued;
+
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      eng_req_nxt[sc]       = '0;
+      eng_req_nxt[sc].cmd   = cmd_nxt;
+      eng_req_nxt[sc].mra   = mra_nxt;
+      eng_req_nxt[sc].mrd   = mrd_nxt;
+      eng_req_nxt[sc].drain = cmd_nxt inside {CMD_REFAB, CMD_SRE, CMD_MRW, CMD_MRR, CMD_MPC};
+      for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+        if (todo_nxt[sc][r]) begin
+          eng_req_nxt[sc].valid = 1'b1;
+          eng_req_nxt[sc].rank  = RANK_W'(r);
+        end
+      end
+    end
+  end
+
+  // Entries to sleep and refreshes step aside while an Alert obligation is open on the
+  // subchannel, because our request would otherwise hold the slot that its RFMs need.
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      tmc_maint_req_t pick;
+      logic           sleep_entry;
+      pick        = (state_r inside {ST_RUN, ST_HOLD}) ? auto_req[sc] : eng_req_r[sc];
+      sleep_entry = pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB};
+      if (sleep_entry && |i_obligation[sc]) begin
+        pick.valid = 1'b0;
+      end
+      if (pick.cmd == CMD_PDE && (i_rank_pending[sc][pick.rank] || i_wake[sc][pick.rank]
+          || i_seq_cfg.sr_req[pick.rank])) begin
+        pick.valid = 1'b0;
+      end
+      if (state_r == ST_RUN && (pick.cmd == CMD_SRE) != i_seq_cfg.sr_req[pick.rank]
+          && pick.cmd inside {CMD_SRE, CMD_SRX}) begin
+        pick.valid = 1'b0;
+      end
+      if (state_r == ST_HOLD && !(pick.cmd inside {CMD_PDX, CMD_SRX})) begin
+        pick.valid = 1'b0;
+      end
+      req[sc] = pick;
+    end
+  end
+
+  // registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r      <= ST_UNINIT;
+      kind_r       <= KIND_COLD;
+      pass_r       <= PASS_PDX;
+      pc_r         <= '0;
+      instr_r      <= '0;
+      wait_r       <= '0;
+      step_r       <= '0;
+      todo_r       <= '0;
+      cmd_r        <= CMD_NOP;
+      mra_r        <= '0;
+      mrd_r        <= '0;
+      eng_req_r    <= '0;
+      reset_hold_r <= '0;
+      chg_req_r    <= '0;
+      chg_ack_r    <= '0;
+      copy_r       <= 1'b0;
+      done_r       <= 1'b0;
+      init_done_r  <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      kind_r       <= kind_nxt;
+      pass_r       <= pass_nxt;
+      pc_r         <= pc_nxt;
+      instr_r      <= instr_nxt;
+      wait_r       <= wait_nxt;
+      step_r       <= step_nxt;
+      todo_r       <= todo_nxt;
+      cmd_r        <= cmd_nxt;
+      mra_r        <= mra_nxt;
+      mrd_r        <= mrd_nxt;
+      eng_req_r    <= eng_req_nxt;
+      reset_hold_r <= reset_hold_nxt;
+      chg_req_r    <= chg_req_nxt;
+      chg_ack_r    <= chg_ack_nxt;
+      copy_r       <= copy_nxt;
+      done_r       <= state_nxt == ST_RUN && state_r != ST_RUN;
+      init_done_r  <= init_done_nxt;
+    end
+  end
+
+  // MRR capture, the newest return of each subchannel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mrr_data_r  <= '0;
+      mrr_valid_r <= 1'b0;
+    end else begin
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        if (i_mrr_valid[sc]) begin
+          mrr_data_r[sc] <= i_mrr_data[sc];
+        end
+      end
+      if (|i_mrr_valid) begin
+        mrr_valid_r <= 1'b1;
+      end else if (mrr_clear) begin
+        mrr_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // outputs
+  always_comb begin
+    logic own;
+    own = state_r inside {ST_UNINIT, ST_OWN, ST_COPY, ST_FETCH, ST_EXEC}
+      || (state_r == ST_PASS && pass_r == PASS_WAKE);
+    o_seq_own = {NUM_SC{own}};
+    o_host_hold = state_r != ST_RUN;
+    o_seq_maint = req;
+    o_pwr = pwr;
+    o_tim_copy = copy_r;
+    o_phy_clk_chg_req = chg_req_r;
+    o_dram_reset_n_hold = ~reset_hold_r;
+
+    o_status = '0;
+    o_status.busy = !(state_r inside {ST_UNINIT, ST_RUN});
+    o_status.init_done = init_done_r;
+    o_status.done_event = done_r;
+    o_status.mrr_data = mrr_data_r;
+    o_status.mrr_valid = mrr_valid_r;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        o_status.pwr[sc][r] = pwr[sc][r];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_copy_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) o_tim_copy |-> (&o_seq_own) && o_host_hold)
+  else $error("timing set copy while the slots are not owned");
+
+  a_copy_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) o_tim_copy |-> &i_settled)
+  else $error("timing set copy while a timer still runs");
+
+  logic [NUM_SC-1:0] req_valid;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      req_valid[sc] = req[sc].valid;
+    end
+  end
+
+  a_ack_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_seq_maint_ack & ~req_valid) == '0)
+  else $error("maintenance acknowledge without a sequencer request");
+
+  a_clock_change_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |o_phy_clk_chg_req |-> state_r == ST_CLOCK && !any_obligation)
+  else $error("clock-change request outside the clock-change step");
+
+  a_no_request_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_r inside {ST_HOLD, ST_SETTLE, ST_CLOCK, ST_OWN, ST_COPY} |-> todo_r == '0)
+  else $error("sequencer command left over in a waiting step");
+`endif
+
+endmodule

@@ -1,0 +1,208 @@
+// ABO window of one rank: remaining RFMab count, ACT count and deadline of the open obligation
+//
+// A start pulse in cycle A + 1 opens the window of an Alert in the next cycle R. The deadline
+// is kept as a CK countdown from phase 0 of the current cycle, loaded with tABO plus whatever
+// is left of a REFab or RFMab busy time at 8R. The ACT and column gates compare that countdown
+// with cut-offs worked out from the active timing set, and are registered from next-state
+// values so that they already cover the commands of the cycle in which they are computed.
+module tmc_prac_abo
+  import tmc_pkg::*;
+#(
+  parameter int LEFT_W = 15
+) (
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      i_start,
+  input  logic        [        2:0] i_count,
+  input  logic        [        1:0] i_limit,
+  input  logic        [  TIM_W-1:0] i_t_abo,
+  input  logic        [  TIM_W-1:0] i_t_rfc,
+  input  logic        [  TIM_W-1:0] i_t_rfm,
+  input  logic signed [ LEFT_W-1:0] i_act_thr,
+  input  logic signed [ LEFT_W-1:0] i_rd_thr,
+  input  logic signed [ LEFT_W-1:0] i_wr_thr,
+  input  logic signed [ LEFT_W-1:0] i_drain_thr,
+  input  tmc_pwr_e                  i_pwr,
+  // commands to this rank in this cycle
+  input  logic                      i_act,
+  input  logic                      i_rfm,
+  input  logic                      i_refab,
+  input  logic        [PHASE_W-1:0] i_phase,
+  output logic                      o_need,
+  output logic                      o_first,
+  output logic                      o_need_nxt,
+  output logic                      o_drain_nxt,
+  output logic                      o_act_block,
+  output logic                      o_rd_block,
+  output logic                      o_wr_block
+);
+
+  localparam int BUSY_W = TIM_W + 1;
+  localparam logic signed [LEFT_W-1:0] LEFT_MIN = -(LEFT_W'(1) <<< (LEFT_W - 2));
+
+  logic        [       2:0] need_r;
+  logic        [       2:0] need_nxt;
+  logic        [       1:0] acts_r;
+  logic        [       1:0] acts_nxt;
+  logic                     first_r;
+  logic                     first_nxt;
+  logic                     hold_r;
+  logic                     hold_nxt;
+  logic signed [LEFT_W-1:0] left_r;
+  logic signed [LEFT_W-1:0] left_nxt;
+  logic        [BUSY_W-1:0] busy_r;
+  logic        [BUSY_W-1:0] busy_nxt;
+  logic        [  BUSY_W:0] busy_load;
+  logic                     open_nxt;
+  logic signed [LEFT_W-1:0] abo_r;
+  logic signed [LEFT_W-1:0] abo_rfc_r;
+  logic signed [LEFT_W-1:0] abo_rfm_r;
+  logic signed [LEFT_W-1:0] abo_less_r;
+  logic signed [LEFT_W-1:0] start_raw;
+  logic signed [LEFT_W-1:0] start_left;
+  logic                     act_block_r;
+  logic                     rd_block_r;
+  logic                     wr_block_r;
+  logic                     drain_nxt;
+
+  // REFab and RFMab busy time, CK left from phase 0 of the next cycle
+  always_comb begin
+    busy_load = '0;
+    if (i_refab) begin
+      busy_load = (BUSY_W + 1)'(i_phase) + (BUSY_W + 1)'(i_t_rfc);
+    end else if (i_rfm) begin
+      busy_load = (BUSY_W + 1)'(i_phase) + (BUSY_W + 1)'(i_t_rfm);
+    end
+    if (i_refab || i_rfm) begin
+      busy_nxt = busy_load > (BUSY_W + 1)'(8) ? BUSY_W'(busy_load - (BUSY_W + 1)'(8)) : '0;
+    end else begin
+      busy_nxt = busy_r > BUSY_W'(8) ? busy_r - BUSY_W'(8) : '0;
+    end
+  end
+
+  // A window opening in this cycle starts at tABO plus the busy time left at phase 0 of the
+  // next cycle. The sums are registered so that the start costs one add and a compare.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abo_r      <= '0;
+      abo_rfc_r  <= '0;
+      abo_rfm_r  <= '0;
+      abo_less_r <= '0;
+    end else begin
+      abo_r      <= LEFT_W'(i_t_abo);
+      abo_rfc_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfc) - LEFT_W'(8);
+      abo_rfm_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfm) - LEFT_W'(8);
+      abo_less_r <= LEFT_W'(i_t_abo) - LEFT_W'(8);
+    end
+  end
+
+  always_comb begin
+    if (i_refab) begin
+      start_raw = LEFT_W'(i_phase) + abo_rfc_r;
+    end else if (i_rfm) begin
+      start_raw = LEFT_W'(i_phase) + abo_rfm_r;
+    end else begin
+      start_raw = LEFT_W'(busy_r) + abo_less_r;
+    end
+    start_left = start_raw > abo_r ? start_raw : abo_r;
+  end
+
+  // obligation state
+  always_comb begin
+    need_nxt  = need_r;
+    acts_nxt  = acts_r;
+    first_nxt = first_r;
+    hold_nxt  = hold_r;
+    left_nxt  = left_r;
+
+    if (need_r != '0) begin
+      if (i_rfm) begin
+        need_nxt  = need_r - 3'd1;
+        first_nxt = 1'b1;
+      end
+      if (i_act && acts_r != 2'd3) begin
+        acts_nxt = acts_r + 2'd1;
+      end
+      if (left_r > LEFT_MIN + LEFT_W'(8)) begin
+        left_nxt = left_r - LEFT_W'(8);
+      end
+    end
+
+    // A rank already inside its RFM sequence stays closed to ACTs after a reload.
+    if (i_start && i_pwr != PWR_SR) begin
+      need_nxt  = i_count;
+      acts_nxt  = '0;
+      first_nxt = 1'b0;
+      hold_nxt  = need_r != '0 && (first_r || i_rfm) && !(i_rfm && need_r == 3'd1);
+      left_nxt  = start_left;
+    end
+
+    if (i_pwr == PWR_SR) begin
+      need_nxt = '0;
+    end
+    if (need_nxt == '0) begin
+      acts_nxt  = '0;
+      first_nxt = 1'b0;
+      hold_nxt  = 1'b0;
+    end
+  end
+
+  assign open_nxt  = need_nxt != '0;
+  assign drain_nxt = open_nxt && (first_nxt || hold_nxt || left_nxt < i_drain_thr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_r      <= '0;
+      acts_r      <= '0;
+      first_r     <= 1'b0;
+      hold_r      <= 1'b0;
+      left_r      <= '0;
+      busy_r      <= '0;
+      act_block_r <= 1'b0;
+      rd_block_r  <= 1'b0;
+      wr_block_r  <= 1'b0;
+    end else begin
+      need_r <= need_nxt;
+      acts_r <= acts_nxt;
+      first_r <= first_nxt;
+      hold_r <= hold_nxt;
+      left_r <= left_nxt;
+      busy_r <= busy_nxt;
+      act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= i_limit ||
+        left_nxt < i_act_thr);
+      rd_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_rd_thr);
+      wr_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_wr_thr);
+    end
+  end
+
+  assign o_need      = need_r != '0;
+  assign o_first     = first_r;
+  assign o_need_nxt  = open_nxt;
+  assign o_drain_nxt = drain_nxt;
+  assign o_act_block = act_block_r;
+  assign o_rd_block  = rd_block_r;
+  assign o_wr_block  = wr_block_r;
+
+`ifndef SYNTHESIS
+  a_act_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(need_r != '0 && !first_r && i_act && acts_r >= i_limit))
+  else $error("ACT beyond the limit of the ABO window");
+
+  a_act_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(need_r != '0 && (first_r || hold_r) && i_act))
+  else $error("ACT inside the RFM sequence");
+
+  a_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(need_r != '0 && !first_r && (i_rfm ? left_r < LEFT_W'(i_phase) : left_r < LEFT_W'(8))))
+  else $error("first RFMab after the ABO deadline");
+
+  a_gate_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(need_r != '0 && !first_r && acts_r >= i_limit && !act_block_r))
+  else $error("ACT gate open at the ACT limit");
+`endif
+
+endmodule

@@ -1,0 +1,215 @@
+// Timing-safe cadence: fixed RFMab and REFab slots counted from the cycle the mode is entered
+//
+// Cadence point k is ts_period * k cycles after entry. From ts_lead cycles before each point
+// every rank is closed to ACT and column commands and gets one PREab. From the point on the
+// sequence runs in slots of G = max(ceil(tRFM / 8), 3) cycles: slot j holds the j-th RFMab of rank r
+// in its cycle r, and on every ts_ref_every-th point slot N holds the REFab of each rank.
+// Because only our own commands reach a rank inside the window, each request lands at phase 0
+// of the cycle it is raised in.
+module tmc_prac_cadence
+  import tmc_pkg::*;
+(
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     i_two_ranks,
+  input  logic                     i_enable,
+  input  logic     [         15:0] i_period,
+  input  logic     [         11:0] i_lead,
+  input  logic     [          3:0] i_ref_every,
+  input  logic     [          2:0] i_count,
+  input  logic     [    TIM_W-1:0] i_t_rfm,
+  input  tmc_pwr_e [MAX_RANKS-1:0] i_pwr,
+  // commands of this cycle
+  input  logic     [MAX_RANKS-1:0] i_prea,
+  input  logic     [MAX_RANKS-1:0] i_rfm,
+  input  logic     [MAX_RANKS-1:0] i_refab,
+  output logic                     o_window,
+  output logic                     o_req_valid_nxt,
+  output tmc_cmd_e                 o_req_cmd_nxt,
+  output logic     [   RANK_W-1:0] o_req_rank_nxt,
+  output logic     [MAX_RANKS-1:0] o_wake
+);
+
+  localparam int SLOT_W = TIM_W - 2;
+
+  logic                     on_r;
+  logic     [         15:0] until_r;
+  logic                     lead_r;
+  logic                     seq_r;
+  logic     [   SLOT_W-1:0] gap_r;
+  logic     [   SLOT_W-1:0] slot_cyc_r;
+  logic     [          2:0] slot_r;
+  logic     [          3:0] ref_cnt_r;
+  logic                     ref_point_r;
+  logic     [MAX_RANKS-1:0] pre_pend_r;
+  logic     [MAX_RANKS-1:0] rfm_pend_r;
+  logic     [MAX_RANKS-1:0] ref_pend_r;
+
+  logic     [MAX_RANKS-1:0] ranks;
+  logic     [   SLOT_W-1:0] rfm_cycles;
+  logic     [MAX_RANKS-1:0] awake;
+  logic                     point;
+  logic                     lead_start;
+  logic                     slot_cmd;
+  logic                     slot_last;
+  logic                     seq_end;
+  logic     [          2:0] count;
+  logic     [          3:0] ref_every;
+  logic     [MAX_RANKS-1:0] pre_pend_nxt;
+  logic     [MAX_RANKS-1:0] rfm_pend_nxt;
+  logic     [MAX_RANKS-1:0] ref_pend_nxt;
+  logic                     req_valid_nxt;
+  tmc_cmd_e                 req_cmd_nxt;
+  logic     [   RANK_W-1:0] req_rank_nxt;
+
+  assign rfm_cycles = i_t_rfm[TIM_W-1:3] + SLOT_W'(i_t_rfm[2:0] != '0);
+  assign ranks      = i_two_ranks ? 2'b11 : 2'b01;
+  assign count      = i_count inside {3'd1, 3'd2} ? i_count : 3'd4;
+  assign ref_every  = i_ref_every == '0 ? 4'd1 : i_ref_every;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      awake[r] = ranks[r] && i_pwr[r] == PWR_AWAKE;
+    end
+  end
+
+  // cadence counter
+  assign point      = on_r && until_r == '0;
+  assign lead_start = on_r && until_r == {4'd0, i_lead};
+
+  // sequence slots
+  assign slot_cmd   = seq_r && slot_cyc_r < SLOT_W'(MAX_RANKS) && ranks[slot_cyc_r[RANK_W-1:0]];
+  assign slot_last  = slot_cyc_r == gap_r - SLOT_W'(1);
+  assign seq_end    = seq_r && slot_r == count && slot_cyc_r == SLOT_W'(MAX_RANKS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      on_r        <= 1'b0;
+      until_r     <= '0;
+      lead_r      <= 1'b0;
+      seq_r       <= 1'b0;
+      gap_r       <= SLOT_W'(2);
+      slot_cyc_r  <= '0;
+      slot_r      <= '0;
+      ref_cnt_r   <= '0;
+      ref_point_r <= 1'b0;
+    end else begin
+      gap_r <= rfm_cycles <= SLOT_W'(MAX_RANKS) ? SLOT_W'(MAX_RANKS + 1) : rfm_cycles;
+      on_r  <= i_enable;
+      if (!i_enable) begin
+        lead_r <= 1'b0;
+        seq_r  <= 1'b0;
+      end else if (!on_r) begin
+        until_r   <= i_period - 16'd1;
+        ref_cnt_r <= '0;
+      end else begin
+        until_r <= point ? i_period - 16'd1 : until_r - 16'd1;
+        if (lead_start) begin
+          lead_r <= 1'b1;
+        end
+
+        if (point) begin
+          lead_r      <= 1'b0;
+          seq_r       <= 1'b1;
+          slot_cyc_r  <= '0;
+          slot_r      <= '0;
+          ref_point_r <= ref_cnt_r + 4'd1 >= ref_every;
+          ref_cnt_r   <= ref_cnt_r + 4'd1 >= ref_every ? '0 : ref_cnt_r + 4'd1;
+        end else if (seq_end) begin
+          seq_r <= 1'b0;
+        end else if (seq_r) begin
+          slot_cyc_r <= slot_last ? '0 : slot_cyc_r + SLOT_W'(1);
+          if (slot_last) begin
+            slot_r <= slot_r + 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pending commands per rank. Any RFMab or REFab to the rank retires its pending one.
+  always_comb begin
+    pre_pend_nxt = pre_pend_r & ~i_prea;
+    rfm_pend_nxt = rfm_pend_r & ~i_rfm;
+    ref_pend_nxt = ref_pend_r & ~i_refab;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (lead_start && ranks[r]) begin
+        pre_pend_nxt[r] = 1'b1;
+      end
+      if (slot_cmd && int'(slot_cyc_r) == r) begin
+        if (slot_r < count) begin
+          rfm_pend_nxt[r] = 1'b1;
+        end else if (ref_point_r) begin
+          ref_pend_nxt[r] = 1'b1;
+        end
+      end
+      if (!i_enable || i_pwr[r] == PWR_SR) begin
+        pre_pend_nxt[r] = 1'b0;
+        rfm_pend_nxt[r] = 1'b0;
+        ref_pend_nxt[r] = 1'b0;
+      end
+    end
+  end
+
+  // one request at a time: precharge, then RFMab, then REFab, lower rank first
+  always_comb begin
+    req_valid_nxt = 1'b0;
+    req_cmd_nxt   = CMD_RFMAB;
+    req_rank_nxt  = '0;
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (ref_pend_nxt[r] && awake[r]) begin
+        req_valid_nxt = 1'b1;
+        req_cmd_nxt   = CMD_REFAB;
+        req_rank_nxt  = RANK_W'(r);
+      end
+    end
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (rfm_pend_nxt[r] && awake[r]) begin
+        req_valid_nxt = 1'b1;
+        req_cmd_nxt   = CMD_RFMAB;
+        req_rank_nxt  = RANK_W'(r);
+      end
+    end
+    for (int r = MAX_RANKS - 1; r >= 0; r--) begin
+      if (pre_pend_nxt[r] && awake[r]) begin
+        req_valid_nxt = 1'b1;
+        req_cmd_nxt   = CMD_PREAB;
+        req_rank_nxt  = RANK_W'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_pend_r <= '0;
+      rfm_pend_r <= '0;
+      ref_pend_r <= '0;
+    end else begin
+      pre_pend_r <= pre_pend_nxt;
+      rfm_pend_r <= rfm_pend_nxt;
+      ref_pend_r <= ref_pend_nxt;
+    end
+  end
+
+  assign o_window        = lead_r || seq_r;
+  assign o_req_valid_nxt = req_valid_nxt;
+  assign o_req_cmd_nxt   = req_cmd_nxt;
+  assign o_req_rank_nxt  = req_rank_nxt;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_wake[r] = (lead_r || seq_r) && ranks[r] && i_pwr[r] == PWR_PD;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_r && slot_r > count))
+  else $error("cadence slot past the sequence");
+
+  a_request_in_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) !(req_valid_nxt && !i_enable))
+  else $error("cadence request outside timing-safe mode");
+`endif
+
+endmodule
