@@ -135,6 +135,7 @@ module tmc_subch
   tmc_daddr_t                                       dec_addr;
   logic            [           2:0]                 dec_codeword;
   logic                                             wbuf_ins_scrub;
+  logic                                             scrub_wr_drop;
   logic            [    PORT_W-1:0]                 act_port;
 
   // maintenance
@@ -227,7 +228,7 @@ module tmc_subch
     .i_scrub_wr_valid(i_scrub_wr_valid),
     .i_scrub_wr      (i_scrub_wr),
     .o_scrub_wr_ready(o_scrub_wr_ready),
-    .o_scrub_wr_drop (o_scrub_wr_drop),
+    .o_scrub_wr_drop (scrub_wr_drop),
     .o_wbuf_ins_scrub(wbuf_ins_scrub),
     .o_wbuf_ins_valid(wbuf_ins_valid),
     .o_wbuf_ins_idx  (wbuf_ins_idx),
@@ -406,6 +407,9 @@ module tmc_subch
     o_ecc_rec.syndrome = dec_syndrome;
     o_ecc_rec.device   = dec_device;
   end
+
+  // the scheduler flags a match whether or not a write-back is offered
+  assign o_scrub_wr_drop     = scrub_wr_drop && i_scrub_wr_valid;
 
   assign o_scrub_ret_valid   = dec_valid && dec_tag.kind == RD_SCRUB;
   assign o_scrub_ret_status  = dec_status;
