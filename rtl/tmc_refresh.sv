@@ -183,8 +183,8 @@ module tmc_refresh
       ref_done[r]   = refab_seen[r] || round_done[r];
       round_nxt[r]  = !enable || round_done[r] ? '0 : round_set;
 
-      // The clamps hold a lost tick or a surplus REF from another source. Neither happens
-      // while every urgent REF issues within a tREFI, which the assertions check.
+      // The upper clamp holds a lost tick and the lower one a surplus REF from another unit.
+      // No tick is lost while every urgent REF issues within a tREFI (a_no_lost_tick).
       sum           = debt_r[r] + debt_t'(tick[r]) - debt_t'(ref_done[r]);
       if (!enable || !rank_on[r]) begin
         debt_nxt[r] = '0;
