@@ -255,7 +255,8 @@ module tmc_init_seq
           kind_nxt  = KIND_APPLY;
           state_nxt = ST_HOLD;
         end
-        step_nxt = '0;
+        step_nxt    = '0;
+        chg_ack_nxt = '0;
       end
 
       ST_HOLD: begin
@@ -299,21 +300,20 @@ module tmc_init_seq
         end
       end
 
-      // Every timer of both subchannels has run out, and for a clock change no rank is busy. A
-      // cold restart keeps the slots for its whole program, so no obligation may be open then.
+      // Once every rank is quiet and no obligation is open, no Alert can come from our ranks
+      // until the next ACT or PRE, so we may hold the slots. A cold restart then runs its program
+      // and a shadow apply waits for the timers under ownership. A speed change has every rank
+      // in self-refresh already and only needs the timers settled before the clock changes.
       ST_SETTLE: begin
         step_nxt = '0;
-        if (kind_r == KIND_COLD) begin
-          if (!any_obligation && all_quiet) begin
+        if (!any_obligation && all_quiet) begin
+          if (kind_r == KIND_COLD) begin
             start_prog = 1'b1;
-          end
-        end else if (&i_settled && (kind_r != KIND_SPEED || (!any_obligation && all_quiet))) begin
-          if (kind_r == KIND_SPEED) begin
+          end else if (kind_r == KIND_APPLY || &chg_ack_r) begin
+            state_nxt = ST_OWN;
+          end else if (&i_settled) begin
             state_nxt   = ST_CLOCK;
             chg_req_nxt = '1;
-            chg_ack_nxt = '0;
-          end else begin
-            state_nxt = ST_OWN;
           end
         end
       end
@@ -326,8 +326,9 @@ module tmc_init_seq
         end
       end
 
-      // Nothing else can issue while we own the slots, so a settled flag seen after that point
-      // stays true through the copy. Otherwise we give the slots back and wait again.
+      // The ownership takes a cycle to reach the subchannels, so settled is read from the third
+      // cycle on, and nothing else issues between that read and the copy. Should an obligation
+      // open meanwhile, we give the slots back for its RFMab and start over.
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
@@ -335,7 +336,7 @@ module tmc_init_seq
           copy_nxt  = 1'b1;
           step_nxt  = '0;
           state_nxt = ST_COPY;
-        end else begin
+        end else if (any_obligation) begin
           state_nxt = ST_SETTLE;
         end
       end

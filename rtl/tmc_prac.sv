@@ -32,8 +32,9 @@ module tmc_prac
   output logic                           o_raa_rfm
 );
 
-  // Cut-offs stop commands this many CK before the deadline. It covers the request changing
-  // rank every other cycle and the CA bus taken by the column slot, twice over.
+  // Cut-offs stop commands this many CK before the deadline. It covers one cycle of the ranks
+  // taking turns plus a column command on the CA bus, once before the PREab and once before
+  // the RFMab, with a cycle to spare.
   localparam int MARGIN_CK = 48;
   localparam int LEFT_W = 15;
   localparam int CUT_W = TIM_W + 2;

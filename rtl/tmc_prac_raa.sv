@@ -28,6 +28,8 @@ module tmc_prac_raa
   logic [NUM_BANKS-1:0]            act;
   logic [NUM_BANKS-1:0]            rfm;
   logic [NUM_BANKS-1:0]            refresh;
+  logic [MAX_RANKS-1:0][RAA_W-1:0] amount;
+  logic [NUM_BANKS-1:0][  RAA_W:0] diff;
   logic [MAX_RANKS-1:0]            need_nxt;
   logic [MAX_RANKS-1:0]            need_r;
   logic [NUM_BANKS-1:0]            block_r;
@@ -55,17 +57,24 @@ module tmc_prac_raa
     end
   end
 
+  // One subtractor per bank: the amount is chosen per rank, because a rank sees at most one
+  // RFMab or REF per cycle.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      amount[r] = rfm[r*BANKS_PER_RANK] ? i_rfm_dec : i_ref_dec;
+    end
+  end
+
   // counters and flags
   always_comb begin
     need_nxt = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       count_nxt[b] = count_r[b];
+      diff[b]      = {1'b0, count_r[b]} - {1'b0, amount[b/BANKS_PER_RANK]};
       if (act[b]) begin
         count_nxt[b] = count_r[b] == RAA_MAX ? RAA_MAX : count_r[b] + RAA_W'(1);
-      end else if (rfm[b]) begin
-        count_nxt[b] = count_r[b] > i_rfm_dec ? count_r[b] - i_rfm_dec : '0;
-      end else if (refresh[b]) begin
-        count_nxt[b] = count_r[b] > i_ref_dec ? count_r[b] - i_ref_dec : '0;
+      end else if (rfm[b] || refresh[b]) begin
+        count_nxt[b] = diff[b][RAA_W] ? '0 : diff[b][RAA_W-1:0];
       end
       if (!i_enable) begin
         count_nxt[b] = '0;
