@@ -15,9 +15,6 @@ module tmc_rob_beat
   output logic                                         o_start_ready,
   input  tmc_rob_start_t                               i_start,
   input  logic           [       ID_W-1:0]             i_start_id,
-  input  logic                                         i_late_valid,
-  input  tmc_rob_start_t                               i_late,
-  input  logic           [       ID_W-1:0]             i_late_id,
   // line fetches, data one cycle later
   input  logic                                         i_fetch_valid,
   input  tmc_rob_fetch_t                               i_fetch,
@@ -42,12 +39,15 @@ module tmc_rob_beat
 
   localparam int LPTR_W = (LINE_DEPTH > 1) ? $clog2(LINE_DEPTH) : 1;
   localparam int START_W = $bits(tmc_rob_start_t);
+  localparam int START_DEPTH = 4;
+  localparam int SCNT_W = $clog2(START_DEPTH + 1);
 
   // start queue
   logic                                          bq_push;
   logic                                          bq_pop;
   logic                                          cur_valid;
   logic                                          bq_full;
+  logic           [      SCNT_W-1:0]             bq_count;
   logic                                          bq_empty;
   logic           [ID_W+START_W-1:0]             bq_head;
   tmc_rob_start_t                                cur;
@@ -98,9 +98,10 @@ module tmc_rob_beat
   logic                                          rlast_r;
   logic           [ BURST_IDX_W-1:0]             rburst_r;
 
+  // Picks reach the queue one cycle after they are made, so ready means room for two.
   tmc_fifo #(
     .WIDTH(ID_W + START_W),
-    .DEPTH(2)
+    .DEPTH(START_DEPTH)
   ) u_start_queue (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -110,18 +111,15 @@ module tmc_rob_beat
     .i_pop  (bq_pop),
     .o_data (bq_head),
     .o_empty(bq_empty),
-    // the fill level is not needed here
-    // verilator lint_off PINCONNECTEMPTY
-    .o_count()
-    // verilator lint_on PINCONNECTEMPTY
+    .o_count(bq_count)
   );
 
-  // a hinted burst arriving at an empty queue is sent from at once
+  // a burst arriving at an empty queue is sent from at once
   always_comb begin
     if (bq_empty) begin
-      cur_valid = i_late_valid;
-      cur_id    = i_late_id;
-      cur       = i_late;
+      cur_valid = i_start_valid;
+      cur_id    = i_start_id;
+      cur       = i_start;
     end else begin
       cur_valid = 1'b1;
       cur_id    = bq_head[ID_W+START_W-1:START_W];
@@ -129,7 +127,7 @@ module tmc_rob_beat
     end
   end
 
-  assign o_start_ready = !bq_full;
+  assign o_start_ready = 32'(bq_count) + 2 <= START_DEPTH;
 
   // incoming line and buffer head
   always_comb begin
@@ -203,9 +201,7 @@ module tmc_rob_beat
 
   // datapath
   always_ff @(posedge clk) begin
-    if (i_fetch_valid) begin
-      infl_r <= i_fetch;
-    end
+    infl_r <= i_fetch;
     if (lf_push) begin
       lf_data_r[lf_wr_r] <= in_data;
       lf_err_r[lf_wr_r]  <= in_err;
@@ -271,10 +267,6 @@ module tmc_rob_beat
   assert property (@(posedge clk) disable iff (!rst_n)
     in_burst_r && rvalid_r |-> (rid_r == burst_id_r) && (rburst_r == burst_idx_r))
   else $error("R burst interleaved with another");
-
-  a_late_pushed :
-  assert property (@(posedge clk) disable iff (!rst_n) i_late_valid |-> i_start_valid)
-  else $error("hinted burst not queued");
 
   a_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_start_valid |-> !bq_full)
