@@ -9,6 +9,7 @@ rtl/tmc_sync.sv
 rtl/tmc_fifo.sv
 rtl/tmc_ram_1r1w.sv
 rtl/tmc_age_matrix.sv
+rtl/tmc_regs_map.sv
 rtl/tmc_regs.sv
 rtl/tmc_addr_map.sv
 rtl/tmc_axi_port_lookup.sv

@@ -6,315 +6,279 @@ package tmc_reg_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   localparam int REG_ADDR_W = 12;
+  localparam int NUM_REGS = 267;
 
-  // Identification, control and interrupts
-  localparam logic [REG_ADDR_W-1:0] ID_OFFSET = 12'h000;
-  localparam logic [31:0] ID_RESET = 32'h544D0100;
-  localparam logic [31:0] ID_MASK = 32'hFFFFFFFF;
-  localparam int ID_MINOR_LSB = 0;
-  localparam int ID_MINOR_W = 8;
-  localparam int ID_MAJOR_LSB = 8;
-  localparam int ID_MAJOR_W = 8;
-  localparam int ID_CODE_LSB = 16;
-  localparam int ID_CODE_W = 16;
-  localparam logic [REG_ADDR_W-1:0] CTRL_OFFSET = 12'h004;
-  localparam logic [31:0] CTRL_RESET = 32'h00000100;
-  localparam logic [31:0] CTRL_MASK = 32'h0000030F;
-  localparam int CTRL_PORT_EN_LSB = 0;
-  localparam int CTRL_PORT_EN_W = 4;
-  localparam int CTRL_ECC_EN_LSB = 8;
-  localparam int CTRL_ECC_EN_W = 1;
-  localparam int CTRL_DEV_X8_LSB = 9;
-  localparam int CTRL_DEV_X8_W = 1;
-  localparam logic [REG_ADDR_W-1:0] GEOMETRY_OFFSET = 12'h008;
-  localparam logic [31:0] GEOMETRY_RESET = 32'h000B1102;
-  localparam logic [31:0] GEOMETRY_MASK = 32'h000F1F03;
-  localparam int GEOMETRY_TWO_RANKS_LSB = 0;
-  localparam int GEOMETRY_TWO_RANKS_W = 1;
-  localparam int GEOMETRY_BANKS32_LSB = 1;
-  localparam int GEOMETRY_BANKS32_W = 1;
-  localparam int GEOMETRY_ROW_BITS_LSB = 8;
-  localparam int GEOMETRY_ROW_BITS_W = 5;
-  localparam int GEOMETRY_COL_BITS_LSB = 16;
-  localparam int GEOMETRY_COL_BITS_W = 4;
-  localparam logic [REG_ADDR_W-1:0] CAPACITY_LO_OFFSET = 12'h00C;
-  localparam logic [31:0] CAPACITY_LO_RESET = 32'h40000000;
-  localparam logic [31:0] CAPACITY_LO_MASK = 32'hFFFFFFFF;
-  localparam int CAPACITY_LO_LINES_LSB = 0;
-  localparam int CAPACITY_LO_LINES_W = 32;
-  localparam logic [REG_ADDR_W-1:0] CAPACITY_HI_OFFSET = 12'h010;
-  localparam logic [31:0] CAPACITY_HI_RESET = 32'h00000000;
-  localparam logic [31:0] CAPACITY_HI_MASK = 32'h00000007;
-  localparam int CAPACITY_HI_LINES_LSB = 0;
-  localparam int CAPACITY_HI_LINES_W = 3;
-  localparam logic [REG_ADDR_W-1:0] DRAM_RESET_OFFSET = 12'h014;
-  localparam logic [31:0] DRAM_RESET_RESET = 32'h00000000;
-  localparam logic [31:0] DRAM_RESET_MASK = 32'h00000003;
-  localparam int DRAM_RESET_RESET_N_LSB = 0;
-  localparam int DRAM_RESET_RESET_N_W = 2;
-  localparam logic [REG_ADDR_W-1:0] STATUS_OFFSET = 12'h018;
-  localparam logic [31:0] STATUS_RESET = 32'h00000000;
-  localparam logic [31:0] STATUS_MASK = 32'h00030303;
-  localparam int STATUS_FENCED_LSB = 0;
-  localparam int STATUS_FENCED_W = 2;
-  localparam int STATUS_PHY_READY_LSB = 8;
-  localparam int STATUS_PHY_READY_W = 2;
-  localparam int STATUS_TEMP_HIGH_LSB = 16;
-  localparam int STATUS_TEMP_HIGH_W = 2;
-  localparam logic [REG_ADDR_W-1:0] IRQ_RAW_OFFSET = 12'h020;
-  localparam logic [31:0] IRQ_RAW_RESET = 32'h00000000;
-  localparam logic [31:0] IRQ_RAW_MASK = 32'h0000003F;
-  localparam int IRQ_RAW_PHY_TIMEOUT_LSB = 0;
-  localparam int IRQ_RAW_PHY_TIMEOUT_W = 2;
-  localparam int IRQ_RAW_WQ_DISCARD_LSB = 2;
-  localparam int IRQ_RAW_WQ_DISCARD_W = 2;
-  localparam int IRQ_RAW_RDATA_UNEXPECTED_LSB = 4;
-  localparam int IRQ_RAW_RDATA_UNEXPECTED_W = 2;
-  localparam logic [REG_ADDR_W-1:0] IRQ_EN_OFFSET = 12'h024;
-  localparam logic [31:0] IRQ_EN_RESET = 32'h00000000;
-  localparam logic [31:0] IRQ_EN_MASK = 32'h0000003F;
-  localparam int IRQ_EN_PHY_TIMEOUT_LSB = 0;
-  localparam int IRQ_EN_PHY_TIMEOUT_W = 2;
-  localparam int IRQ_EN_WQ_DISCARD_LSB = 2;
-  localparam int IRQ_EN_WQ_DISCARD_W = 2;
-  localparam int IRQ_EN_RDATA_UNEXPECTED_LSB = 4;
-  localparam int IRQ_EN_RDATA_UNEXPECTED_W = 2;
-  localparam logic [REG_ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h028;
-  localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
-  localparam logic [31:0] IRQ_STATUS_MASK = 32'h0000003F;
-  localparam int IRQ_STATUS_PHY_TIMEOUT_LSB = 0;
-  localparam int IRQ_STATUS_PHY_TIMEOUT_W = 2;
-  localparam int IRQ_STATUS_WQ_DISCARD_LSB = 2;
-  localparam int IRQ_STATUS_WQ_DISCARD_W = 2;
-  localparam int IRQ_STATUS_RDATA_UNEXPECTED_LSB = 4;
-  localparam int IRQ_STATUS_RDATA_UNEXPECTED_W = 2;
-
-  // Address map and QoS
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL0_OFFSET = 12'h040;
-  localparam logic [31:0] AMAP_SEL0_RESET = 32'h02013F00;
-  localparam logic [31:0] AMAP_SEL0_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL0_SC_LSB = 0;
-  localparam int AMAP_SEL0_SC_W = 6;
-  localparam int AMAP_SEL0_RANK_LSB = 8;
-  localparam int AMAP_SEL0_RANK_W = 6;
-  localparam int AMAP_SEL0_BG0_LSB = 16;
-  localparam int AMAP_SEL0_BG0_W = 6;
-  localparam int AMAP_SEL0_BG1_LSB = 24;
-  localparam int AMAP_SEL0_BG1_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL1_OFFSET = 12'h044;
-  localparam logic [31:0] AMAP_SEL1_RESET = 32'h040C0B03;
-  localparam logic [31:0] AMAP_SEL1_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL1_BG2_LSB = 0;
-  localparam int AMAP_SEL1_BG2_W = 6;
-  localparam int AMAP_SEL1_BA0_LSB = 8;
-  localparam int AMAP_SEL1_BA0_W = 6;
-  localparam int AMAP_SEL1_BA1_LSB = 16;
-  localparam int AMAP_SEL1_BA1_W = 6;
-  localparam int AMAP_SEL1_COL0_LSB = 24;
-  localparam int AMAP_SEL1_COL0_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL2_OFFSET = 12'h048;
-  localparam logic [31:0] AMAP_SEL2_RESET = 32'h08070605;
-  localparam logic [31:0] AMAP_SEL2_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL2_COL1_LSB = 0;
-  localparam int AMAP_SEL2_COL1_W = 6;
-  localparam int AMAP_SEL2_COL2_LSB = 8;
-  localparam int AMAP_SEL2_COL2_W = 6;
-  localparam int AMAP_SEL2_COL3_LSB = 16;
-  localparam int AMAP_SEL2_COL3_W = 6;
-  localparam int AMAP_SEL2_COL4_LSB = 24;
-  localparam int AMAP_SEL2_COL4_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL3_OFFSET = 12'h04C;
-  localparam logic [31:0] AMAP_SEL3_RESET = 32'h0E0D0A09;
-  localparam logic [31:0] AMAP_SEL3_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL3_COL5_LSB = 0;
-  localparam int AMAP_SEL3_COL5_W = 6;
-  localparam int AMAP_SEL3_COL6_LSB = 8;
-  localparam int AMAP_SEL3_COL6_W = 6;
-  localparam int AMAP_SEL3_ROW0_LSB = 16;
-  localparam int AMAP_SEL3_ROW0_W = 6;
-  localparam int AMAP_SEL3_ROW1_LSB = 24;
-  localparam int AMAP_SEL3_ROW1_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL4_OFFSET = 12'h050;
-  localparam logic [31:0] AMAP_SEL4_RESET = 32'h1211100F;
-  localparam logic [31:0] AMAP_SEL4_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL4_ROW2_LSB = 0;
-  localparam int AMAP_SEL4_ROW2_W = 6;
-  localparam int AMAP_SEL4_ROW3_LSB = 8;
-  localparam int AMAP_SEL4_ROW3_W = 6;
-  localparam int AMAP_SEL4_ROW4_LSB = 16;
-  localparam int AMAP_SEL4_ROW4_W = 6;
-  localparam int AMAP_SEL4_ROW5_LSB = 24;
-  localparam int AMAP_SEL4_ROW5_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL5_OFFSET = 12'h054;
-  localparam logic [31:0] AMAP_SEL5_RESET = 32'h16151413;
-  localparam logic [31:0] AMAP_SEL5_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL5_ROW6_LSB = 0;
-  localparam int AMAP_SEL5_ROW6_W = 6;
-  localparam int AMAP_SEL5_ROW7_LSB = 8;
-  localparam int AMAP_SEL5_ROW7_W = 6;
-  localparam int AMAP_SEL5_ROW8_LSB = 16;
-  localparam int AMAP_SEL5_ROW8_W = 6;
-  localparam int AMAP_SEL5_ROW9_LSB = 24;
-  localparam int AMAP_SEL5_ROW9_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL6_OFFSET = 12'h058;
-  localparam logic [31:0] AMAP_SEL6_RESET = 32'h1A191817;
-  localparam logic [31:0] AMAP_SEL6_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL6_ROW10_LSB = 0;
-  localparam int AMAP_SEL6_ROW10_W = 6;
-  localparam int AMAP_SEL6_ROW11_LSB = 8;
-  localparam int AMAP_SEL6_ROW11_W = 6;
-  localparam int AMAP_SEL6_ROW12_LSB = 16;
-  localparam int AMAP_SEL6_ROW12_W = 6;
-  localparam int AMAP_SEL6_ROW13_LSB = 24;
-  localparam int AMAP_SEL6_ROW13_W = 6;
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL7_OFFSET = 12'h05C;
-  localparam logic [31:0] AMAP_SEL7_RESET = 32'h3F1D1C1B;
-  localparam logic [31:0] AMAP_SEL7_MASK = 32'h3F3F3F3F;
-  localparam int AMAP_SEL7_ROW14_LSB = 0;
-  localparam int AMAP_SEL7_ROW14_W = 6;
-  localparam int AMAP_SEL7_ROW15_LSB = 8;
-  localparam int AMAP_SEL7_ROW15_W = 6;
-  localparam int AMAP_SEL7_ROW16_LSB = 16;
-  localparam int AMAP_SEL7_ROW16_W = 6;
-  localparam int AMAP_SEL7_ROW17_LSB = 24;
-  localparam int AMAP_SEL7_ROW17_W = 6;
-  localparam logic [REG_ADDR_W-1:0] SC_XOR_LO_OFFSET = 12'h060;
-  localparam logic [31:0] SC_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] SC_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int SC_XOR_LO_MASK_LSB = 0;
-  localparam int SC_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] SC_XOR_HI_OFFSET = 12'h064;
-  localparam logic [31:0] SC_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] SC_XOR_HI_MASK = 32'h00000003;
-  localparam int SC_XOR_HI_MASK_LSB = 0;
-  localparam int SC_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] BG0_XOR_LO_OFFSET = 12'h068;
-  localparam logic [31:0] BG0_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] BG0_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int BG0_XOR_LO_MASK_LSB = 0;
-  localparam int BG0_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] BG0_XOR_HI_OFFSET = 12'h06C;
-  localparam logic [31:0] BG0_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] BG0_XOR_HI_MASK = 32'h00000003;
-  localparam int BG0_XOR_HI_MASK_LSB = 0;
-  localparam int BG0_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] BG1_XOR_LO_OFFSET = 12'h070;
-  localparam logic [31:0] BG1_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] BG1_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int BG1_XOR_LO_MASK_LSB = 0;
-  localparam int BG1_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] BG1_XOR_HI_OFFSET = 12'h074;
-  localparam logic [31:0] BG1_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] BG1_XOR_HI_MASK = 32'h00000003;
-  localparam int BG1_XOR_HI_MASK_LSB = 0;
-  localparam int BG1_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] BG2_XOR_LO_OFFSET = 12'h078;
-  localparam logic [31:0] BG2_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] BG2_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int BG2_XOR_LO_MASK_LSB = 0;
-  localparam int BG2_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] BG2_XOR_HI_OFFSET = 12'h07C;
-  localparam logic [31:0] BG2_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] BG2_XOR_HI_MASK = 32'h00000003;
-  localparam int BG2_XOR_HI_MASK_LSB = 0;
-  localparam int BG2_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] BA0_XOR_LO_OFFSET = 12'h080;
-  localparam logic [31:0] BA0_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] BA0_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int BA0_XOR_LO_MASK_LSB = 0;
-  localparam int BA0_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] BA0_XOR_HI_OFFSET = 12'h084;
-  localparam logic [31:0] BA0_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] BA0_XOR_HI_MASK = 32'h00000003;
-  localparam int BA0_XOR_HI_MASK_LSB = 0;
-  localparam int BA0_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] BA1_XOR_LO_OFFSET = 12'h088;
-  localparam logic [31:0] BA1_XOR_LO_RESET = 32'h00000000;
-  localparam logic [31:0] BA1_XOR_LO_MASK = 32'hFFFFFFFF;
-  localparam int BA1_XOR_LO_MASK_LSB = 0;
-  localparam int BA1_XOR_LO_MASK_W = 32;
-  localparam logic [REG_ADDR_W-1:0] BA1_XOR_HI_OFFSET = 12'h08C;
-  localparam logic [31:0] BA1_XOR_HI_RESET = 32'h00000000;
-  localparam logic [31:0] BA1_XOR_HI_MASK = 32'h00000003;
-  localparam int BA1_XOR_HI_MASK_LSB = 0;
-  localparam int BA1_XOR_HI_MASK_W = 2;
-  localparam logic [REG_ADDR_W-1:0] QOS_CLASS_OFFSET = 12'h090;
-  localparam logic [31:0] QOS_CLASS_RESET = 32'hFFAA5500;
-  localparam logic [31:0] QOS_CLASS_MASK = 32'hFFFFFFFF;
-  localparam int QOS_CLASS_CLASS_LSB = 0;
-  localparam int QOS_CLASS_CLASS_W = 32;
-
-  // Scheduler
-  localparam logic [REG_ADDR_W-1:0] WQ_WM_OFFSET = 12'h0C0;
-  localparam logic [31:0] WQ_WM_RESET = 32'h00000818;
-  localparam logic [31:0] WQ_WM_MASK = 32'h00003F3F;
-  localparam int WQ_WM_HIGH_LSB = 0;
-  localparam int WQ_WM_HIGH_W = 6;
-  localparam int WQ_WM_LOW_LSB = 8;
-  localparam int WQ_WM_LOW_W = 6;
-  localparam logic [REG_ADDR_W-1:0] BATCH_OFFSET = 12'h0C4;
-  localparam logic [31:0] BATCH_RESET = 32'h00000020;
-  localparam logic [31:0] BATCH_MASK = 32'h000000FF;
-  localparam int BATCH_MAX_LSB = 0;
-  localparam int BATCH_MAX_W = 8;
-  localparam logic [REG_ADDR_W-1:0] AGE_CAP_OFFSET = 12'h0C8;
-  localparam logic [31:0] AGE_CAP_RESET = 32'h00000400;
-  localparam logic [31:0] AGE_CAP_MASK = 32'h0000FFFF;
-  localparam int AGE_CAP_CYCLES_LSB = 0;
-  localparam int AGE_CAP_CYCLES_W = 16;
-  localparam logic [REG_ADDR_W-1:0] PAGE_OFFSET = 12'h0CC;
-  localparam logic [31:0] PAGE_RESET = 32'h00400000;
-  localparam logic [31:0] PAGE_MASK = 32'hFFFF0003;
-  localparam int PAGE_POLICY_LSB = 0;
-  localparam int PAGE_POLICY_W = 2;
-  localparam int PAGE_IDLE_TIMER_LSB = 16;
-  localparam int PAGE_IDLE_TIMER_W = 16;
-
-  // PHY interface
-  localparam logic [REG_ADDR_W-1:0] PHY_RD_LAT_OFFSET = 12'h100;
-  localparam logic [31:0] PHY_RD_LAT_RESET = 32'h00000008;
-  localparam logic [31:0] PHY_RD_LAT_MASK = 32'h00000FFF;
-  localparam int PHY_RD_LAT_CK_LSB = 0;
-  localparam int PHY_RD_LAT_CK_W = 12;
-  localparam logic [REG_ADDR_W-1:0] PHY_WR_OFF_OFFSET = 12'h104;
-  localparam logic [31:0] PHY_WR_OFF_RESET = 32'h00000000;
-  localparam logic [31:0] PHY_WR_OFF_MASK = 32'h00000FFF;
-  localparam int PHY_WR_OFF_CK_LSB = 0;
-  localparam int PHY_WR_OFF_CK_W = 12;
-  localparam logic [REG_ADDR_W-1:0] RD_WINDOW_OFFSET = 12'h108;
-  localparam logic [31:0] RD_WINDOW_RESET = 32'h00000008;
-  localparam logic [31:0] RD_WINDOW_MASK = 32'h000000FF;
-  localparam int RD_WINDOW_CYCLES_LSB = 0;
-  localparam int RD_WINDOW_CYCLES_W = 8;
-
-  // AMAP_SEL registers as an array, index 0 at the lowest offset
-  localparam logic [REG_ADDR_W-1:0] AMAP_SEL_BASE = 12'h040;
-  localparam int AMAP_SEL_REGS = 8;
-  localparam logic [AMAP_SEL_REGS-1:0][31:0] AMAP_SEL_RESET = {
-    32'h3F1D1C1B,
-    32'h1A191817,
-    32'h16151413,
-    32'h1211100F,
-    32'h0E0D0A09,
-    32'h08070605,
-    32'h040C0B03,
-    32'h02013F00
+  // decode, access and reset tables, one entry per register in offset order
+  localparam logic [NUM_REGS-1:0][9:0] REG_WORD = {
+    10'h201,
+    10'h200,
+    10'h1FF,
+    10'h1FE,
+    10'h1FD,
+    10'h1FC,
+    10'h1FB,
+    10'h1FA,
+    10'h1F9,
+    10'h1F8,
+    10'h1F7,
+    10'h1F6,
+    10'h1F5,
+    10'h1F4,
+    10'h1F3,
+    10'h1F2,
+    10'h1F1,
+    10'h1F0,
+    10'h1EF,
+    10'h1EE,
+    10'h1ED,
+    10'h1EC,
+    10'h1EB,
+    10'h1EA,
+    10'h1E9,
+    10'h1E8,
+    10'h1E7,
+    10'h1E6,
+    10'h1E5,
+    10'h1E4,
+    10'h1E3,
+    10'h1E2,
+    10'h1E1,
+    10'h1E0,
+    10'h1DF,
+    10'h1DE,
+    10'h1DD,
+    10'h1DC,
+    10'h1DB,
+    10'h1DA,
+    10'h1D9,
+    10'h1D8,
+    10'h1D7,
+    10'h1D6,
+    10'h1D5,
+    10'h1D4,
+    10'h1D3,
+    10'h1D2,
+    10'h1D1,
+    10'h1D0,
+    10'h1CF,
+    10'h1CE,
+    10'h1CD,
+    10'h1CC,
+    10'h1CB,
+    10'h1CA,
+    10'h1C9,
+    10'h1C8,
+    10'h1C7,
+    10'h1C6,
+    10'h1C5,
+    10'h1C4,
+    10'h1C3,
+    10'h1C2,
+    10'h1C1,
+    10'h1C0,
+    10'h1BF,
+    10'h1BE,
+    10'h1BD,
+    10'h1BC,
+    10'h1BB,
+    10'h1BA,
+    10'h1B9,
+    10'h1B8,
+    10'h1B7,
+    10'h1B6,
+    10'h1B5,
+    10'h1B4,
+    10'h1B3,
+    10'h1B2,
+    10'h1B1,
+    10'h1B0,
+    10'h1AF,
+    10'h1AE,
+    10'h1AD,
+    10'h1AC,
+    10'h1AB,
+    10'h1AA,
+    10'h1A9,
+    10'h1A8,
+    10'h1A7,
+    10'h1A6,
+    10'h1A5,
+    10'h1A4,
+    10'h1A3,
+    10'h1A2,
+    10'h1A1,
+    10'h1A0,
+    10'h19F,
+    10'h19E,
+    10'h19D,
+    10'h19C,
+    10'h19B,
+    10'h19A,
+    10'h199,
+    10'h198,
+    10'h197,
+    10'h196,
+    10'h195,
+    10'h194,
+    10'h193,
+    10'h192,
+    10'h191,
+    10'h190,
+    10'h18F,
+    10'h18E,
+    10'h18D,
+    10'h18C,
+    10'h18B,
+    10'h18A,
+    10'h189,
+    10'h188,
+    10'h187,
+    10'h186,
+    10'h185,
+    10'h184,
+    10'h183,
+    10'h182,
+    10'h181,
+    10'h180,
+    10'h145,
+    10'h144,
+    10'h142,
+    10'h141,
+    10'h140,
+    10'h11C,
+    10'h11B,
+    10'h11A,
+    10'h119,
+    10'h118,
+    10'h114,
+    10'h113,
+    10'h112,
+    10'h111,
+    10'h110,
+    10'h107,
+    10'h106,
+    10'h105,
+    10'h104,
+    10'h103,
+    10'h102,
+    10'h101,
+    10'h100,
+    10'h0E0,
+    10'h0DF,
+    10'h0DE,
+    10'h0DD,
+    10'h0DC,
+    10'h0DB,
+    10'h0DA,
+    10'h0D9,
+    10'h0D8,
+    10'h0D7,
+    10'h0D6,
+    10'h0D5,
+    10'h0D4,
+    10'h0D3,
+    10'h0D2,
+    10'h0D1,
+    10'h0D0,
+    10'h0CF,
+    10'h0CE,
+    10'h0CD,
+    10'h0CC,
+    10'h0CB,
+    10'h0CA,
+    10'h0C9,
+    10'h0C8,
+    10'h0C7,
+    10'h0C6,
+    10'h0C5,
+    10'h0C4,
+    10'h0C3,
+    10'h0C2,
+    10'h0C1,
+    10'h0C0,
+    10'h0A0,
+    10'h09F,
+    10'h09E,
+    10'h09D,
+    10'h09C,
+    10'h09B,
+    10'h09A,
+    10'h099,
+    10'h098,
+    10'h097,
+    10'h096,
+    10'h095,
+    10'h094,
+    10'h093,
+    10'h092,
+    10'h091,
+    10'h090,
+    10'h08F,
+    10'h08E,
+    10'h08D,
+    10'h08C,
+    10'h08B,
+    10'h08A,
+    10'h089,
+    10'h088,
+    10'h087,
+    10'h086,
+    10'h085,
+    10'h084,
+    10'h083,
+    10'h082,
+    10'h081,
+    10'h080,
+    10'h068,
+    10'h065,
+    10'h064,
+    10'h063,
+    10'h062,
+    10'h061,
+    10'h060,
+    10'h055,
+    10'h054,
+    10'h050,
+    10'h042,
+    10'h041,
+    10'h040,
+    10'h033,
+    10'h032,
+    10'h031,
+    10'h030,
+    10'h024,
+    10'h023,
+    10'h022,
+    10'h021,
+    10'h020,
+    10'h01F,
+    10'h01E,
+    10'h01D,
+    10'h01C,
+    10'h01B,
+    10'h01A,
+    10'h019,
+    10'h018,
+    10'h017,
+    10'h016,
+    10'h015,
+    10'h014,
+    10'h013,
+    10'h012,
+    10'h011,
+    10'h010,
+    10'h00A,
+    10'h009,
+    10'h008,
+    10'h006,
+    10'h005,
+    10'h004,
+    10'h003,
+    10'h002,
+    10'h001,
+    10'h000
   };
-  localparam logic [AMAP_SEL_REGS-1:0][31:0] AMAP_SEL_MASK = {
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F,
-    32'h3F3F3F3F
-  };
-
-  // AMAP_XOR registers as an array, index 0 at the lowest offset
-  localparam logic [REG_ADDR_W-1:0] AMAP_XOR_BASE = 12'h060;
-  localparam int AMAP_XOR_REGS = 12;
-  localparam logic [AMAP_XOR_REGS-1:0][31:0] AMAP_XOR_RESET = {
+  localparam logic [NUM_REGS-1:0][31:0] REG_RESET = {
     32'h00000000,
     32'h00000000,
     32'h00000000,
@@ -326,59 +290,150 @@ package tmc_reg_pkg;
     32'h00000000,
     32'h00000000,
     32'h00000000,
-    32'h00000000
-  };
-  localparam logic [AMAP_XOR_REGS-1:0][31:0] AMAP_XOR_MASK = {
-    32'h00000003,
-    32'hFFFFFFFF,
-    32'h00000003,
-    32'hFFFFFFFF,
-    32'h00000003,
-    32'hFFFFFFFF,
-    32'h00000003,
-    32'hFFFFFFFF,
-    32'h00000003,
-    32'hFFFFFFFF,
-    32'h00000003,
-    32'hFFFFFFFF
-  };
-
-  // timing sets, one register per field in the order below
-  localparam logic [REG_ADDR_W-1:0] ATIM_BASE = 12'h200;
-  localparam logic [REG_ADDR_W-1:0] STIM_BASE = 12'h300;
-  localparam int TIM_REGS = 31;
-  localparam int TIM_T_RCD_IDX = 0;
-  localparam int TIM_T_RP_IDX = 1;
-  localparam int TIM_T_RAS_IDX = 2;
-  localparam int TIM_T_RC_IDX = 3;
-  localparam int TIM_T_RRD_S_IDX = 4;
-  localparam int TIM_T_RRD_L_IDX = 5;
-  localparam int TIM_T_FAW_IDX = 6;
-  localparam int TIM_T_CCD_S_IDX = 7;
-  localparam int TIM_T_CCD_L_IDX = 8;
-  localparam int TIM_T_CCD_L_WR_IDX = 9;
-  localparam int TIM_T_WTR_S_IDX = 10;
-  localparam int TIM_T_WTR_L_IDX = 11;
-  localparam int TIM_T_RTP_IDX = 12;
-  localparam int TIM_T_WR_IDX = 13;
-  localparam int TIM_CL_IDX = 14;
-  localparam int TIM_CWL_IDX = 15;
-  localparam int TIM_T_RTRS_IDX = 16;
-  localparam int TIM_T_RTW_IDX = 17;
-  localparam int TIM_T_RFC_IDX = 18;
-  localparam int TIM_T_RFCSB_IDX = 19;
-  localparam int TIM_T_REFSBRD_IDX = 20;
-  localparam int TIM_T_RFM_IDX = 21;
-  localparam int TIM_T_MRW_IDX = 22;
-  localparam int TIM_T_MRD_IDX = 23;
-  localparam int TIM_T_MRR_IDX = 24;
-  localparam int TIM_T_XP_IDX = 25;
-  localparam int TIM_T_XS_IDX = 26;
-  localparam int TIM_T_CPDED_IDX = 27;
-  localparam int TIM_T_REFI_IDX = 28;
-  localparam int TIM_T_ABO_IDX = 29;
-  localparam int TIM_T_ALERT_QUIET_IDX = 30;
-  localparam logic [TIM_REGS-1:0][31:0] TIM_RESET = {
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h01000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h3FFFFFFF,
+    32'h00000000,
+    32'h00000000,
+    32'h00009C40,
+    32'h00000000,
+    32'h00000000,
+    32'h00000051,
+    32'h00000023,
     32'h00000060,
     32'h00000120,
     32'h00001860,
@@ -409,9 +464,245 @@ package tmc_reg_pkg;
     32'h00000054,
     32'h0000001A,
     32'h0000003A,
-    32'h0000001A
+    32'h0000001A,
+    32'h00000051,
+    32'h00000023,
+    32'h00000060,
+    32'h00000120,
+    32'h00001860,
+    32'h00000008,
+    32'h000002A0,
+    32'h0000000C,
+    32'h00000017,
+    32'h00000017,
+    32'h00000010,
+    32'h00000290,
+    32'h00000030,
+    32'h00000130,
+    32'h00000290,
+    32'h0000000C,
+    32'h00000002,
+    32'h00000018,
+    32'h0000001A,
+    32'h00000030,
+    32'h0000000C,
+    32'h00000010,
+    32'h00000004,
+    32'h00000020,
+    32'h00000008,
+    32'h00000008,
+    32'h00000020,
+    32'h00000008,
+    32'h00000008,
+    32'h00000054,
+    32'h0000001A,
+    32'h0000003A,
+    32'h0000001A,
+    32'h00000000,
+    32'h00000040,
+    32'h10010000,
+    32'h00200040,
+    32'h00C00040,
+    32'h40800800,
+    32'h00000100,
+    32'h00000000,
+    32'h00000000,
+    32'h00040400,
+    32'h00000008,
+    32'h00000000,
+    32'h00000008,
+    32'h00400000,
+    32'h00000400,
+    32'h00000020,
+    32'h00000818,
+    32'hFFAA5500,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h3F1D1C1B,
+    32'h1A191817,
+    32'h16151413,
+    32'h1211100F,
+    32'h0E0D0A09,
+    32'h08070605,
+    32'h040C0B03,
+    32'h02013F00,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h40000000,
+    32'h000B1102,
+    32'h00000100,
+    32'h544D0100
   };
-  localparam logic [TIM_REGS-1:0][31:0] TIM_MASK = {
+  localparam logic [NUM_REGS-1:0][31:0] REG_WMASK = {
+    32'h00000000,
+    32'h00000000,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h00000000,
+    32'h00000000,
+    32'hFFFF0301,
+    32'h00000007,
+    32'h00003F3F,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000003,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00FFFFFF,
+    32'h00000001,
+    32'h0000FFFF,
+    32'h00000FFF,
+    32'h00000FFF,
     32'h00000FFF,
     32'h00000FFF,
     32'h0000FFFF,
@@ -442,8 +733,1373 @@ package tmc_reg_pkg;
     32'h00000FFF,
     32'h00000FFF,
     32'h00000FFF,
-    32'h00000FFF
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h0000FFFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000000,
+    32'h00000FFF,
+    32'hFF0FFFFF,
+    32'h07FF07FF,
+    32'h07FF07FF,
+    32'hFFFFFFFF,
+    32'h0003070F,
+    32'h00000000,
+    32'h00000000,
+    32'h000F0F03,
+    32'h000000FF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'hFFFF0003,
+    32'h0000FFFF,
+    32'h000000FF,
+    32'h00003F3F,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h010FFF3F,
+    32'h010FFF3F,
+    32'h010FFF3F,
+    32'h00000000,
+    32'h00000003,
+    32'h00000007,
+    32'hFFFFFFFF,
+    32'h000F1F03,
+    32'h0000030F,
+    32'h00000000
   };
+  localparam logic [NUM_REGS-1:0][31:0] REG_RMASK = {
+    32'hFFFFFFFF,
+    32'hFFFFFFFF,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h000FFFFF,
+    32'hFFFF0337,
+    32'h0001FFFF,
+    32'h0000FF03,
+    32'hFFFF0301,
+    32'h00000000,
+    32'h00003F3F,
+    32'hFFFFFF7F,
+    32'hFFFFF773,
+    32'hFFFFFF7F,
+    32'hFFFFF773,
+    32'hFFFFFFFF,
+    32'hFFFFFF7F,
+    32'hFFFFF773,
+    32'hFFFFFF7F,
+    32'hFFFFF773,
+    32'hFFFFFFFF,
+    32'h00000000,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00FFFFFF,
+    32'h00000001,
+    32'h0000FFFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h0000FFFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h0000FFFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'h00003303,
+    32'h00000FFF,
+    32'hFF0FFFFF,
+    32'h07FF07FF,
+    32'h07FF07FF,
+    32'hFFFFFFFF,
+    32'h0003070F,
+    32'h00011F1F,
+    32'h00011F1F,
+    32'h000F0F03,
+    32'h000000FF,
+    32'h00000FFF,
+    32'h00000FFF,
+    32'hFFFF0003,
+    32'h0000FFFF,
+    32'h000000FF,
+    32'h00003F3F,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h00000003,
+    32'hFFFFFFFF,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h3F3F3F3F,
+    32'h010FFF3F,
+    32'h010FFF3F,
+    32'h010FFF3F,
+    32'h00030303,
+    32'h00000003,
+    32'h00000007,
+    32'hFFFFFFFF,
+    32'h000F1F03,
+    32'h0000030F,
+    32'hFFFFFFFF
+  };
+  localparam logic [NUM_REGS-1:0][31:0] REG_PULSE = {
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000007,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000003,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000,
+    32'h00000000
+  };
+  localparam logic [NUM_REGS-1:0] REG_RO = {
+    11'h600, 64'h0000000000000000, 64'h000000000000018F, 64'hFC00000000000000, 64'h0000818000000041
+  };
+  localparam logic [NUM_REGS-1:0] REG_W1C = {
+    11'h000, 64'h0000000000000000, 64'h0000000000000000, 64'h0000000000000000, 64'h0000000000000280
+  };
+  localparam logic [NUM_REGS-1:0] REG_LOCK = {
+    11'h000, 64'h0000000000000000, 64'h0000000000000000, 64'h000000000001FFFF, 64'hFFFF000000000000
+  };
+
+  // Identification, control and interrupts
+  localparam int IDX_ID = 0;
+  localparam logic [REG_ADDR_W-1:0] ID_OFFSET = 12'h000;
+  localparam int ID_MINOR_LSB = 0;
+  localparam int ID_MINOR_W = 8;
+  localparam int ID_MAJOR_LSB = 8;
+  localparam int ID_MAJOR_W = 8;
+  localparam int ID_CODE_LSB = 16;
+  localparam int ID_CODE_W = 16;
+  localparam int IDX_CTRL = 1;
+  localparam logic [REG_ADDR_W-1:0] CTRL_OFFSET = 12'h004;
+  localparam int CTRL_PORT_EN_LSB = 0;
+  localparam int CTRL_PORT_EN_W = 4;
+  localparam int CTRL_ECC_EN_LSB = 8;
+  localparam int CTRL_ECC_EN_W = 1;
+  localparam int CTRL_DEV_X8_LSB = 9;
+  localparam int CTRL_DEV_X8_W = 1;
+  localparam int IDX_GEOMETRY = 2;
+  localparam logic [REG_ADDR_W-1:0] GEOMETRY_OFFSET = 12'h008;
+  localparam int GEOMETRY_TWO_RANKS_LSB = 0;
+  localparam int GEOMETRY_TWO_RANKS_W = 1;
+  localparam int GEOMETRY_BANKS32_LSB = 1;
+  localparam int GEOMETRY_BANKS32_W = 1;
+  localparam int GEOMETRY_ROW_BITS_LSB = 8;
+  localparam int GEOMETRY_ROW_BITS_W = 5;
+  localparam int GEOMETRY_COL_BITS_LSB = 16;
+  localparam int GEOMETRY_COL_BITS_W = 4;
+  localparam int IDX_CAPACITY_LO = 3;
+  localparam logic [REG_ADDR_W-1:0] CAPACITY_LO_OFFSET = 12'h00C;
+  localparam int CAPACITY_LO_LINES_LSB = 0;
+  localparam int CAPACITY_LO_LINES_W = 32;
+  localparam int IDX_CAPACITY_HI = 4;
+  localparam logic [REG_ADDR_W-1:0] CAPACITY_HI_OFFSET = 12'h010;
+  localparam int CAPACITY_HI_LINES_LSB = 0;
+  localparam int CAPACITY_HI_LINES_W = 3;
+  localparam int IDX_DRAM_RESET = 5;
+  localparam logic [REG_ADDR_W-1:0] DRAM_RESET_OFFSET = 12'h014;
+  localparam int DRAM_RESET_RESET_N_LSB = 0;
+  localparam int DRAM_RESET_RESET_N_W = 2;
+  localparam int IDX_STATUS = 6;
+  localparam logic [REG_ADDR_W-1:0] STATUS_OFFSET = 12'h018;
+  localparam int STATUS_FENCED_LSB = 0;
+  localparam int STATUS_FENCED_W = 2;
+  localparam int STATUS_PHY_READY_LSB = 8;
+  localparam int STATUS_PHY_READY_W = 2;
+  localparam int STATUS_TEMP_HIGH_LSB = 16;
+  localparam int STATUS_TEMP_HIGH_W = 2;
+  localparam int IDX_IRQ_RAW = 7;
+  localparam logic [REG_ADDR_W-1:0] IRQ_RAW_OFFSET = 12'h020;
+  localparam int IRQ_RAW_PHY_TIMEOUT_LSB = 0;
+  localparam int IRQ_RAW_PHY_TIMEOUT_W = 2;
+  localparam int IRQ_RAW_WQ_DISCARD_LSB = 2;
+  localparam int IRQ_RAW_WQ_DISCARD_W = 2;
+  localparam int IRQ_RAW_RDATA_UNEXPECTED_LSB = 4;
+  localparam int IRQ_RAW_RDATA_UNEXPECTED_W = 2;
+  localparam int IRQ_RAW_ALERT_EVENT_LSB = 8;
+  localparam int IRQ_RAW_ALERT_EVENT_W = 2;
+  localparam int IRQ_RAW_THROTTLE_ON_LSB = 10;
+  localparam int IRQ_RAW_THROTTLE_ON_W = 2;
+  localparam int IRQ_RAW_RAA_RFM_LSB = 12;
+  localparam int IRQ_RAW_RAA_RFM_W = 2;
+  localparam int IRQ_RAW_REFSB_FALLBACK_LSB = 14;
+  localparam int IRQ_RAW_REFSB_FALLBACK_W = 2;
+  localparam int IRQ_RAW_CE_OVER_LSB = 16;
+  localparam int IRQ_RAW_CE_OVER_W = 2;
+  localparam int IRQ_RAW_UE_LSB = 18;
+  localparam int IRQ_RAW_UE_W = 2;
+  localparam int IRQ_RAW_INIT_DONE_LSB = 24;
+  localparam int IRQ_RAW_INIT_DONE_W = 1;
+  localparam int IDX_IRQ_EN = 8;
+  localparam logic [REG_ADDR_W-1:0] IRQ_EN_OFFSET = 12'h024;
+  localparam int IRQ_EN_PHY_TIMEOUT_LSB = 0;
+  localparam int IRQ_EN_PHY_TIMEOUT_W = 2;
+  localparam int IRQ_EN_WQ_DISCARD_LSB = 2;
+  localparam int IRQ_EN_WQ_DISCARD_W = 2;
+  localparam int IRQ_EN_RDATA_UNEXPECTED_LSB = 4;
+  localparam int IRQ_EN_RDATA_UNEXPECTED_W = 2;
+  localparam int IRQ_EN_ALERT_EVENT_LSB = 8;
+  localparam int IRQ_EN_ALERT_EVENT_W = 2;
+  localparam int IRQ_EN_THROTTLE_ON_LSB = 10;
+  localparam int IRQ_EN_THROTTLE_ON_W = 2;
+  localparam int IRQ_EN_RAA_RFM_LSB = 12;
+  localparam int IRQ_EN_RAA_RFM_W = 2;
+  localparam int IRQ_EN_REFSB_FALLBACK_LSB = 14;
+  localparam int IRQ_EN_REFSB_FALLBACK_W = 2;
+  localparam int IRQ_EN_CE_OVER_LSB = 16;
+  localparam int IRQ_EN_CE_OVER_W = 2;
+  localparam int IRQ_EN_UE_LSB = 18;
+  localparam int IRQ_EN_UE_W = 2;
+  localparam int IRQ_EN_INIT_DONE_LSB = 24;
+  localparam int IRQ_EN_INIT_DONE_W = 1;
+  localparam int IDX_IRQ_STATUS = 9;
+  localparam logic [REG_ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h028;
+  localparam int IRQ_STATUS_PHY_TIMEOUT_LSB = 0;
+  localparam int IRQ_STATUS_PHY_TIMEOUT_W = 2;
+  localparam int IRQ_STATUS_WQ_DISCARD_LSB = 2;
+  localparam int IRQ_STATUS_WQ_DISCARD_W = 2;
+  localparam int IRQ_STATUS_RDATA_UNEXPECTED_LSB = 4;
+  localparam int IRQ_STATUS_RDATA_UNEXPECTED_W = 2;
+  localparam int IRQ_STATUS_ALERT_EVENT_LSB = 8;
+  localparam int IRQ_STATUS_ALERT_EVENT_W = 2;
+  localparam int IRQ_STATUS_THROTTLE_ON_LSB = 10;
+  localparam int IRQ_STATUS_THROTTLE_ON_W = 2;
+  localparam int IRQ_STATUS_RAA_RFM_LSB = 12;
+  localparam int IRQ_STATUS_RAA_RFM_W = 2;
+  localparam int IRQ_STATUS_REFSB_FALLBACK_LSB = 14;
+  localparam int IRQ_STATUS_REFSB_FALLBACK_W = 2;
+  localparam int IRQ_STATUS_CE_OVER_LSB = 16;
+  localparam int IRQ_STATUS_CE_OVER_W = 2;
+  localparam int IRQ_STATUS_UE_LSB = 18;
+  localparam int IRQ_STATUS_UE_W = 2;
+  localparam int IRQ_STATUS_INIT_DONE_LSB = 24;
+  localparam int IRQ_STATUS_INIT_DONE_W = 1;
+
+  // Address map and QoS
+  localparam int IDX_AMAP_SEL0 = 10;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL0_OFFSET = 12'h040;
+  localparam int AMAP_SEL0_SC_LSB = 0;
+  localparam int AMAP_SEL0_SC_W = 6;
+  localparam int AMAP_SEL0_RANK_LSB = 8;
+  localparam int AMAP_SEL0_RANK_W = 6;
+  localparam int AMAP_SEL0_BG0_LSB = 16;
+  localparam int AMAP_SEL0_BG0_W = 6;
+  localparam int AMAP_SEL0_BG1_LSB = 24;
+  localparam int AMAP_SEL0_BG1_W = 6;
+  localparam int IDX_AMAP_SEL1 = 11;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL1_OFFSET = 12'h044;
+  localparam int AMAP_SEL1_BG2_LSB = 0;
+  localparam int AMAP_SEL1_BG2_W = 6;
+  localparam int AMAP_SEL1_BA0_LSB = 8;
+  localparam int AMAP_SEL1_BA0_W = 6;
+  localparam int AMAP_SEL1_BA1_LSB = 16;
+  localparam int AMAP_SEL1_BA1_W = 6;
+  localparam int AMAP_SEL1_COL0_LSB = 24;
+  localparam int AMAP_SEL1_COL0_W = 6;
+  localparam int IDX_AMAP_SEL2 = 12;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL2_OFFSET = 12'h048;
+  localparam int AMAP_SEL2_COL1_LSB = 0;
+  localparam int AMAP_SEL2_COL1_W = 6;
+  localparam int AMAP_SEL2_COL2_LSB = 8;
+  localparam int AMAP_SEL2_COL2_W = 6;
+  localparam int AMAP_SEL2_COL3_LSB = 16;
+  localparam int AMAP_SEL2_COL3_W = 6;
+  localparam int AMAP_SEL2_COL4_LSB = 24;
+  localparam int AMAP_SEL2_COL4_W = 6;
+  localparam int IDX_AMAP_SEL3 = 13;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL3_OFFSET = 12'h04C;
+  localparam int AMAP_SEL3_COL5_LSB = 0;
+  localparam int AMAP_SEL3_COL5_W = 6;
+  localparam int AMAP_SEL3_COL6_LSB = 8;
+  localparam int AMAP_SEL3_COL6_W = 6;
+  localparam int AMAP_SEL3_ROW0_LSB = 16;
+  localparam int AMAP_SEL3_ROW0_W = 6;
+  localparam int AMAP_SEL3_ROW1_LSB = 24;
+  localparam int AMAP_SEL3_ROW1_W = 6;
+  localparam int IDX_AMAP_SEL4 = 14;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL4_OFFSET = 12'h050;
+  localparam int AMAP_SEL4_ROW2_LSB = 0;
+  localparam int AMAP_SEL4_ROW2_W = 6;
+  localparam int AMAP_SEL4_ROW3_LSB = 8;
+  localparam int AMAP_SEL4_ROW3_W = 6;
+  localparam int AMAP_SEL4_ROW4_LSB = 16;
+  localparam int AMAP_SEL4_ROW4_W = 6;
+  localparam int AMAP_SEL4_ROW5_LSB = 24;
+  localparam int AMAP_SEL4_ROW5_W = 6;
+  localparam int IDX_AMAP_SEL5 = 15;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL5_OFFSET = 12'h054;
+  localparam int AMAP_SEL5_ROW6_LSB = 0;
+  localparam int AMAP_SEL5_ROW6_W = 6;
+  localparam int AMAP_SEL5_ROW7_LSB = 8;
+  localparam int AMAP_SEL5_ROW7_W = 6;
+  localparam int AMAP_SEL5_ROW8_LSB = 16;
+  localparam int AMAP_SEL5_ROW8_W = 6;
+  localparam int AMAP_SEL5_ROW9_LSB = 24;
+  localparam int AMAP_SEL5_ROW9_W = 6;
+  localparam int IDX_AMAP_SEL6 = 16;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL6_OFFSET = 12'h058;
+  localparam int AMAP_SEL6_ROW10_LSB = 0;
+  localparam int AMAP_SEL6_ROW10_W = 6;
+  localparam int AMAP_SEL6_ROW11_LSB = 8;
+  localparam int AMAP_SEL6_ROW11_W = 6;
+  localparam int AMAP_SEL6_ROW12_LSB = 16;
+  localparam int AMAP_SEL6_ROW12_W = 6;
+  localparam int AMAP_SEL6_ROW13_LSB = 24;
+  localparam int AMAP_SEL6_ROW13_W = 6;
+  localparam int IDX_AMAP_SEL7 = 17;
+  localparam logic [REG_ADDR_W-1:0] AMAP_SEL7_OFFSET = 12'h05C;
+  localparam int AMAP_SEL7_ROW14_LSB = 0;
+  localparam int AMAP_SEL7_ROW14_W = 6;
+  localparam int AMAP_SEL7_ROW15_LSB = 8;
+  localparam int AMAP_SEL7_ROW15_W = 6;
+  localparam int AMAP_SEL7_ROW16_LSB = 16;
+  localparam int AMAP_SEL7_ROW16_W = 6;
+  localparam int AMAP_SEL7_ROW17_LSB = 24;
+  localparam int AMAP_SEL7_ROW17_W = 6;
+  localparam int IDX_SC_XOR_LO = 18;
+  localparam logic [REG_ADDR_W-1:0] SC_XOR_LO_OFFSET = 12'h060;
+  localparam int SC_XOR_LO_MASK_LSB = 0;
+  localparam int SC_XOR_LO_MASK_W = 32;
+  localparam int IDX_SC_XOR_HI = 19;
+  localparam logic [REG_ADDR_W-1:0] SC_XOR_HI_OFFSET = 12'h064;
+  localparam int SC_XOR_HI_MASK_LSB = 0;
+  localparam int SC_XOR_HI_MASK_W = 2;
+  localparam int IDX_BG0_XOR_LO = 20;
+  localparam logic [REG_ADDR_W-1:0] BG0_XOR_LO_OFFSET = 12'h068;
+  localparam int BG0_XOR_LO_MASK_LSB = 0;
+  localparam int BG0_XOR_LO_MASK_W = 32;
+  localparam int IDX_BG0_XOR_HI = 21;
+  localparam logic [REG_ADDR_W-1:0] BG0_XOR_HI_OFFSET = 12'h06C;
+  localparam int BG0_XOR_HI_MASK_LSB = 0;
+  localparam int BG0_XOR_HI_MASK_W = 2;
+  localparam int IDX_BG1_XOR_LO = 22;
+  localparam logic [REG_ADDR_W-1:0] BG1_XOR_LO_OFFSET = 12'h070;
+  localparam int BG1_XOR_LO_MASK_LSB = 0;
+  localparam int BG1_XOR_LO_MASK_W = 32;
+  localparam int IDX_BG1_XOR_HI = 23;
+  localparam logic [REG_ADDR_W-1:0] BG1_XOR_HI_OFFSET = 12'h074;
+  localparam int BG1_XOR_HI_MASK_LSB = 0;
+  localparam int BG1_XOR_HI_MASK_W = 2;
+  localparam int IDX_BG2_XOR_LO = 24;
+  localparam logic [REG_ADDR_W-1:0] BG2_XOR_LO_OFFSET = 12'h078;
+  localparam int BG2_XOR_LO_MASK_LSB = 0;
+  localparam int BG2_XOR_LO_MASK_W = 32;
+  localparam int IDX_BG2_XOR_HI = 25;
+  localparam logic [REG_ADDR_W-1:0] BG2_XOR_HI_OFFSET = 12'h07C;
+  localparam int BG2_XOR_HI_MASK_LSB = 0;
+  localparam int BG2_XOR_HI_MASK_W = 2;
+  localparam int IDX_BA0_XOR_LO = 26;
+  localparam logic [REG_ADDR_W-1:0] BA0_XOR_LO_OFFSET = 12'h080;
+  localparam int BA0_XOR_LO_MASK_LSB = 0;
+  localparam int BA0_XOR_LO_MASK_W = 32;
+  localparam int IDX_BA0_XOR_HI = 27;
+  localparam logic [REG_ADDR_W-1:0] BA0_XOR_HI_OFFSET = 12'h084;
+  localparam int BA0_XOR_HI_MASK_LSB = 0;
+  localparam int BA0_XOR_HI_MASK_W = 2;
+  localparam int IDX_BA1_XOR_LO = 28;
+  localparam logic [REG_ADDR_W-1:0] BA1_XOR_LO_OFFSET = 12'h088;
+  localparam int BA1_XOR_LO_MASK_LSB = 0;
+  localparam int BA1_XOR_LO_MASK_W = 32;
+  localparam int IDX_BA1_XOR_HI = 29;
+  localparam logic [REG_ADDR_W-1:0] BA1_XOR_HI_OFFSET = 12'h08C;
+  localparam int BA1_XOR_HI_MASK_LSB = 0;
+  localparam int BA1_XOR_HI_MASK_W = 2;
+  localparam int IDX_QOS_CLASS = 30;
+  localparam logic [REG_ADDR_W-1:0] QOS_CLASS_OFFSET = 12'h090;
+  localparam int QOS_CLASS_CLASS_LSB = 0;
+  localparam int QOS_CLASS_CLASS_W = 32;
+
+  // Scheduler
+  localparam int IDX_WQ_WM = 31;
+  localparam logic [REG_ADDR_W-1:0] WQ_WM_OFFSET = 12'h0C0;
+  localparam int WQ_WM_HIGH_LSB = 0;
+  localparam int WQ_WM_HIGH_W = 6;
+  localparam int WQ_WM_LOW_LSB = 8;
+  localparam int WQ_WM_LOW_W = 6;
+  localparam int IDX_BATCH = 32;
+  localparam logic [REG_ADDR_W-1:0] BATCH_OFFSET = 12'h0C4;
+  localparam int BATCH_MAX_LSB = 0;
+  localparam int BATCH_MAX_W = 8;
+  localparam int IDX_AGE_CAP = 33;
+  localparam logic [REG_ADDR_W-1:0] AGE_CAP_OFFSET = 12'h0C8;
+  localparam int AGE_CAP_CYCLES_LSB = 0;
+  localparam int AGE_CAP_CYCLES_W = 16;
+  localparam int IDX_PAGE = 34;
+  localparam logic [REG_ADDR_W-1:0] PAGE_OFFSET = 12'h0CC;
+  localparam int PAGE_POLICY_LSB = 0;
+  localparam int PAGE_POLICY_W = 2;
+  localparam int PAGE_IDLE_TIMER_LSB = 16;
+  localparam int PAGE_IDLE_TIMER_W = 16;
+
+  // PHY interface
+  localparam int IDX_PHY_RD_LAT = 35;
+  localparam logic [REG_ADDR_W-1:0] PHY_RD_LAT_OFFSET = 12'h100;
+  localparam int PHY_RD_LAT_CK_LSB = 0;
+  localparam int PHY_RD_LAT_CK_W = 12;
+  localparam int IDX_PHY_WR_OFF = 36;
+  localparam logic [REG_ADDR_W-1:0] PHY_WR_OFF_OFFSET = 12'h104;
+  localparam int PHY_WR_OFF_CK_LSB = 0;
+  localparam int PHY_WR_OFF_CK_W = 12;
+  localparam int IDX_RD_WINDOW = 37;
+  localparam logic [REG_ADDR_W-1:0] RD_WINDOW_OFFSET = 12'h108;
+  localparam int RD_WINDOW_CYCLES_LSB = 0;
+  localparam int RD_WINDOW_CYCLES_W = 8;
+
+  // Refresh engine
+  localparam int IDX_REF_CTRL = 38;
+  localparam logic [REG_ADDR_W-1:0] REF_CTRL_OFFSET = 12'h140;
+  localparam int REF_CTRL_ENABLE_LSB = 0;
+  localparam int REF_CTRL_ENABLE_W = 1;
+  localparam int REF_CTRL_SAME_BANK_LSB = 1;
+  localparam int REF_CTRL_SAME_BANK_W = 1;
+  localparam int REF_CTRL_POSTPONE_MAX_LSB = 8;
+  localparam int REF_CTRL_POSTPONE_MAX_W = 4;
+  localparam int REF_CTRL_PULLIN_MAX_LSB = 16;
+  localparam int REF_CTRL_PULLIN_MAX_W = 4;
+  localparam int REF_STATUS_COPIES = 2;
+  localparam int IDX_REF_STATUS[REF_STATUS_COPIES] = '{39, 40};
+  localparam logic [REG_ADDR_W-1:0] REF_STATUS_OFFSET = 12'h150;
+  localparam int REF_STATUS_STRIDE = 4;
+  localparam int REF_STATUS_DEBT0_LSB = 0;
+  localparam int REF_STATUS_DEBT0_W = 5;
+  localparam int REF_STATUS_DEBT1_LSB = 8;
+  localparam int REF_STATUS_DEBT1_W = 5;
+  localparam int REF_STATUS_FALLBACK_LSB = 16;
+  localparam int REF_STATUS_FALLBACK_W = 1;
+
+  // PRAC and ABO
+  localparam int IDX_PRAC_CTRL = 41;
+  localparam logic [REG_ADDR_W-1:0] PRAC_CTRL_OFFSET = 12'h180;
+  localparam int PRAC_CTRL_PRAC_EN_LSB = 0;
+  localparam int PRAC_CTRL_PRAC_EN_W = 1;
+  localparam int PRAC_CTRL_RAA_EN_LSB = 1;
+  localparam int PRAC_CTRL_RAA_EN_W = 1;
+  localparam int PRAC_CTRL_TS_EN_LSB = 2;
+  localparam int PRAC_CTRL_TS_EN_W = 1;
+  localparam int PRAC_CTRL_THR_EN_LSB = 3;
+  localparam int PRAC_CTRL_THR_EN_W = 1;
+  localparam int PRAC_CTRL_RFM_COUNT_LSB = 8;
+  localparam int PRAC_CTRL_RFM_COUNT_W = 3;
+  localparam int PRAC_CTRL_ACT_LIMIT_LSB = 16;
+  localparam int PRAC_CTRL_ACT_LIMIT_W = 2;
+  localparam int IDX_PRAC_TS = 42;
+  localparam logic [REG_ADDR_W-1:0] PRAC_TS_OFFSET = 12'h184;
+  localparam int PRAC_TS_PERIOD_LSB = 0;
+  localparam int PRAC_TS_PERIOD_W = 16;
+  localparam int PRAC_TS_LEAD_LSB = 16;
+  localparam int PRAC_TS_LEAD_W = 12;
+  localparam int PRAC_TS_REF_EVERY_LSB = 28;
+  localparam int PRAC_TS_REF_EVERY_W = 4;
+  localparam int IDX_PRAC_RAA_THR = 43;
+  localparam logic [REG_ADDR_W-1:0] PRAC_RAA_THR_OFFSET = 12'h188;
+  localparam int PRAC_RAA_THR_IMT_LSB = 0;
+  localparam int PRAC_RAA_THR_IMT_W = 11;
+  localparam int PRAC_RAA_THR_MMT_LSB = 16;
+  localparam int PRAC_RAA_THR_MMT_W = 11;
+  localparam int IDX_PRAC_RAA_DEC = 44;
+  localparam logic [REG_ADDR_W-1:0] PRAC_RAA_DEC_OFFSET = 12'h18C;
+  localparam int PRAC_RAA_DEC_RFM_LSB = 0;
+  localparam int PRAC_RAA_DEC_RFM_W = 11;
+  localparam int PRAC_RAA_DEC_REF_LSB = 16;
+  localparam int PRAC_RAA_DEC_REF_W = 11;
+  localparam int IDX_PRAC_THR = 45;
+  localparam logic [REG_ADDR_W-1:0] PRAC_THR_OFFSET = 12'h190;
+  localparam int PRAC_THR_INTERVAL_LSB = 0;
+  localparam int PRAC_THR_INTERVAL_W = 20;
+  localparam int PRAC_THR_ALERTS_LSB = 24;
+  localparam int PRAC_THR_ALERTS_W = 8;
+  localparam int IDX_PRAC_THR_BUDGET = 46;
+  localparam logic [REG_ADDR_W-1:0] PRAC_THR_BUDGET_OFFSET = 12'h194;
+  localparam int PRAC_THR_BUDGET_ACTS_LSB = 0;
+  localparam int PRAC_THR_BUDGET_ACTS_W = 12;
+  localparam int IDX_PRAC_STATUS = 47;
+  localparam logic [REG_ADDR_W-1:0] PRAC_STATUS_OFFSET = 12'h1A0;
+  localparam int PRAC_STATUS_THROTTLED_LSB = 0;
+  localparam int PRAC_STATUS_THROTTLED_W = 2;
+  localparam int PRAC_STATUS_OBLIGATION0_LSB = 8;
+  localparam int PRAC_STATUS_OBLIGATION0_W = 2;
+  localparam int PRAC_STATUS_OBLIGATION1_LSB = 12;
+  localparam int PRAC_STATUS_OBLIGATION1_W = 2;
+
+  // RAS and scrubber
+  localparam int IDX_RAS_CE_THR = 114;
+  localparam logic [REG_ADDR_W-1:0] RAS_CE_THR_OFFSET = 12'h400;
+  localparam int RAS_CE_THR_COUNT_LSB = 0;
+  localparam int RAS_CE_THR_COUNT_W = 16;
+  localparam int IDX_SCRUB_CTRL = 115;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_CTRL_OFFSET = 12'h404;
+  localparam int SCRUB_CTRL_ENABLE_LSB = 0;
+  localparam int SCRUB_CTRL_ENABLE_W = 1;
+  localparam int IDX_SCRUB_INTERVAL = 116;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_INTERVAL_OFFSET = 12'h408;
+  localparam int SCRUB_INTERVAL_CYCLES_LSB = 0;
+  localparam int SCRUB_INTERVAL_CYCLES_W = 24;
+  localparam int IDX_SCRUB_START_LO = 117;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_START_LO_OFFSET = 12'h40C;
+  localparam int SCRUB_START_LO_LINE_LSB = 0;
+  localparam int SCRUB_START_LO_LINE_W = 32;
+  localparam int IDX_SCRUB_START_HI = 118;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_START_HI_OFFSET = 12'h410;
+  localparam int SCRUB_START_HI_LINE_LSB = 0;
+  localparam int SCRUB_START_HI_LINE_W = 2;
+  localparam int IDX_SCRUB_END_LO = 119;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_END_LO_OFFSET = 12'h414;
+  localparam int SCRUB_END_LO_LINE_LSB = 0;
+  localparam int SCRUB_END_LO_LINE_W = 32;
+  localparam int IDX_SCRUB_END_HI = 120;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_END_HI_OFFSET = 12'h418;
+  localparam int SCRUB_END_HI_LINE_LSB = 0;
+  localparam int SCRUB_END_HI_LINE_W = 2;
+  localparam int IDX_RAS_CLEAR = 121;
+  localparam logic [REG_ADDR_W-1:0] RAS_CLEAR_OFFSET = 12'h41C;
+  localparam int RAS_CLEAR_CLEAR_LSB = 0;
+  localparam int RAS_CLEAR_CLEAR_W = 2;
+  localparam int RAS_COUNT_COPIES = 2;
+  localparam int IDX_RAS_COUNT[RAS_COUNT_COPIES] = '{122, 127};
+  localparam logic [REG_ADDR_W-1:0] RAS_COUNT_OFFSET = 12'h440;
+  localparam int RAS_COUNT_STRIDE = 32;
+  localparam int RAS_COUNT_CE_LSB = 0;
+  localparam int RAS_COUNT_CE_W = 16;
+  localparam int RAS_COUNT_UE_LSB = 16;
+  localparam int RAS_COUNT_UE_W = 16;
+  localparam int RAS_FIRST_INFO_COPIES = 2;
+  localparam int IDX_RAS_FIRST_INFO[RAS_FIRST_INFO_COPIES] = '{123, 128};
+  localparam logic [REG_ADDR_W-1:0] RAS_FIRST_INFO_OFFSET = 12'h444;
+  localparam int RAS_FIRST_INFO_STRIDE = 32;
+  localparam int RAS_FIRST_INFO_VALID_LSB = 0;
+  localparam int RAS_FIRST_INFO_VALID_W = 1;
+  localparam int RAS_FIRST_INFO_SCRUB_LSB = 1;
+  localparam int RAS_FIRST_INFO_SCRUB_W = 1;
+  localparam int RAS_FIRST_INFO_KIND_LSB = 4;
+  localparam int RAS_FIRST_INFO_KIND_W = 3;
+  localparam int RAS_FIRST_INFO_CODEWORD_LSB = 8;
+  localparam int RAS_FIRST_INFO_CODEWORD_W = 3;
+  localparam int RAS_FIRST_INFO_DEVICE_LSB = 12;
+  localparam int RAS_FIRST_INFO_DEVICE_W = 4;
+  localparam int RAS_FIRST_INFO_SYNDROME_LSB = 16;
+  localparam int RAS_FIRST_INFO_SYNDROME_W = 16;
+  localparam int RAS_FIRST_ADDR_COPIES = 2;
+  localparam int IDX_RAS_FIRST_ADDR[RAS_FIRST_ADDR_COPIES] = '{124, 129};
+  localparam logic [REG_ADDR_W-1:0] RAS_FIRST_ADDR_OFFSET = 12'h448;
+  localparam int RAS_FIRST_ADDR_STRIDE = 32;
+  localparam int RAS_FIRST_ADDR_COL_LSB = 0;
+  localparam int RAS_FIRST_ADDR_COL_W = 7;
+  localparam int RAS_FIRST_ADDR_ROW_LSB = 8;
+  localparam int RAS_FIRST_ADDR_ROW_W = 18;
+  localparam int RAS_FIRST_ADDR_BA_LSB = 26;
+  localparam int RAS_FIRST_ADDR_BA_W = 2;
+  localparam int RAS_FIRST_ADDR_BG_LSB = 28;
+  localparam int RAS_FIRST_ADDR_BG_W = 3;
+  localparam int RAS_FIRST_ADDR_RANK_LSB = 31;
+  localparam int RAS_FIRST_ADDR_RANK_W = 1;
+  localparam int RAS_LAST_INFO_COPIES = 2;
+  localparam int IDX_RAS_LAST_INFO[RAS_LAST_INFO_COPIES] = '{125, 130};
+  localparam logic [REG_ADDR_W-1:0] RAS_LAST_INFO_OFFSET = 12'h44C;
+  localparam int RAS_LAST_INFO_STRIDE = 32;
+  localparam int RAS_LAST_INFO_VALID_LSB = 0;
+  localparam int RAS_LAST_INFO_VALID_W = 1;
+  localparam int RAS_LAST_INFO_SCRUB_LSB = 1;
+  localparam int RAS_LAST_INFO_SCRUB_W = 1;
+  localparam int RAS_LAST_INFO_KIND_LSB = 4;
+  localparam int RAS_LAST_INFO_KIND_W = 3;
+  localparam int RAS_LAST_INFO_CODEWORD_LSB = 8;
+  localparam int RAS_LAST_INFO_CODEWORD_W = 3;
+  localparam int RAS_LAST_INFO_DEVICE_LSB = 12;
+  localparam int RAS_LAST_INFO_DEVICE_W = 4;
+  localparam int RAS_LAST_INFO_SYNDROME_LSB = 16;
+  localparam int RAS_LAST_INFO_SYNDROME_W = 16;
+  localparam int RAS_LAST_ADDR_COPIES = 2;
+  localparam int IDX_RAS_LAST_ADDR[RAS_LAST_ADDR_COPIES] = '{126, 131};
+  localparam logic [REG_ADDR_W-1:0] RAS_LAST_ADDR_OFFSET = 12'h450;
+  localparam int RAS_LAST_ADDR_STRIDE = 32;
+  localparam int RAS_LAST_ADDR_COL_LSB = 0;
+  localparam int RAS_LAST_ADDR_COL_W = 7;
+  localparam int RAS_LAST_ADDR_ROW_LSB = 8;
+  localparam int RAS_LAST_ADDR_ROW_W = 18;
+  localparam int RAS_LAST_ADDR_BA_LSB = 26;
+  localparam int RAS_LAST_ADDR_BA_W = 2;
+  localparam int RAS_LAST_ADDR_BG_LSB = 28;
+  localparam int RAS_LAST_ADDR_BG_W = 3;
+  localparam int RAS_LAST_ADDR_RANK_LSB = 31;
+  localparam int RAS_LAST_ADDR_RANK_W = 1;
+
+  // Init and power sequencer
+  localparam int IDX_SEQ_ENTRY = 132;
+  localparam logic [REG_ADDR_W-1:0] SEQ_ENTRY_OFFSET = 12'h500;
+  localparam int SEQ_ENTRY_COLD_LSB = 0;
+  localparam int SEQ_ENTRY_COLD_W = 6;
+  localparam int SEQ_ENTRY_SPEED_LSB = 8;
+  localparam int SEQ_ENTRY_SPEED_W = 6;
+  localparam int IDX_SEQ_CMD = 133;
+  localparam logic [REG_ADDR_W-1:0] SEQ_CMD_OFFSET = 12'h504;
+  localparam int SEQ_CMD_COLD_START_LSB = 0;
+  localparam int SEQ_CMD_COLD_START_W = 1;
+  localparam int SEQ_CMD_SPEED_CHANGE_LSB = 1;
+  localparam int SEQ_CMD_SPEED_CHANGE_W = 1;
+  localparam int SEQ_CMD_SHADOW_APPLY_LSB = 2;
+  localparam int SEQ_CMD_SHADOW_APPLY_W = 1;
+  localparam int IDX_SEQ_POWER = 134;
+  localparam logic [REG_ADDR_W-1:0] SEQ_POWER_OFFSET = 12'h508;
+  localparam int SEQ_POWER_PD_EN_LSB = 0;
+  localparam int SEQ_POWER_PD_EN_W = 1;
+  localparam int SEQ_POWER_SR_REQ_LSB = 8;
+  localparam int SEQ_POWER_SR_REQ_W = 2;
+  localparam int SEQ_POWER_PD_IDLE_LSB = 16;
+  localparam int SEQ_POWER_PD_IDLE_W = 16;
+  localparam int IDX_SEQ_STATUS = 135;
+  localparam logic [REG_ADDR_W-1:0] SEQ_STATUS_OFFSET = 12'h510;
+  localparam int SEQ_STATUS_BUSY_LSB = 0;
+  localparam int SEQ_STATUS_BUSY_W = 1;
+  localparam int SEQ_STATUS_INIT_DONE_LSB = 1;
+  localparam int SEQ_STATUS_INIT_DONE_W = 1;
+  localparam int SEQ_STATUS_PWR0_LSB = 8;
+  localparam int SEQ_STATUS_PWR0_W = 4;
+  localparam int SEQ_STATUS_PWR1_LSB = 12;
+  localparam int SEQ_STATUS_PWR1_W = 4;
+  localparam int IDX_SEQ_MRR = 136;
+  localparam logic [REG_ADDR_W-1:0] SEQ_MRR_OFFSET = 12'h514;
+  localparam int SEQ_MRR_DATA0_LSB = 0;
+  localparam int SEQ_MRR_DATA0_W = 8;
+  localparam int SEQ_MRR_DATA1_LSB = 8;
+  localparam int SEQ_MRR_DATA1_W = 8;
+  localparam int SEQ_MRR_VALID_LSB = 16;
+  localparam int SEQ_MRR_VALID_W = 1;
+
+  // Init program table
+  localparam int INSTR_CMD_COPIES = 64;
+  localparam int IDX_INSTR_CMD[INSTR_CMD_COPIES] = '{
+    137,
+    139,
+    141,
+    143,
+    145,
+    147,
+    149,
+    151,
+    153,
+    155,
+    157,
+    159,
+    161,
+    163,
+    165,
+    167,
+    169,
+    171,
+    173,
+    175,
+    177,
+    179,
+    181,
+    183,
+    185,
+    187,
+    189,
+    191,
+    193,
+    195,
+    197,
+    199,
+    201,
+    203,
+    205,
+    207,
+    209,
+    211,
+    213,
+    215,
+    217,
+    219,
+    221,
+    223,
+    225,
+    227,
+    229,
+    231,
+    233,
+    235,
+    237,
+    239,
+    241,
+    243,
+    245,
+    247,
+    249,
+    251,
+    253,
+    255,
+    257,
+    259,
+    261,
+    263
+  };
+  localparam logic [REG_ADDR_W-1:0] INSTR_CMD_OFFSET = 12'h600;
+  localparam int INSTR_CMD_STRIDE = 8;
+  localparam int INSTR_CMD_OP_LSB = 0;
+  localparam int INSTR_CMD_OP_W = 3;
+  localparam int INSTR_CMD_SC_MASK_LSB = 4;
+  localparam int INSTR_CMD_SC_MASK_W = 2;
+  localparam int INSTR_CMD_RANK_MASK_LSB = 8;
+  localparam int INSTR_CMD_RANK_MASK_W = 2;
+  localparam int INSTR_CMD_MRA_LSB = 16;
+  localparam int INSTR_CMD_MRA_W = 8;
+  localparam int INSTR_CMD_MRD_LSB = 24;
+  localparam int INSTR_CMD_MRD_W = 8;
+  localparam int INSTR_WAIT_COPIES = 64;
+  localparam int IDX_INSTR_WAIT[INSTR_WAIT_COPIES] = '{
+    138,
+    140,
+    142,
+    144,
+    146,
+    148,
+    150,
+    152,
+    154,
+    156,
+    158,
+    160,
+    162,
+    164,
+    166,
+    168,
+    170,
+    172,
+    174,
+    176,
+    178,
+    180,
+    182,
+    184,
+    186,
+    188,
+    190,
+    192,
+    194,
+    196,
+    198,
+    200,
+    202,
+    204,
+    206,
+    208,
+    210,
+    212,
+    214,
+    216,
+    218,
+    220,
+    222,
+    224,
+    226,
+    228,
+    230,
+    232,
+    234,
+    236,
+    238,
+    240,
+    242,
+    244,
+    246,
+    248,
+    250,
+    252,
+    254,
+    256,
+    258,
+    260,
+    262,
+    264
+  };
+  localparam logic [REG_ADDR_W-1:0] INSTR_WAIT_OFFSET = 12'h604;
+  localparam int INSTR_WAIT_STRIDE = 8;
+  localparam int INSTR_WAIT_CYCLES_LSB = 0;
+  localparam int INSTR_WAIT_CYCLES_W = 20;
+
+  // Counters
+  localparam int ALERT_COUNT_COPIES = 2;
+  localparam int IDX_ALERT_COUNT[ALERT_COUNT_COPIES] = '{265, 266};
+  localparam logic [REG_ADDR_W-1:0] ALERT_COUNT_OFFSET = 12'h800;
+  localparam int ALERT_COUNT_STRIDE = 4;
+  localparam int ALERT_COUNT_COUNT_LSB = 0;
+  localparam int ALERT_COUNT_COUNT_W = 32;
+
+  // timing sets, one register per field in the order below
+  localparam logic [REG_ADDR_W-1:0] ATIM_BASE = 12'h200;
+  localparam int IDX_ATIM = 48;
+  localparam logic [REG_ADDR_W-1:0] STIM_BASE = 12'h300;
+  localparam int IDX_STIM = 81;
+  localparam int TIM_REGS = 33;
+  localparam int TIM_T_RCD_IDX = 0;
+  localparam int TIM_T_RCD_W = 12;
+  localparam int TIM_T_RP_IDX = 1;
+  localparam int TIM_T_RP_W = 12;
+  localparam int TIM_T_RAS_IDX = 2;
+  localparam int TIM_T_RAS_W = 12;
+  localparam int TIM_T_RC_IDX = 3;
+  localparam int TIM_T_RC_W = 12;
+  localparam int TIM_T_RRD_S_IDX = 4;
+  localparam int TIM_T_RRD_S_W = 12;
+  localparam int TIM_T_RRD_L_IDX = 5;
+  localparam int TIM_T_RRD_L_W = 12;
+  localparam int TIM_T_FAW_IDX = 6;
+  localparam int TIM_T_FAW_W = 12;
+  localparam int TIM_T_CCD_S_IDX = 7;
+  localparam int TIM_T_CCD_S_W = 12;
+  localparam int TIM_T_CCD_L_IDX = 8;
+  localparam int TIM_T_CCD_L_W = 12;
+  localparam int TIM_T_CCD_L_WR_IDX = 9;
+  localparam int TIM_T_CCD_L_WR_W = 12;
+  localparam int TIM_T_WTR_S_IDX = 10;
+  localparam int TIM_T_WTR_S_W = 12;
+  localparam int TIM_T_WTR_L_IDX = 11;
+  localparam int TIM_T_WTR_L_W = 12;
+  localparam int TIM_T_RTP_IDX = 12;
+  localparam int TIM_T_RTP_W = 12;
+  localparam int TIM_T_WR_IDX = 13;
+  localparam int TIM_T_WR_W = 12;
+  localparam int TIM_CL_IDX = 14;
+  localparam int TIM_CL_W = 12;
+  localparam int TIM_CWL_IDX = 15;
+  localparam int TIM_CWL_W = 12;
+  localparam int TIM_T_RTRS_IDX = 16;
+  localparam int TIM_T_RTRS_W = 12;
+  localparam int TIM_T_RTW_IDX = 17;
+  localparam int TIM_T_RTW_W = 12;
+  localparam int TIM_T_RFC_IDX = 18;
+  localparam int TIM_T_RFC_W = 12;
+  localparam int TIM_T_RFCSB_IDX = 19;
+  localparam int TIM_T_RFCSB_W = 12;
+  localparam int TIM_T_REFSBRD_IDX = 20;
+  localparam int TIM_T_REFSBRD_W = 12;
+  localparam int TIM_T_RFM_IDX = 21;
+  localparam int TIM_T_RFM_W = 12;
+  localparam int TIM_T_MRW_IDX = 22;
+  localparam int TIM_T_MRW_W = 12;
+  localparam int TIM_T_MRD_IDX = 23;
+  localparam int TIM_T_MRD_W = 12;
+  localparam int TIM_T_MRR_IDX = 24;
+  localparam int TIM_T_MRR_W = 12;
+  localparam int TIM_T_XP_IDX = 25;
+  localparam int TIM_T_XP_W = 12;
+  localparam int TIM_T_XS_IDX = 26;
+  localparam int TIM_T_XS_W = 12;
+  localparam int TIM_T_CPDED_IDX = 27;
+  localparam int TIM_T_CPDED_W = 12;
+  localparam int TIM_T_REFI_IDX = 28;
+  localparam int TIM_T_REFI_W = 16;
+  localparam int TIM_T_ABO_IDX = 29;
+  localparam int TIM_T_ABO_W = 12;
+  localparam int TIM_T_ALERT_QUIET_IDX = 30;
+  localparam int TIM_T_ALERT_QUIET_W = 12;
+  localparam int TIM_T_RDPDEN_IDX = 31;
+  localparam int TIM_T_RDPDEN_W = 12;
+  localparam int TIM_T_WRPDEN_IDX = 32;
+  localparam int TIM_T_WRPDEN_W = 12;
 
   /* verilator lint_on UNUSEDPARAM */
 

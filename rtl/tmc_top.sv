@@ -76,65 +76,110 @@ module tmc_top
   output logic                                                    o_irq
 );
 
-  tmc_cfg_t                                                       cfg;
-  tmc_timing_t                                                    tim;
-  tmc_sc_status_t [   NUM_SC-1:0]                                 sc_status;
-  logic           [   NUM_SC-1:0]                                 temp_high_sync;
-  logic           [   NUM_SC-1:0]                                 phy_ready_sync;
+  tmc_cfg_t                                                          cfg;
+  tmc_timing_t                                                       tim;
+  tmc_ref_cfg_t                                                      ref_cfg;
+  tmc_prac_cfg_t                                                     prac_cfg;
+  tmc_ras_cfg_t                                                      ras_cfg;
+  tmc_seq_cfg_t                                                      seq_cfg;
+  tmc_seq_instr_t    [SEQ_DEPTH-1:0]                                 seq_prog;
+  tmc_sc_status_t    [   NUM_SC-1:0]                                 sc_status;
+  logic              [   NUM_SC-1:0]                                 temp_high_sync;
+  logic              [   NUM_SC-1:0]                                 phy_ready_sync;
+  logic              [   NUM_SC-1:0]                                 dram_reset_n;
+
+  // init and power sequencer
+  tmc_maint_req_t    [   NUM_SC-1:0]                                 seq_maint;
+  logic              [   NUM_SC-1:0]                                 seq_own;
+  logic              [   NUM_SC-1:0]                                 seq_maint_ack;
+  tmc_pwr_e          [   NUM_SC-1:0][MAX_RANKS-1:0]                  pwr;
+  logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  wake;
+  logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  rank_pending;
+  logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
+  logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  quiet;
+  logic              [   NUM_SC-1:0]                                 idle;
+  logic              [   NUM_SC-1:0]                                 mrr_valid;
+  logic              [   NUM_SC-1:0][     MR_W-1:0]                  mrr_data;
+  logic                                                              host_hold;
+  logic                                                              tim_copy;
+  logic              [   NUM_SC-1:0]                                 dram_reset_n_hold;
+  tmc_seq_status_t                                                   seq_status;
+
+  // maintenance and RAS status
+  tmc_maint_status_t [   NUM_SC-1:0]                                 maint_status;
+  tmc_ras_status_t   [   NUM_SC-1:0]                                 ras_status;
+  tmc_issue_t        [   NUM_SC-1:0][NUM_SLOTS-1:0]                  issue;
+
+  // error log and patrol scrubber
+  logic              [   NUM_SC-1:0]                                 ecc_valid;
+  tmc_err_rec_t      [   NUM_SC-1:0]                                 ecc_rec;
+  logic              [   NUM_SC-1:0]                                 scrub_rd_valid;
+  tmc_req_t                                                          scrub_rd;
+  logic              [   NUM_SC-1:0]                                 scrub_rd_ready;
+  logic              [   NUM_SC-1:0]                                 scrub_ret_valid;
+  tmc_ecc_status_e   [   NUM_SC-1:0]                                 scrub_ret_status;
+  logic              [   NUM_SC-1:0][   LINE_W-1:0]                  scrub_ret_data;
+  logic              [   NUM_SC-1:0]                                 scrub_wr_valid;
+  tmc_req_t                                                          scrub_wr;
+  logic              [   LINE_W-1:0]                                 scrub_wr_data;
+  logic              [   NUM_SC-1:0]                                 scrub_wr_ready;
+  logic              [   NUM_SC-1:0]                                 scrub_wr_drop;
+  logic              [   NUM_SC-1:0][          1:0]                  wr_event_valid;
+  logic              [   NUM_SC-1:0][          1:0][LINE_ADDR_W-1:0] wr_event_line;
 
   // port to arbiter
-  logic           [NUM_PORTS-1:0]                                 rd_req_valid;
-  tmc_line_req_t  [NUM_PORTS-1:0]                                 rd_req;
-  logic           [NUM_PORTS-1:0]                                 rd_req_grant;
-  logic           [NUM_PORTS-1:0]                                 wr_req_valid;
-  tmc_line_req_t  [NUM_PORTS-1:0]                                 wr_req;
-  logic           [NUM_PORTS-1:0][   LINE_W-1:0]                  wr_data;
-  logic           [NUM_PORTS-1:0][   MASK_W-1:0]                  wr_mask;
-  logic           [NUM_PORTS-1:0]                                 wr_req_grant;
+  logic              [NUM_PORTS-1:0]                                 rd_req_valid;
+  tmc_line_req_t     [NUM_PORTS-1:0]                                 rd_req;
+  logic              [NUM_PORTS-1:0]                                 rd_req_grant;
+  logic              [NUM_PORTS-1:0]                                 wr_req_valid;
+  tmc_line_req_t     [NUM_PORTS-1:0]                                 wr_req;
+  logic              [NUM_PORTS-1:0][   LINE_W-1:0]                  wr_data;
+  logic              [NUM_PORTS-1:0][   MASK_W-1:0]                  wr_mask;
+  logic              [NUM_PORTS-1:0]                                 wr_req_grant;
 
   // port to reorder buffer
-  logic           [NUM_PORTS-1:0]                                 ar_desc_valid;
-  logic           [NUM_PORTS-1:0]                                 ar_desc_ready;
-  logic           [NUM_PORTS-1:0][     ID_W-1:0]                  ar_desc_id;
-  tmc_ar_desc_t   [NUM_PORTS-1:0]                                 ar_desc;
+  logic              [NUM_PORTS-1:0]                                 ar_desc_valid;
+  logic              [NUM_PORTS-1:0]                                 ar_desc_ready;
+  logic              [NUM_PORTS-1:0][     ID_W-1:0]                  ar_desc_id;
+  tmc_ar_desc_t      [NUM_PORTS-1:0]                                 ar_desc;
 
   // slot allocation
-  logic           [   NUM_SC-1:0]                                 slot_avail;
-  logic           [   NUM_SC-1:0][ROB_IDX_W-1:0]                  slot;
-  logic           [NUM_PORTS-1:0][   NUM_SC-1:0]                  quota_ok;
-  logic           [   NUM_SC-1:0]                                 alloc;
-  logic           [   NUM_SC-1:0][   PORT_W-1:0]                  alloc_port;
+  logic              [   NUM_SC-1:0]                                 slot_avail;
+  logic              [   NUM_SC-1:0][ROB_IDX_W-1:0]                  slot;
+  logic              [NUM_PORTS-1:0][   NUM_SC-1:0]                  quota_ok;
+  logic              [   NUM_SC-1:0]                                 alloc;
+  logic              [   NUM_SC-1:0][   PORT_W-1:0]                  alloc_port;
 
   // arbiter to subchannels
-  logic           [   NUM_SC-1:0]                                 rd_ins_valid;
-  tmc_rd_ins_t    [   NUM_SC-1:0]                                 rd_ins;
-  logic           [   NUM_SC-1:0]                                 rq_ready;
-  logic           [   NUM_SC-1:0]                                 wr_ins_valid;
-  tmc_req_t       [   NUM_SC-1:0]                                 wr_ins;
-  logic           [   NUM_SC-1:0][   LINE_W-1:0]                  wr_ins_data;
-  logic           [   NUM_SC-1:0][   MASK_W-1:0]                  wr_ins_mask;
-  logic           [   NUM_SC-1:0]                                 wr_ins_ready;
+  logic              [   NUM_SC-1:0]                                 rd_ins_valid;
+  tmc_rd_ins_t       [   NUM_SC-1:0]                                 rd_ins;
+  logic              [   NUM_SC-1:0]                                 rq_ready;
+  logic              [   NUM_SC-1:0]                                 wr_ins_valid;
+  tmc_req_t          [   NUM_SC-1:0]                                 wr_ins;
+  logic              [   NUM_SC-1:0][   LINE_W-1:0]                  wr_ins_data;
+  logic              [   NUM_SC-1:0][   MASK_W-1:0]                  wr_ins_mask;
+  logic              [   NUM_SC-1:0]                                 wr_ins_ready;
 
   // lookup state
-  logic           [   NUM_SC-1:0][ WQ_DEPTH-1:0][LINE_ADDR_W-1:0] wq_line;
-  logic           [   NUM_SC-1:0][ WQ_DEPTH-1:0]                  wq_pending;
-  logic           [   NUM_SC-1:0][NUM_BANKS-1:0]                  bank_open;
-  logic           [   NUM_SC-1:0][NUM_BANKS-1:0][      ROW_W-1:0] bank_row;
+  logic              [   NUM_SC-1:0][ WQ_DEPTH-1:0][LINE_ADDR_W-1:0] wq_line;
+  logic              [   NUM_SC-1:0][ WQ_DEPTH-1:0]                  wq_pending;
+  logic              [   NUM_SC-1:0][NUM_BANKS-1:0]                  bank_open;
+  logic              [   NUM_SC-1:0][NUM_BANKS-1:0][      ROW_W-1:0] bank_row;
 
   // subchannels to reorder buffer
-  logic           [   NUM_SC-1:0]                                 hint_valid;
-  logic           [   NUM_SC-1:0][ROB_IDX_W-1:0]                  hint_slot;
-  logic           [   NUM_SC-1:0]                                 ret_valid;
-  logic           [   NUM_SC-1:0][ROB_IDX_W-1:0]                  ret_slot;
-  logic           [   NUM_SC-1:0][   LINE_W-1:0]                  ret_data;
-  logic           [   NUM_SC-1:0]                                 ret_err;
-  logic           [   NUM_SC-1:0]                                 fwd_valid;
-  logic           [   NUM_SC-1:0][ROB_IDX_W-1:0]                  fwd_slot;
-  logic           [   NUM_SC-1:0][   LINE_W-1:0]                  fwd_data;
-  logic           [   NUM_SC-1:0]                                 fwd_credit;
-  logic           [   NUM_SC-1:0]                                 err_valid;
-  logic           [   NUM_SC-1:0][ROB_IDX_W-1:0]                  err_slot;
-  logic           [   NUM_SC-1:0]                                 err_ready;
+  logic              [   NUM_SC-1:0]                                 hint_valid;
+  logic              [   NUM_SC-1:0][ROB_IDX_W-1:0]                  hint_slot;
+  logic              [   NUM_SC-1:0]                                 ret_valid;
+  logic              [   NUM_SC-1:0][ROB_IDX_W-1:0]                  ret_slot;
+  logic              [   NUM_SC-1:0][   LINE_W-1:0]                  ret_data;
+  logic              [   NUM_SC-1:0]                                 ret_err;
+  logic              [   NUM_SC-1:0]                                 fwd_valid;
+  logic              [   NUM_SC-1:0][ROB_IDX_W-1:0]                  fwd_slot;
+  logic              [   NUM_SC-1:0][   LINE_W-1:0]                  fwd_data;
+  logic              [   NUM_SC-1:0]                                 fwd_credit;
+  logic              [   NUM_SC-1:0]                                 err_valid;
+  logic              [   NUM_SC-1:0][ROB_IDX_W-1:0]                  err_slot;
+  logic              [   NUM_SC-1:0]                                 err_ready;
 
   // asynchronous status inputs
   tmc_sync #(
@@ -170,15 +215,75 @@ module tmc_top
     .o_pslverr     (o_apb_pslverr),
     .o_cfg         (cfg),
     .o_tim         (tim),
+    .o_ref_cfg     (ref_cfg),
+    .o_prac_cfg    (prac_cfg),
+    .o_ras_cfg     (ras_cfg),
+    .o_seq_cfg     (seq_cfg),
+    .o_seq_prog    (seq_prog),
+    .i_tim_copy    (tim_copy),
     .i_sc_status   (sc_status),
     .i_phy_ready   (phy_ready_sync),
     .i_temp_high   (temp_high_sync),
-    .o_dram_reset_n(o_dram_reset_n),
+    .i_maint_status(maint_status),
+    .i_ras_status  (ras_status),
+    .i_seq_status  (seq_status),
+    .o_dram_reset_n(dram_reset_n),
     .o_irq         (o_irq)
   );
 
-  // clock change belongs to the power sequencer, which is not built yet
-  assign o_phy_clk_chg_req = '0;
+  // a RESET instruction of the init program holds the pin low whatever the register says
+  assign o_dram_reset_n = dram_reset_n & dram_reset_n_hold;
+
+  tmc_init_seq u_init_seq (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .i_cfg              (cfg),
+    .i_tim              (tim),
+    .i_seq_cfg          (seq_cfg),
+    .i_prog             (seq_prog),
+    .i_issue            (issue),
+    .o_seq_maint        (seq_maint),
+    .o_seq_own          (seq_own),
+    .i_seq_maint_ack    (seq_maint_ack),
+    .o_pwr              (pwr),
+    .i_wake             (wake),
+    .i_rank_pending     (rank_pending),
+    .i_obligation       (obligation),
+    .i_quiet            (quiet),
+    .i_idle             (idle),
+    .i_mrr_valid        (mrr_valid),
+    .i_mrr_data         (mrr_data),
+    .o_host_hold        (host_hold),
+    .o_tim_copy         (tim_copy),
+    .o_phy_clk_chg_req  (o_phy_clk_chg_req),
+    .i_phy_clk_chg_ack  (i_phy_clk_chg_ack),
+    .o_dram_reset_n_hold(dram_reset_n_hold),
+    .o_status           (seq_status)
+  );
+
+  tmc_ras u_ras (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .i_cfg             (cfg),
+    .i_ras_cfg         (ras_cfg),
+    .i_ecc_valid       (ecc_valid),
+    .i_ecc_rec         (ecc_rec),
+    .o_scrub_rd_valid  (scrub_rd_valid),
+    .o_scrub_rd        (scrub_rd),
+    .i_scrub_rd_ready  (scrub_rd_ready),
+    .i_scrub_ret_valid (scrub_ret_valid),
+    .i_scrub_ret_status(scrub_ret_status),
+    .i_scrub_ret_data  (scrub_ret_data),
+    .o_scrub_wr_valid  (scrub_wr_valid),
+    .o_scrub_wr        (scrub_wr),
+    .o_scrub_wr_data   (scrub_wr_data),
+    .i_scrub_wr_ready  (scrub_wr_ready),
+    .i_scrub_wr_drop   (scrub_wr_drop),
+    .i_wr_event_valid  (wr_event_valid),
+    .i_wr_event_line   (wr_event_line),
+    .i_hold            (host_hold),
+    .o_status          (ras_status)
+  );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     tmc_axi_port #(
@@ -242,6 +347,7 @@ module tmc_top
     .clk             (clk),
     .rst_n           (rst_n),
     .i_cfg           (cfg),
+    .i_hold          (host_hold),
     .i_rd_req_valid  (rd_req_valid),
     .i_rd_req        (rd_req),
     .o_rd_req_grant  (rd_req_grant),
@@ -267,42 +373,73 @@ module tmc_top
 
   for (genvar s = 0; s < NUM_SC; s++) begin : g_sc
     tmc_subch u_subch (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_cfg            (cfg),
-      .i_tim            (tim),
-      .i_rd_ins_valid   (rd_ins_valid[s]),
-      .i_rd_ins         (rd_ins[s]),
-      .o_rq_ready       (rq_ready[s]),
-      .i_wr_ins_valid   (wr_ins_valid[s]),
-      .i_wr_ins         (wr_ins[s]),
-      .i_wr_ins_data    (wr_ins_data[s]),
-      .i_wr_ins_mask    (wr_ins_mask[s]),
-      .o_wr_ins_ready   (wr_ins_ready[s]),
-      .o_wq_line        (wq_line[s]),
-      .o_wq_pending     (wq_pending[s]),
-      .o_bank_open      (bank_open[s]),
-      .o_bank_row       (bank_row[s]),
-      .o_hint_valid     (hint_valid[s]),
-      .o_hint_slot      (hint_slot[s]),
-      .o_ret_valid      (ret_valid[s]),
-      .o_ret_slot       (ret_slot[s]),
-      .o_ret_data       (ret_data[s]),
-      .o_ret_err        (ret_err[s]),
-      .o_fwd_valid      (fwd_valid[s]),
-      .o_fwd_slot       (fwd_slot[s]),
-      .o_fwd_data       (fwd_data[s]),
-      .i_fwd_credit     (fwd_credit[s]),
-      .o_err_valid      (err_valid[s]),
-      .o_err_slot       (err_slot[s]),
-      .i_err_ready      (err_ready[s]),
-      .o_phy_cmd        (o_phy_cmd[s]),
-      .o_phy_wdata      (o_phy_wdata[s]),
-      .o_phy_wdata_en   (o_phy_wdata_en[s]),
-      .i_phy_rdata      (i_phy_rdata[s]),
-      .i_phy_rdata_valid(i_phy_rdata_valid[s]),
-      .i_phy_alert      (i_phy_alert[s]),
-      .o_status         (sc_status[s])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_cfg             (cfg),
+      .i_tim             (tim),
+      .i_rd_ins_valid    (rd_ins_valid[s]),
+      .i_rd_ins          (rd_ins[s]),
+      .o_rq_ready        (rq_ready[s]),
+      .i_wr_ins_valid    (wr_ins_valid[s]),
+      .i_wr_ins          (wr_ins[s]),
+      .i_wr_ins_data     (wr_ins_data[s]),
+      .i_wr_ins_mask     (wr_ins_mask[s]),
+      .o_wr_ins_ready    (wr_ins_ready[s]),
+      .o_wq_line         (wq_line[s]),
+      .o_wq_pending      (wq_pending[s]),
+      .o_bank_open       (bank_open[s]),
+      .o_bank_row        (bank_row[s]),
+      .o_hint_valid      (hint_valid[s]),
+      .o_hint_slot       (hint_slot[s]),
+      .o_ret_valid       (ret_valid[s]),
+      .o_ret_slot        (ret_slot[s]),
+      .o_ret_data        (ret_data[s]),
+      .o_ret_err         (ret_err[s]),
+      .o_fwd_valid       (fwd_valid[s]),
+      .o_fwd_slot        (fwd_slot[s]),
+      .o_fwd_data        (fwd_data[s]),
+      .i_fwd_credit      (fwd_credit[s]),
+      .o_err_valid       (err_valid[s]),
+      .o_err_slot        (err_slot[s]),
+      .i_err_ready       (err_ready[s]),
+      .o_phy_cmd         (o_phy_cmd[s]),
+      .o_phy_wdata       (o_phy_wdata[s]),
+      .o_phy_wdata_en    (o_phy_wdata_en[s]),
+      .i_phy_rdata       (i_phy_rdata[s]),
+      .i_phy_rdata_valid (i_phy_rdata_valid[s]),
+      .i_phy_alert       (i_phy_alert[s]),
+      .o_status          (sc_status[s]),
+      .i_ref_cfg         (ref_cfg),
+      .i_prac_cfg        (prac_cfg),
+      .i_temp_high       (temp_high_sync[s]),
+      .i_pwr             (pwr[s]),
+      .i_seq_maint       (seq_maint[s]),
+      .i_seq_own         (seq_own[s]),
+      .o_seq_maint_ack   (seq_maint_ack[s]),
+      .o_issue           (issue[s]),
+      .o_wake            (wake[s]),
+      .o_rank_pending    (rank_pending[s]),
+      .o_idle            (idle[s]),
+      .o_obligation      (obligation[s]),
+      .o_quiet           (quiet[s]),
+      .o_maint_status    (maint_status[s]),
+      .o_mrr_valid       (mrr_valid[s]),
+      .o_mrr_data        (mrr_data[s]),
+      .o_ecc_valid       (ecc_valid[s]),
+      .o_ecc_rec         (ecc_rec[s]),
+      .i_scrub_rd_valid  (scrub_rd_valid[s]),
+      .i_scrub_rd        (scrub_rd),
+      .o_scrub_rd_ready  (scrub_rd_ready[s]),
+      .o_scrub_ret_valid (scrub_ret_valid[s]),
+      .o_scrub_ret_status(scrub_ret_status[s]),
+      .o_scrub_ret_data  (scrub_ret_data[s]),
+      .i_scrub_wr_valid  (scrub_wr_valid[s]),
+      .i_scrub_wr        (scrub_wr),
+      .i_scrub_wr_data   (scrub_wr_data),
+      .o_scrub_wr_ready  (scrub_wr_ready[s]),
+      .o_scrub_wr_drop   (scrub_wr_drop[s]),
+      .o_wr_event_valid  (wr_event_valid[s]),
+      .o_wr_event_line   (wr_event_line[s])
     );
   end
 

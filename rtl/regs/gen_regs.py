@@ -34,23 +34,43 @@ def fail(text):
 # description loading and checks
 
 
+def expand(reg):
+    """One register per copy of a repeated register, with {n} filled in."""
+    count = reg.get("count", 1)
+    copies = []
+    for n in range(count):
+        def fill(text, n=n):
+            return text.replace("{n}", str(n))
+        fields = []
+        for field in reg["fields"]:
+            field = dict(field)
+            for key in ("sink", "source"):
+                if key in field:
+                    field[key] = fill(field[key])
+            fields.append(field)
+        copies.append({
+            "name": fill(reg["name"]),
+            "base": reg["name"].replace("{n}", ""),
+            "template": reg["name"],
+            "copy": n if "count" in reg else None,
+            "count": count,
+            "stride": reg.get("stride", 0),
+            "offset": reg["offset"] + n * reg.get("stride", 0),
+            "access": reg["access"],
+            "lock": reg.get("lock", False),
+            "desc": reg["desc"],
+            "fields": fields,
+        })
+    return copies
+
+
 def load(path):
     with open(path, "rb") as handle:
         data = tomllib.load(handle)
 
-    addr_w = data["addr_w"]
     blocks = []
     for block in data["block"]:
-        regs = []
-        for reg in block["reg"]:
-            regs.append({
-                "name": reg["name"],
-                "offset": reg["offset"],
-                "access": reg["access"],
-                "lock": reg.get("lock", False),
-                "desc": reg["desc"],
-                "fields": [dict(field) for field in reg["fields"]],
-            })
+        regs = [copy for reg in block["reg"] for copy in expand(reg)]
         blocks.append({
             "name": block["name"],
             "title": block["title"],
@@ -58,31 +78,24 @@ def load(path):
             "size": block["size"],
             "text": block.get("text", ""),
             "timing": False,
-            "regs": regs,
+            "regs": sorted(regs, key=lambda r: r["offset"]),
+            "templates": block["reg"],
         })
 
     for tset in data["timing_set"]:
         regs = []
         for index, entry in enumerate(data["timing"]):
-            field = {
-                "name": "ck",
-                "lsb": 0,
-                "width": entry["width"],
-                "reset": entry["reset"],
-                "desc": entry["desc"],
-            }
+            field = {"name": "ck", "lsb": 0, "width": entry["width"], "reset": entry["reset"],
+                     "desc": entry["desc"]}
             if "sink" in tset:
                 field["sink"] = f"{tset['sink']}.{entry['field']}"
             if 2 * entry["ck7600"] >= 1 << entry["width"]:
                 fail(f"{entry['name']}: {entry['width']} bits do not hold twice {entry['ck7600']}")
+            name = f"{tset['name']}_{entry['name']}"
             regs.append({
-                "name": f"{tset['name']}_{entry['name']}",
-                "offset": tset["base"] + 4 * index,
-                "access": tset["access"],
-                "lock": tset["lock"],
-                "desc": entry["desc"],
-                "fields": [field],
-                "timing": entry,
+                "name": name, "base": name, "template": name, "copy": None, "count": 1,
+                "stride": 0, "offset": tset["base"] + 4 * index, "access": tset["access"],
+                "lock": tset["lock"], "desc": entry["desc"], "fields": [field], "timing": entry,
             })
         blocks.append({
             "name": tset["name"].lower(),
@@ -96,33 +109,29 @@ def load(path):
         })
 
     blocks.sort(key=lambda b: b["base"])
-    reserved = sorted(data.get("reserved", []), key=lambda r: r["base"])
-    check(addr_w, blocks, reserved)
+    check(data["addr_w"], blocks)
     check_reset_map(blocks)
     return {
         "title": data["title"],
-        "addr_w": addr_w,
+        "addr_w": data["addr_w"],
         "intro": data["intro"],
         "blocks": blocks,
-        "reserved": reserved,
+        "regs": [reg for block in blocks for reg in block["regs"]],
         "timing": data["timing"],
         "timing_sets": data["timing_set"],
     }
 
 
-def check(addr_w, blocks, reserved):
-    ranges = [(b["base"], b["size"], b["name"]) for b in blocks]
-    ranges += [(r["base"], r["size"], r["name"]) for r in reserved]
-    ranges.sort()
-    for (base, size, name), (next_base, _, next_name) in zip(ranges, ranges[1:]):
-        if base + size > next_base:
-            fail(f"range {name} overlaps {next_name}")
-    if ranges and ranges[-1][0] + ranges[-1][1] > 1 << addr_w:
-        fail(f"range {ranges[-1][2]} ends beyond the address space")
+def check(addr_w, blocks):
+    for block, following in zip(blocks, blocks[1:]):
+        if block["base"] + block["size"] > following["base"]:
+            fail(f"block {block['name']} overlaps {following['name']}")
+    if blocks[-1]["base"] + blocks[-1]["size"] > 1 << addr_w:
+        fail(f"block {blocks[-1]['name']} ends beyond the address space")
 
     names = set()
+    offsets = set()
     for block in blocks:
-        offsets = set()
         for reg in block["regs"]:
             name = reg["name"]
             if name in names:
@@ -148,6 +157,10 @@ def check(addr_w, blocks, reserved):
                 used |= mask
                 if field["reset"] >> field["width"]:
                     fail(f"{name}.{field['name']}: reset does not fit")
+                if field.get("pulse") and (reg["access"] != "rw" or field["reset"]):
+                    fail(f"{name}.{field['name']}: a pulse field is rw and resets to 0")
+                if "source" in field and reg["access"] == "rw":
+                    fail(f"{name}.{field['name']}: a writable field has no source")
 
 
 def check_reset_map(blocks, line_bits=34):
@@ -174,10 +187,11 @@ def field_mask(field):
     return ((1 << field["width"]) - 1) << field["lsb"]
 
 
-def reg_mask(reg):
+def reg_mask(reg, pulse=None):
     mask = 0
     for field in reg["fields"]:
-        mask |= field_mask(field)
+        if pulse is None or bool(field.get("pulse")) == pulse:
+            mask |= field_mask(field)
     return mask
 
 
@@ -188,8 +202,8 @@ def reg_reset(reg):
     return value
 
 
-def all_regs(desc):
-    return [reg for block in desc["blocks"] for reg in block["regs"]]
+def write_mask(reg):
+    return 0 if reg["access"] == "ro" else reg_mask(reg)
 
 
 def bits_text(field):
@@ -203,6 +217,11 @@ def access_text(reg):
     if reg["lock"]:
         text += " (ports off)"
     return text
+
+
+def first_copies(desc):
+    """Each single register and the first copy of each repeated one."""
+    return [reg for reg in desc["regs"] if not reg["copy"]]
 
 
 def header_lines(comment):
@@ -220,86 +239,88 @@ def sv_hex(width, value):
     return f"{width}'h{value:0{digits}X}"
 
 
+def sv_table(name, width, values):
+    lines = [f"  localparam logic [NUM_REGS-1:0][{width - 1}:0] {name} = {{"]
+    items = [sv_hex(width, v) for v in reversed(values)]
+    lines += [f"    {item}," for item in items[:-1]] + [f"    {items[-1]}", "  };"]
+    return lines
+
+
+def sv_flags(name, flags):
+    """A flag per register, as 64-bit chunks from the top."""
+    value = sum(1 << index for index, flag in enumerate(flags) if flag)
+    chunks = []
+    for low in range(0, len(flags), 64):
+        width = min(64, len(flags) - low)
+        chunks.insert(0, sv_hex(width, (value >> low) & ((1 << width) - 1)))
+    lines = [f"  localparam logic [NUM_REGS-1:0] {name} = {{"]
+    joined = "    " + ", ".join(chunks)
+    if len(joined) <= 100:
+        return lines + [joined, "  };"]
+    return lines + [f"    {chunk}," for chunk in chunks[:-1]] + [f"    {chunks[-1]}", "  };"]
+
+
 def gen_package(desc):
     addr_w = desc["addr_w"]
+    regs = desc["regs"]
+    index = {reg["name"]: position for position, reg in enumerate(regs)}
     out = header_lines("//")
     out += ["package tmc_reg_pkg;", "",
             "  // A constant table: fields kept for software only have no user in the RTL.",
             "  /* verilator lint_off UNUSEDPARAM */", "",
-            f"  localparam int REG_ADDR_W = {addr_w};"]
+            f"  localparam int REG_ADDR_W = {addr_w};",
+            f"  localparam int NUM_REGS = {len(regs)};", "",
+            "  // decode, access and reset tables, one entry per register in offset order"]
+    out += sv_table("REG_WORD", addr_w - 2, [reg["offset"] >> 2 for reg in regs])
+    out += sv_table("REG_RESET", 32, [reg_reset(reg) for reg in regs])
+    out += sv_table("REG_WMASK", 32, [write_mask(reg) for reg in regs])
+    out += sv_table("REG_RMASK", 32, [reg_mask(reg, pulse=False) for reg in regs])
+    out += sv_table("REG_PULSE", 32, [reg_mask(reg, pulse=True) for reg in regs])
+    out += sv_flags("REG_RO", [reg["access"] == "ro" for reg in regs])
+    out += sv_flags("REG_W1C", [reg["access"] == "w1c" for reg in regs])
+    out += sv_flags("REG_LOCK", [reg["lock"] for reg in regs])
 
     for block in desc["blocks"]:
         if block["timing"]:
             continue
         out += ["", f"  // {block['title']}"]
         for reg in block["regs"]:
-            name = reg["name"]
-            out.append(f"  localparam logic [REG_ADDR_W-1:0] {name}_OFFSET = "
-                       f"{sv_hex(addr_w, reg['offset'])};")
-            out.append(f"  localparam logic [31:0] {name}_RESET = {sv_hex(32, reg_reset(reg))};")
-            out.append(f"  localparam logic [31:0] {name}_MASK = {sv_hex(32, reg_mask(reg))};")
+            if reg["copy"]:
+                continue
+            name = reg["base"]
+            if reg["copy"] is None:
+                out.append(f"  localparam int IDX_{name} = {index[name]};")
+                out.append(f"  localparam logic [REG_ADDR_W-1:0] {name}_OFFSET = "
+                           f"{sv_hex(addr_w, reg['offset'])};")
+            else:
+                copies = [index[reg["template"].replace("{n}", str(n))]
+                          for n in range(reg["count"])]
+                out.append(f"  localparam int {name}_COPIES = {reg['count']};")
+                line = f"  localparam int IDX_{name}[{name}_COPIES] = '{{{', '.join(map(str, copies))}}};"
+                if len(line) > 100:
+                    line = line.replace("'{", "'{\n    ").replace(", ", ",\n    ")
+                    line = line.replace("};", "\n  };")
+                out.append(line)
+                out.append(f"  localparam logic [REG_ADDR_W-1:0] {name}_OFFSET = "
+                           f"{sv_hex(addr_w, reg['offset'])};")
+                out.append(f"  localparam int {name}_STRIDE = {reg['stride']};")
             for field in reg["fields"]:
                 label = f"{name}_{field['name'].upper()}"
                 out.append(f"  localparam int {label}_LSB = {field['lsb']};")
                 out.append(f"  localparam int {label}_W = {field['width']};")
 
-    for group, first, count in register_groups(desc):
-        regs = [r for r in all_regs(desc)][first:first + count]
-        out += ["", f"  // {group} registers as an array, index 0 at the lowest offset"]
-        out.append(f"  localparam logic [REG_ADDR_W-1:0] {group}_BASE = "
-                   f"{sv_hex(addr_w, regs[0]['offset'])};")
-        out.append(f"  localparam int {group}_REGS = {count};")
-        out += sv_array(f"{group}_RESET", group, [reg_reset(r) for r in regs])
-        out += sv_array(f"{group}_MASK", group, [reg_mask(r) for r in regs])
-
     out += ["", "  // timing sets, one register per field in the order below"]
     for tset in desc["timing_sets"]:
         out.append(f"  localparam logic [REG_ADDR_W-1:0] {tset['name']}_BASE = "
                    f"{sv_hex(addr_w, tset['base'])};")
+        out.append(f"  localparam int IDX_{tset['name']} = {index[tset['name'] + '_' + desc['timing'][0]['name']]};")
     out.append(f"  localparam int TIM_REGS = {len(desc['timing'])};")
-    for index, entry in enumerate(desc["timing"]):
-        out.append(f"  localparam int TIM_{entry['name']}_IDX = {index};")
-    timing_regs = [r for r in all_regs(desc) if r["name"].startswith(desc["timing_sets"][0]["name"] + "_")]
-    out += sv_array("TIM_RESET", "TIM", [reg_reset(r) for r in timing_regs])
-    out += sv_array("TIM_MASK", "TIM", [reg_mask(r) for r in timing_regs])
+    for position, entry in enumerate(desc["timing"]):
+        out.append(f"  localparam int TIM_{entry['name']}_IDX = {position};")
+        out.append(f"  localparam int TIM_{entry['name']}_W = {entry['width']};")
 
     out += ["", "  /* verilator lint_on UNUSEDPARAM */", "", "endpackage", ""]
     return "\n".join(out)
-
-
-def sv_array(name, group, values):
-    lines = [f"  localparam logic [{group}_REGS-1:0][31:0] {name} = {{"]
-    items = [sv_hex(32, v) for v in reversed(values)]
-    for position, item in enumerate(items):
-        tail = "," if position + 1 < len(items) else ""
-        lines.append(f"    {item}{tail}")
-    lines.append("  };")
-    return lines
-
-
-def register_groups(desc):
-    """Runs of registers named PREFIX0.. or sharing a _XOR_ stem, contiguous at stride 4."""
-    regs = all_regs(desc)
-    groups = []
-    index = 0
-    while index < len(regs):
-        key = group_key(regs[index]["name"])
-        end = index
-        while (end + 1 < len(regs) and key and group_key(regs[end + 1]["name"]) == key
-               and regs[end + 1]["offset"] == regs[end]["offset"] + 4):
-            end += 1
-        if key and end > index:
-            groups.append((key, index, end - index + 1))
-        index = end + 1
-    return groups
-
-
-def group_key(name):
-    if name.startswith("AMAP_SEL"):
-        return "AMAP_SEL"
-    if "_XOR_" in name:
-        return "AMAP_XOR"
-    return ""
 
 
 # C header
@@ -315,8 +336,13 @@ def gen_header(desc):
         if block["timing"]:
             out.append(f"#define TMC_{block['set']}_BASE 0x{block['base']:03X}u")
         for reg in block["regs"]:
-            name = f"TMC_{reg['name']}"
+            if reg["copy"]:
+                continue
+            name = f"TMC_{reg['base']}"
             out.append(f"#define {name}_OFFSET 0x{reg['offset']:03X}u /* {access_text(reg)} */")
+            if reg["copy"] is not None:
+                out.append(f"#define {name}_STRIDE 0x{reg['stride']:X}u")
+                out.append(f"#define {name}_COUNT {reg['count']}u")
             out.append(f"#define {name}_RESET 0x{reg_reset(reg):08X}u")
             for field in reg["fields"]:
                 label = f"{name}_{field['name'].upper()}"
@@ -324,11 +350,6 @@ def gen_header(desc):
                 out.append(f"#define {label}_WIDTH {field['width']}u")
                 out.append(f"#define {label}_MASK 0x{field_mask(field):08X}u")
                 out.append(f"#define {label}_RESET 0x{field['reset']:X}u")
-
-    out += ["", "/* Ranges kept for units that are not built yet, PSLVERR today */"]
-    for rsvd in desc["reserved"]:
-        out.append(f"#define TMC_{rsvd['name']}_BASE 0x{rsvd['base']:03X}u")
-        out.append(f"#define TMC_{rsvd['name']}_SIZE 0x{rsvd['size']:03X}u")
 
     out += ["", "#endif", ""]
     return "\n".join(out)
@@ -348,31 +369,30 @@ def rst_table(title, header, rows, widths):
     return out
 
 
+def doc_access(reg, field):
+    if field.get("pulse"):
+        return "W1P"
+    return access_text(reg)
+
+
 def gen_doc(desc):
     out = [".. " + line[3:] for line in header_lines("//")]
     out += ["", "Registers", "---------", ""]
     out += desc["intro"].strip().split("\n")
     out.append("")
 
-    rows = []
-    for block in desc["blocks"]:
-        rows.append([f"0x{block['base']:03X}-0x{block['base'] + block['size'] - 1:03X}",
-                     block["title"], "Registers below"])
-    for rsvd in desc["reserved"]:
-        rows.append([f"0x{rsvd['base']:03X}-0x{rsvd['base'] + rsvd['size'] - 1:03X}",
-                     rsvd["title"], f"Reserved. {rsvd['use']}"])
-    ends = [b["base"] + b["size"] for b in desc["blocks"]]
-    ends += [r["base"] + r["size"] for r in desc["reserved"]]
-    top = max(ends)
+    rows = [[f"0x{b['base']:03X}-0x{b['base'] + b['size'] - 1:03X}", b["title"]]
+            for b in desc["blocks"]]
+    last = desc["blocks"][-1]
+    top = last["base"] + last["size"]
     if top < 1 << desc["addr_w"]:
-        rows.append([f"0x{top:03X}-0x{(1 << desc['addr_w']) - 1:03X}", "Unassigned", "Reserved"])
-    rows.sort()
-    out += rst_table("Address map", ["Range", "Block", "Contents"], rows, [15, 25, 60])
+        rows.append([f"0x{top:03X}-0x{(1 << desc['addr_w']) - 1:03X}", "Unassigned"])
+    out += rst_table("Address map", ["Range", "Block"], rows, [20, 80])
 
     for block in desc["blocks"]:
         out += [block["title"], "~" * len(block["title"]), ""]
         if block["text"]:
-            out += [line for line in block["text"].strip().split("\n")]
+            out += block["text"].strip().split("\n")
             out.append("")
         if block["timing"]:
             rows = []
@@ -388,13 +408,20 @@ def gen_doc(desc):
             continue
         rows = []
         for reg in block["regs"]:
-            rows.append([f"0x{reg['offset']:03X}", reg["name"], "", "31:0", access_text(reg),
-                         f"0x{reg_reset(reg):08X}", reg["desc"]])
+            if reg["copy"]:
+                continue
+            offset = f"0x{reg['offset']:03X}"
+            desc_text = reg["desc"]
+            if reg["copy"] is not None:
+                offset += f" + 0x{reg['stride']:X}n"
+                desc_text += f" (n = 0 to {reg['count'] - 1})"
+            rows.append([offset, reg["template"].replace("{n}", "n"), "", "31:0",
+                         access_text(reg), f"0x{reg_reset(reg):08X}", desc_text])
             for field in reg["fields"]:
-                rows.append(["", "", field["name"], bits_text(field), access_text(reg),
+                rows.append(["", "", field["name"], bits_text(field), doc_access(reg, field),
                              f"0x{field['reset']:X}", field["desc"]])
         header = ["Offset", "Register", "Field", "Bits", "Access", "Reset", "Description"]
-        out += rst_table(block["title"] + " registers", header, rows, [7, 13, 13, 6, 7, 11, 43])
+        out += rst_table(block["title"] + " registers", header, rows, [9, 14, 12, 6, 7, 11, 41])
 
     return "\n".join(out).rstrip("\n") + "\n"
 
@@ -403,7 +430,7 @@ def gen_doc(desc):
 
 
 def gen_tb(desc):
-    regs = all_regs(desc)
+    regs = desc["regs"]
     count = len(regs)
     out = header_lines("//")
     out.append(f"localparam int NUM_REGS = {count};")
@@ -420,23 +447,19 @@ def gen_tb(desc):
     array("logic [11:0]", "REG_OFFSET", [sv_hex(12, r["offset"]) for r in regs])
     array("logic [31:0]", "REG_RESET", [sv_hex(32, reg_reset(r)) for r in regs])
     array("logic [31:0]", "REG_MASK", [sv_hex(32, reg_mask(r)) for r in regs])
+    array("logic [31:0]", "REG_PULSE", [sv_hex(32, reg_mask(r, pulse=True)) for r in regs])
     array("string", "REG_ACCESS", [f'"{r["access"]}"' for r in regs])
     array("bit", "REG_LOCK", ["1'b1" if r["lock"] else "1'b0" for r in regs])
 
-    rsvd = desc["reserved"]
-    out.append(f"localparam int NUM_RSVD = {len(rsvd)};")
-    out.append("localparam logic [11:0] RSVD_BASE [NUM_RSVD] = '{"
-               + ", ".join(sv_hex(12, r["base"]) for r in rsvd) + "};")
-    out.append("localparam int RSVD_SIZE [NUM_RSVD] = '{"
-               + ", ".join(str(r["size"]) for r in rsvd) + "};")
-
     out.append("")
-    for index, reg in enumerate(regs):
-        if reg["name"].startswith(("ATIM_", "STIM_", "AMAP_SEL")) or "_XOR_" in reg["name"]:
+    for position, reg in enumerate(regs):
+        if reg["name"].startswith(("ATIM_", "STIM_")):
             continue
-        out.append(f"localparam int IDX_{reg['name']} = {index};")
+        out.append(f"localparam int IDX_{reg['name']} = {position};")
+        if reg["copy"]:
+            continue
         for field in reg["fields"]:
-            label = f"{reg['name']}_{field['name'].upper()}"
+            label = f"{reg['base']}_{field['name'].upper()}"
             out.append(f"localparam int {label}_LSB = {field['lsb']};")
             out.append(f"localparam int {label}_W = {field['width']};")
     first_tim = [i for i, r in enumerate(regs) if r["name"].startswith("ATIM_")][0]
@@ -448,19 +471,39 @@ def gen_tb(desc):
     out += ["", "// Compares every register-driven output with the register images in img.",
             "function automatic int sink_errors(input logic [31:0] img[NUM_REGS]);",
             "  int errors = 0;"]
-    for index, reg in enumerate(regs):
+    for position, reg in enumerate(regs):
         for field in reg["fields"]:
             if "sink" not in field:
                 continue
             top = field["lsb"] + field["width"] - 1
-            out.append(f"  if (32'({field['sink']}) !== 32'(img[{index}][{top}:{field['lsb']}]))"
-                       " begin")
+            value = f"img[{position}][{top}:{field['lsb']}]"
+            out.append(f"  if (32'({field['sink']}) !== 32'({value})) begin")
             out.append(f"    $display(\"sink %s.%s: output %0h, register %0h\", "
-                       f"\"{reg['name']}\", \"{field['name']}\", {field['sink']}, "
-                       f"img[{index}][{top}:{field['lsb']}]);")
+                       f"\"{reg['name']}\", \"{field['name']}\", {field['sink']}, {value});")
             out.append("    errors++;")
             out.append("  end")
     out += ["  return errors;", "endfunction", ""]
+
+    out += ["// Expected image of every status register from the status inputs.",
+            "function automatic void source_images(ref logic [31:0] img[NUM_REGS]);"]
+    for position, reg in enumerate(regs):
+        if reg["access"] != "ro" or not any("source" in f for f in reg["fields"]):
+            continue
+        out.append(f"  img[{position}] = '0;")
+        for field in reg["fields"]:
+            top = field["lsb"] + field["width"] - 1
+            out.append(f"  img[{position}][{top}:{field['lsb']}] = "
+                       f"{field['width']}'({field['source']});")
+    out += ["endfunction", "",
+            "// Interrupt source of every IRQ_RAW bit.",
+            "function automatic logic [31:0] irq_source_bits();",
+            "  logic [31:0] bits = '0;"]
+    for reg in regs:
+        if reg["name"] == "IRQ_RAW":
+            for field in reg["fields"]:
+                top = field["lsb"] + field["width"] - 1
+                out.append(f"  bits[{top}:{field['lsb']}] = {field['width']}'({field['source']});")
+    out += ["  return bits;", "endfunction", ""]
     return "\n".join(out)
 
 

@@ -19,15 +19,16 @@ DEFINE = re.compile(r"^#define\s+(TMC_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*(?:/\*.*\*
 
 
 def expected_registers(desc):
-    """(name, offset, [(field, lsb, width, reset)]) for every register of the description."""
+    """(name, offset, stride, count, [(field, lsb, width, reset)]) for every register."""
     regs = []
     for block in desc["block"]:
         for reg in block["reg"]:
             fields = [(f["name"], f["lsb"], f["width"], f["reset"]) for f in reg["fields"]]
-            regs.append((reg["name"], reg["offset"], fields))
+            regs.append((reg["name"].replace("{n}", ""), reg["offset"], reg.get("stride", 0),
+                         reg.get("count", 1), fields))
     for tset in desc["timing_set"]:
         for index, entry in enumerate(desc["timing"]):
-            regs.append((f"{tset['name']}_{entry['name']}", tset["base"] + 4 * index,
+            regs.append((f"{tset['name']}_{entry['name']}", tset["base"] + 4 * index, 0, 1,
                          [("ck", 0, entry["width"], entry["reset"])]))
     return regs
 
@@ -89,7 +90,7 @@ def main(argv):
     expect("TMC_REG_SPACE_SIZE", 1 << desc["addr_w"])
     regs = expected_registers(desc)
     checked = 0
-    for name, offset, fields in regs:
+    for name, offset, stride, count, fields in regs:
         reset = 0
         for field, lsb, width, field_reset in fields:
             label = f"TMC_{name}_{field.upper()}"
@@ -104,28 +105,31 @@ def main(argv):
         expect(f"TMC_{name}_RESET", reset)
         seen.update((f"TMC_{name}_OFFSET", f"TMC_{name}_RESET"))
         checked += 2
+        if count > 1:
+            expect(f"TMC_{name}_STRIDE", stride)
+            expect(f"TMC_{name}_COUNT", count)
+            seen.update((f"TMC_{name}_STRIDE", f"TMC_{name}_COUNT"))
+            checked += 2
     for tset in desc["timing_set"]:
         expect(f"TMC_{tset['name']}_BASE", tset["base"])
         seen.add(f"TMC_{tset['name']}_BASE")
-    for rsvd in desc.get("reserved", []):
-        expect(f"TMC_{rsvd['name']}_BASE", rsvd["base"])
-        expect(f"TMC_{rsvd['name']}_SIZE", rsvd["size"])
-        seen.update((f"TMC_{rsvd['name']}_BASE", f"TMC_{rsvd['name']}_SIZE"))
 
     for name in sorted(set(defines) - seen):
         errors.append(f"{name} is not in the description")
 
     offsets = {}
-    for name, offset, _ in regs:
-        if offset in offsets:
-            errors.append(f"{name} and {offsets[offset]} share offset {offset:#x}")
-        offsets[offset] = name
+    for name, offset, stride, count, _ in regs:
+        for n in range(count):
+            address = offset + n * stride
+            if address in offsets:
+                errors.append(f"{name} and {offsets[address]} share offset {address:#x}")
+            offsets[address] = name
 
     errors += compile_header(header.resolve())
 
     for line in errors:
         print(f"FAIL: {line}")
-    print(f"{len(regs)} registers, {checked} values checked, {len(errors)} errors")
+    print(f"{sum(reg[3] for reg in regs)} registers, {checked} values checked, {len(errors)} errors")
     return 1 if errors else 0
 
 

@@ -2,32 +2,41 @@
 //
 // The expected register images come from the generated table of the register description. A
 // monitor predicts every APB access and every output from those images at each clock edge, and
-// the tests drive APB traffic, interrupt sources and resets against it.
+// the tests drive APB traffic, status inputs, interrupt sources, timing-set copies and resets
+// against it.
 module tb_regs;
   import tmc_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 200000;
-  localparam int NUM_SOURCES = 3 * NUM_SC;
+  localparam int WATCHDOG_CYCLES = 400000;
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            psel;
-  logic                            penable;
-  logic                            pwrite;
-  logic           [APB_ADDR_W-1:0] paddr;
-  logic           [          31:0] pwdata;
-  logic           [           3:0] pstrb;
-  logic           [           2:0] pprot;
-  logic                            pready;
-  logic           [          31:0] prdata;
-  logic                            pslverr;
-  tmc_cfg_t                        cfg;
-  tmc_timing_t                     tim;
-  tmc_sc_status_t [    NUM_SC-1:0] sc_status;
-  logic           [    NUM_SC-1:0] phy_ready;
-  logic           [    NUM_SC-1:0] temp_high;
-  logic           [    NUM_SC-1:0] dram_reset_n;
-  logic                            irq;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic              [APB_ADDR_W-1:0] paddr;
+  logic              [          31:0] pwdata;
+  logic              [           3:0] pstrb;
+  logic              [           2:0] pprot;
+  logic                               pready;
+  logic              [          31:0] prdata;
+  logic                               pslverr;
+  tmc_cfg_t                           cfg;
+  tmc_timing_t                        tim;
+  tmc_ref_cfg_t                       ref_cfg;
+  tmc_prac_cfg_t                      prac_cfg;
+  tmc_ras_cfg_t                       ras_cfg;
+  tmc_seq_cfg_t                       seq_cfg;
+  tmc_seq_instr_t    [ SEQ_DEPTH-1:0] seq_prog;
+  logic                               tim_copy;
+  tmc_sc_status_t    [    NUM_SC-1:0] sc_status;
+  logic              [    NUM_SC-1:0] phy_ready;
+  logic              [    NUM_SC-1:0] temp_high;
+  tmc_maint_status_t [    NUM_SC-1:0] maint_status;
+  tmc_ras_status_t   [    NUM_SC-1:0] ras_status;
+  tmc_seq_status_t                    seq_status;
+  logic              [    NUM_SC-1:0] dram_reset_n;
+  logic                               irq;
 
   // Verible loses the indentation of the item after an include, so we fence it off.
   // verilog_format: off
@@ -49,25 +58,44 @@ module tb_regs;
     .o_pslverr     (pslverr),
     .o_cfg         (cfg),
     .o_tim         (tim),
+    .o_ref_cfg     (ref_cfg),
+    .o_prac_cfg    (prac_cfg),
+    .o_ras_cfg     (ras_cfg),
+    .o_seq_cfg     (seq_cfg),
+    .o_seq_prog    (seq_prog),
+    .i_tim_copy    (tim_copy),
     .i_sc_status   (sc_status),
     .i_phy_ready   (phy_ready),
     .i_temp_high   (temp_high),
+    .i_maint_status(maint_status),
+    .i_ras_status  (ras_status),
+    .i_seq_status  (seq_status),
     .o_dram_reset_n(dram_reset_n),
     .o_irq         (irq)
   );
 
   // reference state
-  logic  [31:0] img              [   NUM_REGS];
-  int           errors;
-  int           cycles;
-  int           accesses;
-  int           error_responses;
-  int           model_checks;
-  int           irq_sets         [NUM_SOURCES];
-  int           irq_clears       [NUM_SOURCES];
-  int           first_cycle_hits;
-  logic         rst_seen;
-  string        test_name;
+  logic         [31:0] img              [NUM_REGS];
+  int                  errors;
+  int                  cycles;
+  int                  accesses;
+  int                  error_responses;
+  int                  model_checks;
+  int                  irq_sets         [      32];
+  int                  irq_clears       [      32];
+  int                  first_cycle_hits;
+  int                  copies;
+  logic                rst_seen;
+  string               test_name;
+  logic         [31:0] seen_one         [NUM_REGS];
+  logic         [31:0] seen_zero        [NUM_REGS];
+
+  // RAS log clear model
+  logic         [15:0] ce_base          [  NUM_SC];
+  logic         [15:0] ue_base          [  NUM_SC];
+  logic                hidden           [  NUM_SC];
+  logic                cleared          [  NUM_SC];
+  tmc_err_rec_t        first_copy       [  NUM_SC];
 
   initial begin
     clk = 1'b0;
@@ -92,28 +120,23 @@ module tb_regs;
     return bits;
   endfunction
 
-  function automatic logic [31:0] source_bits();
-    logic [31:0] bits = '0;
-    for (int s = 0; s < NUM_SC; s++) begin
-      bits[IRQ_RAW_PHY_TIMEOUT_LSB+s]      = sc_status[s].phy_timeout;
-      bits[IRQ_RAW_WQ_DISCARD_LSB+s]       = sc_status[s].wq_discard;
-      bits[IRQ_RAW_RDATA_UNEXPECTED_LSB+s] = sc_status[s].rdata_unexpected;
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [31:0] status_bits();
-    logic [31:0] bits = '0;
-    for (int s = 0; s < NUM_SC; s++) begin
-      bits[STATUS_FENCED_LSB+s]    = sc_status[s].fenced;
-      bits[STATUS_PHY_READY_LSB+s] = phy_ready[s];
-      bits[STATUS_TEMP_HIGH_LSB+s] = temp_high[s];
-    end
-    return bits;
+  function automatic logic [3:0] strobe_of(logic [31:0] bits);
+    logic [3:0] strobe;
+    for (int b = 0; b < 4; b++) strobe[b] = |bits[8*b+:8];
+    return strobe;
   endfunction
 
   function automatic logic ports_enabled();
     return |img[IDX_CTRL][CTRL_PORT_EN_LSB+:CTRL_PORT_EN_W];
+  endfunction
+
+  function automatic logic is_status(int idx);
+    return REG_ACCESS[idx] == "ro" && idx != IDX_ID;
+  endfunction
+
+  // value a read of register idx returns
+  function automatic logic [31:0] read_value(int idx);
+    return img[idx] & ~REG_PULSE[idx];
   endfunction
 
   // expected PSLVERR of an access to address
@@ -125,12 +148,32 @@ module tb_regs;
     return 1'b0;
   endfunction
 
-  // monitor and reference model, evaluated with the values previous each edge
+  // RAS views after a clear, used by the generated status images
+  function automatic logic [15:0] ras_ce(int sc);
+    return ras_status[sc].ce_count - ce_base[sc];
+  endfunction
+
+  function automatic logic [15:0] ras_ue(int sc);
+    return ras_status[sc].ue_count - ue_base[sc];
+  endfunction
+
+  function automatic tmc_err_rec_t ras_first(int sc);
+    if (hidden[sc]) return '0;
+    return cleared[sc] ? first_copy[sc] : ras_status[sc].first;
+  endfunction
+
+  function automatic tmc_err_rec_t ras_last(int sc);
+    return hidden[sc] ? '0 : ras_status[sc].last;
+  endfunction
+
+  // monitor and reference model, evaluated with the values before each edge
   always @(posedge clk) begin
     logic [31:0] set_bits;
     logic [31:0] clear_bits;
     logic [31:0] bits;
     logic [31:0] expected;
+    logic [31:0] shadow   [NUM_TIM];
+    logic [ 1:0] ras_clear;
     logic        err;
     int          idx;
     cycles++;
@@ -142,12 +185,22 @@ module tb_regs;
     if (!rst_n) begin
       if (pready !== 1'b0) fail("PREADY high in reset");
       for (int i = 0; i < NUM_REGS; i++) img[i] = REG_RESET[i];
+      for (int s = 0; s < NUM_SC; s++) begin
+        ce_base[s]    = '0;
+        ue_base[s]    = '0;
+        hidden[s]     = 1'b0;
+        cleared[s]    = 1'b0;
+        first_copy[s] = '0;
+      end
       rst_seen = 1'b1;
     end else begin
       // outputs follow the images with no lag
       model_checks++;
       if (sink_errors(img) != 0) fail("register outputs differ from the register images");
-      if (irq !== |(img[IDX_IRQ_RAW] & img[IDX_IRQ_EN])) fail("o_irq differs from RAW AND EN");
+      if (irq !== |img[IDX_IRQ_STATUS]) fail("o_irq differs from IRQ_STATUS");
+      ras_clear = img[IDX_RAS_CLEAR][RAS_CLEAR_CLEAR_LSB+:NUM_SC];
+      for (int k = 0; k < NUM_TIM; k++) shadow[k] = img[IDX_STIM_FIRST+k];
+      for (int i = 0; i < NUM_REGS; i++) img[i] &= ~REG_PULSE[i];
 
       // APB access phase
       clear_bits = '0;
@@ -162,9 +215,13 @@ module tb_regs;
         end
         if (err) error_responses++;
         if (!pwrite) begin
-          expected = err ? 32'h0 : img[idx];
+          expected = err ? 32'h0 : read_value(idx);
           if (prdata !== expected) begin
             fail($sformatf("read %03h gave %08h, expected %08h", paddr, prdata, expected));
+          end
+          if (!err) begin
+            seen_one[idx]  |= prdata;
+            seen_zero[idx] |= ~prdata;
           end
         end else if (!err) begin
           bits = strobe_bits(pstrb) & REG_MASK[idx];
@@ -176,15 +233,35 @@ module tb_regs;
         end
       end
 
+      // the copy of the shadow set wins over a write to the active set
+      if (tim_copy) begin
+        copies++;
+        for (int k = 0; k < NUM_TIM; k++) img[IDX_ATIM_FIRST+k] = shadow[k];
+      end
+
       // interrupt events win over a clear in the same cycle
-      set_bits = source_bits();
-      for (int k = 0; k < NUM_SOURCES; k++) begin
+      set_bits = irq_source_bits();
+      for (int k = 0; k < 32; k++) begin
         if (set_bits[k] && !img[IDX_IRQ_RAW][k]) irq_sets[k]++;
         if (clear_bits[k] && img[IDX_IRQ_RAW][k] && !set_bits[k]) irq_clears[k]++;
       end
       img[IDX_IRQ_RAW] = (img[IDX_IRQ_RAW] & ~clear_bits) | (set_bits & REG_MASK[IDX_IRQ_RAW]);
-      img[IDX_STATUS]  = status_bits();
-      rst_seen         = 1'b0;
+
+      // RAS log clear, then every status image
+      for (int s = 0; s < NUM_SC; s++) begin
+        if (ras_clear[s]) begin
+          ce_base[s] = ras_status[s].ce_count;
+          ue_base[s] = ras_status[s].ue_count;
+          hidden[s]  = 1'b1;
+          cleared[s] = 1'b1;
+        end else if (hidden[s] && (ras_status[s].ce_count != ce_base[s]
+                                   || ras_status[s].ue_count != ue_base[s])) begin
+          hidden[s]     = 1'b0;
+          first_copy[s] = ras_status[s].last;
+        end
+      end
+      source_images(img);
+      rst_seen = 1'b0;
     end
     img[IDX_IRQ_STATUS] = img[IDX_IRQ_RAW] & img[IDX_IRQ_EN];
   end
@@ -254,9 +331,36 @@ module tb_regs;
     apb_write(REG_OFFSET[IDX_CTRL], value);
   endtask
 
+  task automatic clear_inputs();
+    sc_status    = '0;
+    phy_ready    = '0;
+    temp_high    = '0;
+    maint_status = '0;
+    ras_status   = '0;
+    seq_status   = '0;
+    tim_copy     = 1'b0;
+  endtask
+
+  task automatic random_inputs();
+    for (int s = 0; s < NUM_SC; s++) begin
+      sc_status[s] = tmc_sc_status_t'($urandom);
+      for (int w = 0; w < $bits(tmc_maint_status_t); w += 32) begin
+        maint_status[s] = (maint_status[s] << 32) | $bits(tmc_maint_status_t)'($urandom);
+      end
+      for (int w = 0; w < $bits(tmc_ras_status_t); w += 32) begin
+        ras_status[s] = (ras_status[s] << 32) | $bits(tmc_ras_status_t)'($urandom);
+      end
+    end
+    for (int w = 0; w < $bits(tmc_seq_status_t); w += 32) begin
+      seq_status = (seq_status << 32) | $bits(tmc_seq_status_t)'($urandom);
+    end
+    phy_ready = 2'($urandom);
+    temp_high = 2'($urandom);
+  endtask
+
   // every register reads its reset value
   task automatic test_reset_values();
-    for (int i = 0; i < NUM_REGS; i++) read_expect(REG_OFFSET[i], REG_RESET[i]);
+    for (int i = 0; i < NUM_REGS; i++) read_expect(REG_OFFSET[i], REG_RESET[i] & ~REG_PULSE[i]);
   endtask
 
   // write patterns under random strobes and read them back
@@ -266,18 +370,15 @@ module tb_regs;
       for (int i = 0; i < NUM_REGS; i++) begin
         logic [31:0] data = p == 4 ? $urandom : patterns[p];
         logic [ 3:0] strobe = p < 2 ? 4'hF : 4'($urandom);
-        logic [31:0] previous = img[i];
+        logic [31:0] previous = read_value(i);
+        logic [31:0] bits = strobe_bits(strobe) & REG_MASK[i] & ~REG_PULSE[i];
         apb_write(REG_OFFSET[i], data, strobe, expect_error(REG_OFFSET[i], 1'b1));
-        read_expect(REG_OFFSET[i], img[i]);
+        read_expect(REG_OFFSET[i], read_value(i));
         if (REG_ACCESS[i] == "rw" && !REG_LOCK[i]) begin
-          if (img[i] !== ((previous & ~(strobe_bits(
-              strobe
-            ) & REG_MASK[i])) | (data & strobe_bits(
-              strobe
-            ) & REG_MASK[i]))) begin
+          if (read_value(i) !== ((previous & ~bits) | (data & bits))) begin
             fail($sformatf("%s did not take the write", REG_NAME[i]));
           end
-        end else if (REG_ACCESS[i] != "rw" && img[i] !== previous && i != IDX_STATUS) begin
+        end else if (REG_ACCESS[i] == "ro" && !is_status(i) && read_value(i) !== previous) begin
           fail($sformatf("%s changed on a write", REG_NAME[i]));
         end
       end
@@ -287,7 +388,8 @@ module tb_regs;
     for (int i = 0; i < NUM_REGS; i++) begin
       if (REG_ACCESS[i] == "rw") begin
         apb_write(REG_OFFSET[i], 32'hFFFFFFFF, 4'hF, expect_error(REG_OFFSET[i], 1'b1));
-        read_expect(REG_OFFSET[i], REG_LOCK[i] && ports_enabled() ? img[i] : REG_MASK[i]);
+        read_expect(REG_OFFSET[i], REG_LOCK[i] && ports_enabled() ? read_value(i) :
+                    REG_MASK[i] & ~REG_PULSE[i]);
       end
     end
   endtask
@@ -307,10 +409,6 @@ module tb_regs;
       end
     end
     if (unmapped == 0) fail("no unmapped address found");
-    for (int r = 0; r < NUM_RSVD; r++) begin
-      apb_read(RSVD_BASE[r], data, 1'b1);
-      apb_read(RSVD_BASE[r] + 12'(RSVD_SIZE[r] - 4), data, 1'b1);
-    end
     test_reset_values();
 
     for (int i = 0; i < NUM_REGS; i++) begin
@@ -342,129 +440,301 @@ module tb_regs;
     end
   endtask
 
-  // raise each source, enable it, clear it through STATUS and through RAW
-  task automatic pulse_source(int kind, int sc, int length);
-    @(negedge clk);
-    case (kind)
-      0: sc_status[sc].phy_timeout = 1'b1;
-      1: sc_status[sc].wq_discard = 1'b1;
-      default: sc_status[sc].rdata_unexpected = 1'b1;
-    endcase
-    idle(length);
-    case (kind)
-      0: sc_status[sc].phy_timeout = 1'b0;
-      1: sc_status[sc].wq_discard = 1'b0;
-      default: sc_status[sc].rdata_unexpected = 1'b0;
-    endcase
+  // drive the source of IRQ_RAW bit k
+  task automatic set_source(int k, logic value);
+    int s;
+    if (k >= IRQ_RAW_PHY_TIMEOUT_LSB && k < IRQ_RAW_PHY_TIMEOUT_LSB + NUM_SC) begin
+      sc_status[k-IRQ_RAW_PHY_TIMEOUT_LSB].phy_timeout = value;
+    end else if (k >= IRQ_RAW_WQ_DISCARD_LSB && k < IRQ_RAW_WQ_DISCARD_LSB + NUM_SC) begin
+      sc_status[k-IRQ_RAW_WQ_DISCARD_LSB].wq_discard = value;
+    end else if (k >= IRQ_RAW_RDATA_UNEXPECTED_LSB && k < IRQ_RAW_RDATA_UNEXPECTED_LSB + NUM_SC)
+    begin
+      sc_status[k-IRQ_RAW_RDATA_UNEXPECTED_LSB].rdata_unexpected = value;
+    end else if (k >= IRQ_RAW_ALERT_EVENT_LSB && k < IRQ_RAW_ALERT_EVENT_LSB + NUM_SC) begin
+      maint_status[k-IRQ_RAW_ALERT_EVENT_LSB].alert_event = value;
+    end else if (k >= IRQ_RAW_THROTTLE_ON_LSB && k < IRQ_RAW_THROTTLE_ON_LSB + NUM_SC) begin
+      maint_status[k-IRQ_RAW_THROTTLE_ON_LSB].throttle_on = value;
+    end else if (k >= IRQ_RAW_RAA_RFM_LSB && k < IRQ_RAW_RAA_RFM_LSB + NUM_SC) begin
+      maint_status[k-IRQ_RAW_RAA_RFM_LSB].raa_rfm = value;
+    end else if (k >= IRQ_RAW_REFSB_FALLBACK_LSB && k < IRQ_RAW_REFSB_FALLBACK_LSB + NUM_SC) begin
+      maint_status[k-IRQ_RAW_REFSB_FALLBACK_LSB].refsb_fallback = value;
+    end else if (k >= IRQ_RAW_CE_OVER_LSB && k < IRQ_RAW_CE_OVER_LSB + NUM_SC) begin
+      ras_status[k-IRQ_RAW_CE_OVER_LSB].ce_over = value;
+    end else if (k >= IRQ_RAW_UE_LSB && k < IRQ_RAW_UE_LSB + NUM_SC) begin
+      ras_status[k-IRQ_RAW_UE_LSB].ue_event = value;
+    end else if (k == IRQ_RAW_INIT_DONE_LSB) begin
+      seq_status.done_event = value;
+    end else begin
+      fail($sformatf("IRQ_RAW bit %0d has no source", k));
+    end
   endtask
 
-  function automatic int source_lsb(int kind);
-    case (kind)
-      0: return IRQ_RAW_PHY_TIMEOUT_LSB;
-      1: return IRQ_RAW_WQ_DISCARD_LSB;
-      default: return IRQ_RAW_RDATA_UNEXPECTED_LSB;
-    endcase
-  endfunction
+  task automatic pulse_source(int k, int length);
+    @(negedge clk);
+    set_source(k, 1'b1);
+    #1;
+    if (irq_source_bits() !== 32'h1 << k) begin
+      fail($sformatf("source of IRQ_RAW bit %0d drives %08h", k, irq_source_bits()));
+    end
+    idle(length);
+    set_source(k, 1'b0);
+  endtask
 
+  // raise each source, enable it, clear it through STATUS and through RAW
   task automatic test_irq();
     logic [31:0] bit_mask;
     logic [11:0] raw_offset = REG_OFFSET[IDX_IRQ_RAW];
     logic [11:0] status_offset = REG_OFFSET[IDX_IRQ_STATUS];
     logic [11:0] en_offset = REG_OFFSET[IDX_IRQ_EN];
+    int          sources = 0;
 
-    for (int kind = 0; kind < 3; kind++) begin
-      for (int sc = 0; sc < NUM_SC; sc++) begin
-        bit_mask = 32'h1 << (source_lsb(kind) + sc);
+    for (int k = 0; k < 32; k++) begin
+      if (!REG_MASK[IDX_IRQ_RAW][k]) continue;
+      sources++;
+      bit_mask = 32'h1 << k;
 
-        // raw without enable
-        pulse_source(kind, sc, 1);
-        read_expect(raw_offset, bit_mask);
-        read_expect(status_offset, 32'h0);
-        if (irq !== 1'b0) fail("o_irq without enable");
+      // raw without enable
+      pulse_source(k, 1);
+      read_expect(raw_offset, bit_mask);
+      read_expect(status_offset, 32'h0);
+      if (irq !== 1'b0) fail("o_irq without enable");
 
-        // enable
-        apb_write(en_offset, bit_mask);
-        read_expect(status_offset, bit_mask);
-        if (irq !== 1'b1) fail($sformatf("o_irq low with source %0d/%0d enabled", kind, sc));
+      // enable
+      apb_write(en_offset, bit_mask);
+      read_expect(status_offset, bit_mask);
+      if (irq !== 1'b1) fail($sformatf("o_irq low with source %0d enabled", k));
 
-        // a clear with the strobe off and a clear of other bits change nothing
-        apb_write(status_offset, 32'hFFFFFFFF, ~strobe_of(bit_mask));
-        apb_write(status_offset, ~bit_mask);
-        read_expect(raw_offset, bit_mask);
+      // a clear with the strobe off and a clear of other bits change nothing
+      apb_write(status_offset, 32'hFFFFFFFF, ~strobe_of(bit_mask));
+      apb_write(status_offset, ~bit_mask);
+      read_expect(raw_offset, bit_mask);
 
-        // clear through STATUS
-        apb_write(status_offset, bit_mask, strobe_of(bit_mask));
-        read_expect(raw_offset, 32'h0);
-        if (irq !== 1'b0) fail("o_irq after clear through STATUS");
+      // clear through STATUS
+      apb_write(status_offset, bit_mask, strobe_of(bit_mask));
+      read_expect(raw_offset, 32'h0);
+      if (irq !== 1'b0) fail("o_irq after clear through STATUS");
 
-        // a source held through the clear keeps the bit set
-        pulse_source(kind, sc, 6);
-        fork
-          pulse_source(kind, sc, 4);
-          apb_write(raw_offset, bit_mask);
-        join
-        read_expect(raw_offset, bit_mask);
-
-        // clear through RAW
+      // a source held through the clear keeps the bit set
+      pulse_source(k, 6);
+      fork
+        pulse_source(k, 4);
         apb_write(raw_offset, bit_mask);
-        read_expect(raw_offset, 32'h0);
-        read_expect(status_offset, 32'h0);
-        apb_write(en_offset, 32'h0);
-      end
+      join
+      read_expect(raw_offset, bit_mask);
+
+      // clear through RAW
+      apb_write(raw_offset, bit_mask);
+      read_expect(raw_offset, 32'h0);
+      read_expect(status_offset, 32'h0);
+      apb_write(en_offset, 32'h0);
     end
+    if (sources != 19) fail($sformatf("%0d interrupt sources, expected 19", sources));
 
     // every source at once, all enabled
     apb_write(en_offset, REG_MASK[IDX_IRQ_EN]);
     @(negedge clk);
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      sc_status[sc].phy_timeout      = 1'b1;
-      sc_status[sc].wq_discard       = 1'b1;
-      sc_status[sc].rdata_unexpected = 1'b1;
-    end
+    for (int k = 0; k < 32; k++) if (REG_MASK[IDX_IRQ_RAW][k]) set_source(k, 1'b1);
     @(negedge clk);
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      sc_status[sc].phy_timeout      = 1'b0;
-      sc_status[sc].wq_discard       = 1'b0;
-      sc_status[sc].rdata_unexpected = 1'b0;
-    end
+    for (int k = 0; k < 32; k++) if (REG_MASK[IDX_IRQ_RAW][k]) set_source(k, 1'b0);
     read_expect(status_offset, REG_MASK[IDX_IRQ_RAW]);
     apb_write(status_offset, 32'hFFFFFFFF);
     read_expect(raw_offset, 32'h0);
     if (irq !== 1'b0) fail("o_irq after clearing every source");
 
-    for (int k = 0; k < NUM_SOURCES; k++) begin
-      if (irq_sets[k] == 0 || irq_clears[k] == 0)
+    for (int k = 0; k < 32; k++) begin
+      if (REG_MASK[IDX_IRQ_RAW][k] && (irq_sets[k] == 0 || irq_clears[k] == 0)) begin
         fail($sformatf("interrupt bit %0d not exercised", k));
+      end
+    end
+  endtask
+
+  // random status inputs reach every bit of every status register
+  task automatic test_status();
+    logic [31:0] data;
+    for (int i = 0; i < NUM_REGS; i++) begin
+      seen_one[i]  = '0;
+      seen_zero[i] = '0;
+    end
+    for (int round = 0; round < 48; round++) begin
+      @(negedge clk);
+      random_inputs();
+      for (int i = 0; i < NUM_REGS; i++) begin
+        if (is_status(i)) apb_read(REG_OFFSET[i], data);
+      end
     end
 
-    // status follows each subchannel input alone
-    for (int kind = 0; kind < 3; kind++) begin
-      for (int sc = 0; sc < NUM_SC; sc++) begin
-        @(negedge clk);
-        sc_status = '0;
-        phy_ready = '0;
-        temp_high = '0;
-        case (kind)
-          0: sc_status[sc].fenced = 1'b1;
-          1: phy_ready[sc] = 1'b1;
-          default: temp_high[sc] = 1'b1;
-        endcase
-        read_expect(REG_OFFSET[IDX_STATUS], status_bits());
-        if (status_bits() == 32'h0) fail("status input drove no STATUS bit");
+    // each subchannel alone, so that swapped subchannels show
+    for (int s = 0; s < NUM_SC; s++) begin
+      @(negedge clk);
+      clear_inputs();
+      random_inputs();
+      sc_status[1-s]    = '0;
+      maint_status[1-s] = '0;
+      ras_status[1-s]   = '0;
+      phy_ready[1-s]    = 1'b0;
+      temp_high[1-s]    = 1'b0;
+      for (int i = 0; i < NUM_REGS; i++) begin
+        if (is_status(i)) apb_read(REG_OFFSET[i], data);
       end
     end
     @(negedge clk);
-    sc_status = '0;
-    phy_ready = '0;
-    temp_high = '0;
-    read_expect(REG_OFFSET[IDX_STATUS], 32'h0);
+    clear_inputs();
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (is_status(i)) read_expect(REG_OFFSET[i], 32'h0);
+    end
+
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (is_status(i) && ((seen_one[i] & REG_MASK[i]) !== REG_MASK[i]
+                           || (seen_zero[i] & REG_MASK[i]) !== REG_MASK[i])) begin
+        fail($sformatf("%s bits %08h never toggled", REG_NAME[i],
+                       REG_MASK[i] & ~(seen_one[i] & seen_zero[i])));
+      end
+    end
   endtask
 
-  function automatic logic [3:0] strobe_of(logic [31:0] bits);
-    logic [3:0] strobe;
-    for (int b = 0; b < 4; b++) strobe[b] = |bits[8*b+:8];
-    return strobe;
-  endfunction
+  // clearing the RAS log of one subchannel
+  task automatic test_ras_clear();
+    tmc_err_rec_t record;
+    for (int s = 0; s < NUM_SC; s++) begin
+      @(negedge clk);
+      clear_inputs();
+      random_inputs();
+      ras_status[s].first.valid = 1'b1;
+      ras_status[s].last.valid  = 1'b1;
+      @(negedge clk);
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], {ras_status[s].ue_count, ras_status[s].ce_count});
+
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h1 << s);
+      read_expect(REG_OFFSET[IDX_RAS_CLEAR], 32'h0);
+      for (int r = 0; r < 5; r++) read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s+r], 32'h0);
+      if (!hidden[s]) fail("model did not take the clear");
+
+      // the other subchannel is untouched
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*(1-s)], {ras_ue(1 - s), ras_ce(1 - s)});
+      if (s == 0 && {ras_ue(1), ras_ce(1)} !== {ras_status[1].ue_count, ras_status[1].ce_count}) begin
+        fail("subchannel 1 counts moved with a clear of subchannel 0");
+      end
+
+      // a new record alone does not end the hidden state, a count does
+      @(negedge clk);
+      ras_status[s].last = tmc_err_rec_t'({$urandom, $urandom});
+      idle(2);
+      read_expect(REG_OFFSET[IDX_RAS_LAST_INFO0+5*s], 32'h0);
+      record = ras_status[s].last;
+      ras_status[s].ce_count++;
+      idle(2);
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h1);
+      read_expect(REG_OFFSET[IDX_RAS_FIRST_ADDR0+5*s], img[IDX_RAS_LAST_ADDR0+5*s]);
+      if (ras_first(s) !== record || ras_last(s) !== record) fail("records after the clear");
+
+      // later errors move LAST only
+      @(negedge clk);
+      ras_status[s].last = tmc_err_rec_t'({$urandom, $urandom});
+      ras_status[s].ue_count += 3;
+      idle(2);
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h0003_0001);
+      if (ras_first(s) !== record) fail("FIRST moved after a later error");
+      for (int r = 0; r < 5; r++) begin
+        read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s+r], img[IDX_RAS_COUNT0+5*s+r]);
+      end
+
+      // a clear while the counts move
+      fork
+        apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h1 << s);
+        begin
+          @(negedge clk);
+          ras_status[s].ce_count++;
+        end
+      join
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h0);
+    end
+    @(negedge clk);
+    clear_inputs();
+  endtask
+
+  // command bits pulse for exactly one cycle and read as zero
+  task automatic test_pulses();
+    int highs;
+    for (int b = 0; b < 3; b++) begin
+      highs = 0;
+      fork
+        apb_write(REG_OFFSET[IDX_SEQ_CMD], 32'h1 << b);
+        repeat (6) begin
+          @(posedge clk);
+          #1;
+          if ({seq_cfg.shadow_apply, seq_cfg.speed_change, seq_cfg.cold_start} == 3'(1 << b)) begin
+            highs++;
+          end else if ({seq_cfg.shadow_apply, seq_cfg.speed_change, seq_cfg.cold_start} != 0) begin
+            fail("wrong command bit");
+          end
+        end
+      join
+      @(negedge clk);
+      if (highs != 1) fail($sformatf("command bit %0d high for %0d cycles", b, highs));
+      read_expect(REG_OFFSET[IDX_SEQ_CMD], 32'h0);
+    end
+
+    // a zero or a masked strobe gives no pulse
+    highs = 0;
+    fork
+      begin
+        apb_write(REG_OFFSET[IDX_SEQ_CMD], 32'h0);
+        apb_write(REG_OFFSET[IDX_SEQ_CMD], 32'h7, 4'hE);
+      end
+      repeat (8) begin
+        @(posedge clk);
+        #1;
+        if (seq_cfg.cold_start || seq_cfg.speed_change || seq_cfg.shadow_apply) highs++;
+      end
+    join
+    @(negedge clk);
+    if (highs != 0) fail("command pulse without a written one");
+  endtask
+
+  // the timing-set copy, alone, under the lock and against writes in the same cycle
+  task automatic test_tim_copy();
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < NUM_TIM; k++) begin
+        apb_write(REG_OFFSET[IDX_STIM_FIRST+k], $urandom);
+      end
+      if (round == 1) set_ports(4'h5);
+      @(negedge clk);
+      tim_copy = 1'b1;
+      @(negedge clk);
+      tim_copy = 1'b0;
+      for (int k = 0; k < NUM_TIM; k++) begin
+        read_expect(REG_OFFSET[IDX_ATIM_FIRST+k], img[IDX_STIM_FIRST+k]);
+      end
+      if (round == 1) set_ports(4'h0);
+    end
+
+    // a write to the active set loses against the copy, a write to the shadow set is not copied
+    for (int k = 0; k < NUM_TIM; k += 5) begin
+      logic [31:0] shadow_value = img[IDX_STIM_FIRST+k];
+      fork
+        apb_write(REG_OFFSET[IDX_ATIM_FIRST+k], ~shadow_value);
+        begin
+          @(negedge clk);
+          tim_copy = 1'b1;
+          @(negedge clk);
+          tim_copy = 1'b0;
+        end
+      join
+      read_expect(REG_OFFSET[IDX_ATIM_FIRST+k], shadow_value);
+      fork
+        apb_write(REG_OFFSET[IDX_STIM_FIRST+k], ~shadow_value);
+        begin
+          @(negedge clk);
+          tim_copy = 1'b1;
+          @(negedge clk);
+          tim_copy = 1'b0;
+        end
+      join
+      read_expect(REG_OFFSET[IDX_ATIM_FIRST+k], shadow_value);
+      read_expect(REG_OFFSET[IDX_STIM_FIRST+k], ~shadow_value & REG_MASK[IDX_STIM_FIRST+k]);
+    end
+    if (copies < 4 + 2 * ((NUM_TIM + 4) / 5)) fail("too few copies seen");
+  endtask
 
   // access phases in the first cycle after reset, and a setup in that cycle
   task automatic test_reset_first_cycle();
@@ -479,6 +749,7 @@ module tb_regs;
       paddr   = round[0] ? REG_OFFSET[IDX_CTRL] : REG_OFFSET[IDX_ID];
       pwdata  = 32'h0000030F;
       pstrb   = 4'hF;
+      if (round >= 2) @(negedge clk);
       @(negedge clk);
       penable = 1'b1;
       #1;
@@ -502,7 +773,7 @@ module tb_regs;
     if (first_cycle_hits < 4) fail("too few accesses in the first cycle after reset");
   endtask
 
-  // random traffic, cut by resets at random points of a transfer
+  // random traffic with status changes and copies, cut by resets at random points of a transfer
   task automatic random_traffic(int count, bit with_resets);
     logic [31:0] data;
     logic        slverr;
@@ -516,19 +787,13 @@ module tb_regs;
         address = REG_OFFSET[IDX_CTRL];
       end
 
+      @(negedge clk);
       if ($urandom_range(0, 15) == 0) begin
-        @(negedge clk);
-        sc_status[$urandom_range(0, NUM_SC-1)] = tmc_sc_status_t'($urandom);
-        phy_ready                              = 2'($urandom);
-        temp_high                              = 2'($urandom);
+        random_inputs();
       end else begin
-        @(negedge clk);
-        for (int s = 0; s < NUM_SC; s++) begin
-          sc_status[s].phy_timeout      = 1'b0;
-          sc_status[s].wq_discard       = 1'b0;
-          sc_status[s].rdata_unexpected = 1'b0;
-        end
+        for (int k = 0; k < 32; k++) if (REG_MASK[IDX_IRQ_RAW][k]) set_source(k, 1'b0);
       end
+      tim_copy = $urandom_range(0, 31) == 0;
 
       if (with_resets && $urandom_range(0, 63) == 0) begin
         // reset lands in the setup or the access phase of a transfer
@@ -542,10 +807,8 @@ module tb_regs;
           @(negedge clk);
           penable = 1'b1;
         end
-        rst_n     = 1'b0;
-        sc_status = '0;
-        phy_ready = '0;
-        temp_high = '0;
+        rst_n = 1'b0;
+        clear_inputs();
         @(negedge clk);
         psel    = 1'b0;
         penable = 1'b0;
@@ -556,6 +819,7 @@ module tb_regs;
       end
 
       apb($urandom_range(0, 1) == 1, address, $urandom, 4'($urandom), data, slverr);
+      tim_copy = 1'b0;
       if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 3));
     end
   endtask
@@ -568,25 +832,28 @@ module tb_regs;
     error_responses  = 0;
     model_checks     = 0;
     first_cycle_hits = 0;
+    copies           = 0;
     rst_seen         = 1'b0;
-    for (int k = 0; k < NUM_SOURCES; k++) begin
+    for (int k = 0; k < 32; k++) begin
       irq_sets[k]   = 0;
       irq_clears[k] = 0;
+    end
+    for (int i = 0; i < NUM_REGS; i++) begin
+      seen_one[i]  = '0;
+      seen_zero[i] = '0;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
-    rst_n     = 1'b0;
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    pstrb     = '0;
-    pprot     = '0;
-    sc_status = '0;
-    phy_ready = '0;
-    temp_high = '0;
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    clear_inputs();
     idle(4);
     rst_n = 1'b1;
 
@@ -595,6 +862,10 @@ module tb_regs;
       "access": test_access();
       "errors": test_errors();
       "irq": test_irq();
+      "status": test_status();
+      "ras_clear": test_ras_clear();
+      "pulses": test_pulses();
+      "tim_copy": test_tim_copy();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_mid": random_traffic(4000, 1'b1);
       "random": random_traffic(20000, 1'b0);
@@ -607,9 +878,12 @@ module tb_regs;
         && error_responses == 0) begin
       fail("no PSLVERR response seen");
     end
+    if ((test_name == "random" || test_name == "tim_copy") && copies == 0) begin
+      fail("no timing-set copy seen");
+    end
     if (errors == 0) begin
-      $display("%0d accesses, %0d error responses, %0d cycles checked", accesses, error_responses,
-               model_checks);
+      $display("%0d accesses, %0d error responses, %0d copies, %0d cycles checked", accesses,
+               error_responses, copies, model_checks);
       $display("TEST PASSED");
       $finish;
     end else begin
