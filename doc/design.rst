@@ -36,7 +36,8 @@ PHY interface                 tmc_phy_if              Slots, write data placemen
 ECC                           tmc_ecc_enc,            RS(10,8) encode and decode, x4 and x8
                               tmc_ecc_dec
 Read return                   tmc_rob                 Reorder buffer and per-ID R bursts
-Registers                     tmc_regs                APB4, timing sets, interrupts
+Registers                     tmc_regs,               APB4, register images, timing sets,
+                              tmc_regs_map            interrupts
 Subchannel and top            tmc_subch, tmc_top      Wiring
 Refresh (not built)           tmc_refresh             REFab and REFsb, postpone and pull-in
 PRAC (not built)              tmc_prac                ABO obligations, cadence, RAA, throttling
@@ -396,6 +397,38 @@ Each beat carries the 32-byte half of its line that holds the beat address, so a
 carries the whole half. A slot is freed once the last beat taken from its line is in the R
 register. A WRAP burst that starts inside a line visits that line twice, so its slot is kept
 until the second visit. With lines present, every port sends one beat per cycle.
+
+
+Register block
+--------------
+
+``tmc_regs`` keeps all 267 registers as one array of 32-bit images. The generator writes the
+decode and access rules into ``tmc_reg_pkg`` as constant tables indexed like that array: word
+address, reset value, write mask, read mask, command (pulse) bits, and one flag each for
+read-only, write-one-to-clear and locked registers. Everything else is hand-written: the
+routing from images to the configuration structs (``tmc_regs_map``), the status inputs that
+load the read-only images, the interrupt registers and the timing-set copy. Bits outside every
+field are masked on the way into the flops, so synthesis keeps only the field bits.
+
+The APB setup phase always precedes the access phase with the same address, so we decode
+PADDR in the setup phase against the 267 word addresses and register the one-hot hit vector,
+together with whether the address is mapped, read-only or locked. The access phase then needs
+only a few gates for PSLVERR and the write enables. The read data is an AND of each image with
+its hit bit followed by a 9-level OR tree. We pair the leaves explicitly because synthesis runs
+without abc and would keep a chain of ORs as written. The decode register is loaded in every
+setup phase, during reset too, so an access phase in the first cycle after reset finds its
+setup from the last reset cycle.
+
+Status images are loaded from their inputs every cycle, so a read sees the value of the cycle
+before its access phase, and no status input reaches PRDATA without a flop. Command bits are
+set by the write and cleared in the next cycle, which gives the sequencer a one-cycle pulse.
+``i_tim_copy`` loads every active timing image from its shadow image in one cycle and
+overrides a write to the active set in that cycle.
+
+The RAS counts and records are kept by ``tmc_ras``, which has no clear input, so a clear
+acts on the images. A write to ``RAS_CLEAR`` takes the current counts as a base that is
+subtracted from then on, and hides both records. The first count change after the clear makes
+the records visible again and copies the current last record into a local first record.
 
 
 Maintenance

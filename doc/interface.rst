@@ -548,18 +548,19 @@ before it counts as unexpected.
 
 In the first cycle after reset (``rst_n`` high) the APB slave accepts and completes a transfer
 normally. The AXI readies stay low until software sets the port enable bits, and the command
-slots stay empty until a read or write arrives. ``o_dram_reset_n`` follows its register, and the
-DRAM is brought out of reset by software.
+slots stay empty until a read or write arrives. ``o_dram_reset_n`` is the AND of its register
+bit and the hold of a RESET instruction of the init program, so the DRAM is brought out of
+reset by software.
 
 
 Register access
 ---------------
 
 Software sees the block as 32-bit registers behind the APB4 slave. They hold control and
-status, the address map and QoS table, the scheduler and PHY settings, two timing sets and the
-interrupt registers, and ranges are reserved for the refresh, PRAC, RAS and init units that
-are not built yet. The tables in the next section are generated from the same description as
-the register package and the C header.
+status, the address map and QoS table, the scheduler and PHY settings, the refresh, PRAC and
+RAS settings, two timing sets, the init program with its controls, the error logs, the Alert
+counters and the interrupt registers. The tables in the next section are generated from the
+same description as the register package and the C header.
 
 Every timing field is in CK and holds at least twice its largest DDR5-7600 value for a 32 Gb
 device with PRAC timings (tRP of 36 ns is 137 CK, tRC of 52 ns is 198 CK). The set includes
@@ -568,9 +569,15 @@ tREFI and the ABO window, so a speed-bin change also changes the window.
 The active set drives the controller. It can be written only while every port is disabled,
 and software must also wait until no read or write is outstanding, because a new value
 applies at once to requests already queued. The shadow set can be written at any time and has
-no effect until it is copied into the active set. That copy is made by the power sequencer at
-the quiesce point of a speed-bin change, or of a software request to apply the shadow set, so
-it is not available until the sequencer is built.
+no effect until it is copied into the active set. The init sequencer makes that copy in one
+cycle at the quiesce point of a speed-bin change (``SEQ_CMD.speed_change``) or of a shadow
+apply (``SEQ_CMD.shadow_apply``), whatever the port enables are.
+
+Refresh, PRAC, RAA, throttling, timing-safe mode, power-down and the scrubber are off at
+reset. A typical bring-up loads the init program and its entry points, sets
+``DRAM_RESET.reset_n`` once the PHY reports ready, writes ``SEQ_CMD.cold_start``, waits for
+``SEQ_STATUS.init_done``, turns on refresh and the maintenance features it needs and finally
+sets ``CTRL.port_en``.
 
 .. include:: registers.rst
 

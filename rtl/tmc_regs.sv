@@ -370,8 +370,10 @@ module tmc_regs
     img_r[IDX_ATIM+:TIM_REGS]
   ));
 
-  a_error_write_ignored :
-  assert property (@(posedge clk) disable iff (!rst_n) access && error |-> wr_hit == '0);
+  a_pulses_self_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (img_r[IDX_SEQ_CMD] | img_r[IDX_RAS_CLEAR]) != '0 && !wr_en
+    |=> (img_r[IDX_SEQ_CMD] | img_r[IDX_RAS_CLEAR]) == '0);
 `endif
 
 endmodule

@@ -98,6 +98,7 @@ module tmc_top
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  quiet;
   logic              [   NUM_SC-1:0]                                 idle;
+  logic              [   NUM_SC-1:0]                                 settled;
   logic              [   NUM_SC-1:0]                                 mrr_valid;
   logic              [   NUM_SC-1:0][     MR_W-1:0]                  mrr_data;
   logic                                                              host_hold;
@@ -251,6 +252,7 @@ module tmc_top
     .i_obligation       (obligation),
     .i_quiet            (quiet),
     .i_idle             (idle),
+    .i_settled          (settled),
     .i_mrr_valid        (mrr_valid),
     .i_mrr_data         (mrr_data),
     .o_host_hold        (host_hold),
@@ -439,7 +441,8 @@ module tmc_top
       .o_scrub_wr_ready  (scrub_wr_ready[s]),
       .o_scrub_wr_drop   (scrub_wr_drop[s]),
       .o_wr_event_valid  (wr_event_valid[s]),
-      .o_wr_event_line   (wr_event_line[s])
+      .o_wr_event_line   (wr_event_line[s]),
+      .o_settled         (settled[s])
     );
   end
 

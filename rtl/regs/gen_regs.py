@@ -292,6 +292,8 @@ def gen_package(desc):
                 out.append(f"  localparam int IDX_{name} = {index[name]};")
                 out.append(f"  localparam logic [REG_ADDR_W-1:0] {name}_OFFSET = "
                            f"{sv_hex(addr_w, reg['offset'])};")
+                out.append(f"  localparam logic [31:0] {name}_RESET = {sv_hex(32, reg_reset(reg))};")
+                out.append(f"  localparam logic [31:0] {name}_MASK = {sv_hex(32, reg_mask(reg))};")
             else:
                 copies = [index[reg["template"].replace("{n}", str(n))]
                           for n in range(reg["count"])]
