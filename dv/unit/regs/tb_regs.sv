@@ -172,7 +172,7 @@ module tb_regs;
     logic [31:0] clear_bits;
     logic [31:0] bits;
     logic [31:0] expected;
-    logic [31:0] shadow   [NUM_TIM];
+    logic [31:0] shadow     [NUM_TIM];
     logic [ 1:0] ras_clear;
     logic        err;
     int          idx;
@@ -220,7 +220,7 @@ module tb_regs;
             fail($sformatf("read %03h gave %08h, expected %08h", paddr, prdata, expected));
           end
           if (!err) begin
-            seen_one[idx]  |= prdata;
+            seen_one[idx] |= prdata;
             seen_zero[idx] |= ~prdata;
           end
         end else if (!err) begin
@@ -388,8 +388,8 @@ module tb_regs;
     for (int i = 0; i < NUM_REGS; i++) begin
       if (REG_ACCESS[i] == "rw") begin
         apb_write(REG_OFFSET[i], 32'hFFFFFFFF, 4'hF, expect_error(REG_OFFSET[i], 1'b1));
-        read_expect(REG_OFFSET[i], REG_LOCK[i] && ports_enabled() ? read_value(i) :
-                    REG_MASK[i] & ~REG_PULSE[i]);
+        read_expect(REG_OFFSET[i], REG_LOCK[i] && ports_enabled() ? read_value(i
+                    ) : REG_MASK[i] & ~REG_PULSE[i]);
       end
     end
   endtask
@@ -584,10 +584,13 @@ module tb_regs;
     end
 
     for (int i = 0; i < NUM_REGS; i++) begin
-      if (is_status(i) && ((seen_one[i] & REG_MASK[i]) !== REG_MASK[i]
-                           || (seen_zero[i] & REG_MASK[i]) !== REG_MASK[i])) begin
-        fail($sformatf("%s bits %08h never toggled", REG_NAME[i],
-                       REG_MASK[i] & ~(seen_one[i] & seen_zero[i])));
+      if (is_status(
+          i
+        ) && ((seen_one[i] & REG_MASK[i]) !== REG_MASK[i] ||
+              (seen_zero[i] & REG_MASK[i]) !== REG_MASK[i])) begin
+        fail($sformatf(
+             "%s bits %08h never toggled", REG_NAME[i], REG_MASK[i] & ~(seen_one[i] & seen_zero[i])
+             ));
       end
     end
   endtask
@@ -611,7 +614,11 @@ module tb_regs;
 
       // the other subchannel is untouched
       read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*(1-s)], {ras_ue(1 - s), ras_ce(1 - s)});
-      if (s == 0 && {ras_ue(1), ras_ce(1)} !== {ras_status[1].ue_count, ras_status[1].ce_count}) begin
+      if (s == 0 && {ras_ue(
+          1
+        ), ras_ce(
+          1
+        )} !== {ras_status[1].ue_count, ras_status[1].ce_count}) begin
         fail("subchannel 1 counts moved with a clear of subchannel 0");
       end
 
