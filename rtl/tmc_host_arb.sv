@@ -12,6 +12,8 @@ module tmc_host_arb
   // the QoS class already travels with each request
   input  tmc_cfg_t                                     i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
+  // sequencer quiesce: no grant while high
+  input  logic                                         i_hold,
   // port read line requests
   input  logic          [NUM_PORTS-1:0]                i_rd_req_valid,
   input  tmc_line_req_t [NUM_PORTS-1:0]                i_rd_req,
@@ -87,9 +89,9 @@ module tmc_host_arb
   for (genvar s = 0; s < NUM_SC; s++) begin : g_sc
     // candidates
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cand
-      assign rd_cand[s][p] = i_rd_req_valid[p] && (i_rd_req[p].sc == 1'(s)) && i_rq_ready[s]
-          && i_rob_slot_avail[s] && i_rob_quota_ok[p][s];
-      assign wr_cand[s][p] = i_wr_req_valid[p] && (i_wr_req[p].sc == 1'(s));
+      assign rd_cand[s][p] = !i_hold && i_rd_req_valid[p] && (i_rd_req[p].sc == 1'(s))
+          && i_rq_ready[s] && i_rob_slot_avail[s] && i_rob_quota_ok[p][s];
+      assign wr_cand[s][p] = !i_hold && i_wr_req_valid[p] && (i_wr_req[p].sc == 1'(s));
     end
 
     assign rd_win[s]           = pick(rd_cand[s], rd_qos, rd_last_r[s]);
@@ -196,6 +198,11 @@ module tmc_host_arb
       o_rd_ins_valid[s] |-> i_rd_req[rd_win[s]].sc == 1'(s))
     else $error("read inserted into the wrong subchannel");
   end
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_hold |-> !(|o_rd_req_grant) && !(|o_wr_req_grant) && !(|o_rob_alloc))
+  else $error("grant while the host is held");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_port
     a_rd_grant_valid :

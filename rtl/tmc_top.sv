@@ -242,6 +242,7 @@ module tmc_top
     .clk             (clk),
     .rst_n           (rst_n),
     .i_cfg           (cfg),
+    .i_hold          (1'b0),
     .i_rd_req_valid  (rd_req_valid),
     .i_rd_req        (rd_req),
     .o_rd_req_grant  (rd_req_grant),

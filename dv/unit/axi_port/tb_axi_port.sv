@@ -173,6 +173,7 @@ module tb_axi_port;
   logic          [   NUM_SC-1:0]                arb_wr_ins_ready;
   int                                           arb_rd_last      [NUM_SC][NUM_QOS];
   int                                           arb_wr_last      [NUM_SC][NUM_QOS];
+  logic                                         arb_hold;
   bit                                           arb_active;
   longint                                       arb_rd_inserts;
   longint                                       arb_wr_inserts;
@@ -181,6 +182,7 @@ module tb_axi_port;
     .clk             (clk),
     .rst_n           (rst_n),
     .i_cfg           (cfg),
+    .i_hold          (arb_hold),
     .i_rd_req_valid  (arb_rd_valid),
     .i_rd_req        (arb_rd_req),
     .o_rd_req_grant  (arb_rd_grant),
@@ -892,6 +894,7 @@ module tb_axi_port;
 
   // random requests and queue state each cycle
   task automatic arb_drive();
+    arb_hold = $urandom_range(99) < 10;
     for (int p = 0; p < NUM_PORTS; p++) begin
       arb_rd_valid[p]           = $urandom_range(99) < valid_pct;
       arb_wr_valid[p]           = $urandom_range(99) < valid_pct;
@@ -941,9 +944,9 @@ module tb_axi_port;
     end
     for (int s = 0; s < NUM_SC; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        rd_cand[p] = arb_rd_valid[p] && arb_rd_req[p].sc == 1'(s) && arb_rq_ready[s]
-            && arb_slot_avail[s] && arb_quota_ok[p][s];
-        wr_cand[p] = arb_wr_valid[p] && arb_wr_req[p].sc == 1'(s);
+        rd_cand[p] = !arb_hold && arb_rd_valid[p] && arb_rd_req[p].sc == 1'(s)
+            && arb_rq_ready[s] && arb_slot_avail[s] && arb_quota_ok[p][s];
+        wr_cand[p] = !arb_hold && arb_wr_valid[p] && arb_wr_req[p].sc == 1'(s);
       end
       rw = arb_pick(rd_cand, rd_qos, arb_rd_last[s]);
       ww = arb_pick(wr_cand, wr_qos, arb_wr_last[s]);
