@@ -1,8 +1,8 @@
 // Insert arbitration from the four ports into the subchannel queues.
-// Each subchannel takes one read and one write insert per cycle. Among the ports that target
-// it, the highest QoS class wins and a pointer per class rotates among equal ports. A read is
-// only eligible with room in the read queue and a reorder slot within the port's quota; a write
-// is presented first and granted only if the write queue takes it in the same cycle.
+// Each subchannel takes one read and one write insert per cycle. We pick the winner one cycle
+// ahead and register only its port number, so the insert is a 4-to-1 select of the port offer
+// registers. The pick skips a port that is being presented, because its offer may change after
+// a grant, so one port inserts at most every other cycle in each direction.
 module tmc_host_arb
   import tmc_pkg::*;
 (
@@ -73,56 +73,83 @@ module tmc_host_arb
 
   port_qos_t                           rd_qos;
   port_qos_t                           wr_qos;
+  port_vec_t                           rd_shown;
+  port_vec_t                           wr_shown;
   port_vec_t  [NUM_SC-1:0]             rd_cand;
   port_vec_t  [NUM_SC-1:0]             wr_cand;
-  logic       [NUM_SC-1:0][PORT_W-1:0] rd_win;
-  logic       [NUM_SC-1:0][PORT_W-1:0] wr_win;
+  logic       [NUM_SC-1:0][PORT_W-1:0] rd_pick;
+  logic       [NUM_SC-1:0][PORT_W-1:0] wr_pick;
   logic       [NUM_SC-1:0]             wr_grant;
   class_ptr_t [NUM_SC-1:0]             rd_last_r;
   class_ptr_t [NUM_SC-1:0]             wr_last_r;
+  logic       [NUM_SC-1:0]             rd_win_valid_r;
+  logic       [NUM_SC-1:0][PORT_W-1:0] rd_win_r;
+  logic       [NUM_SC-1:0]             wr_win_valid_r;
+  logic       [NUM_SC-1:0][PORT_W-1:0] wr_win_r;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_qos
     assign rd_qos[p] = i_rd_req[p].req.qos;
     assign wr_qos[p] = i_wr_req[p].req.qos;
   end
 
+  // ports presented this cycle
+  always_comb begin
+    rd_shown = '0;
+    wr_shown = '0;
+    for (int s = 0; s < NUM_SC; s++) begin
+      if (rd_win_valid_r[s]) begin
+        rd_shown[rd_win_r[s]] = 1'b1;
+      end
+      if (wr_win_valid_r[s]) begin
+        wr_shown[wr_win_r[s]] = 1'b1;
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SC; s++) begin : g_sc
-    // candidates
+    // candidates for the next cycle
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cand
-      assign rd_cand[s][p] = !i_hold && i_rd_req_valid[p] && (i_rd_req[p].sc == 1'(s))
+      assign rd_cand[s][p] = i_rd_req_valid[p] && !rd_shown[p] && (i_rd_req[p].sc == 1'(s))
           && i_rq_ready[s] && i_rob_slot_avail[s] && i_rob_quota_ok[p][s];
-      assign wr_cand[s][p] = !i_hold && i_wr_req_valid[p] && (i_wr_req[p].sc == 1'(s));
+      assign wr_cand[s][p] = i_wr_req_valid[p] && !wr_shown[p] && (i_wr_req[p].sc == 1'(s));
     end
 
-    assign rd_win[s]           = pick(rd_cand[s], rd_qos, rd_last_r[s]);
-    assign wr_win[s]           = pick(wr_cand[s], wr_qos, wr_last_r[s]);
+    assign rd_pick[s] = pick(rd_cand[s], rd_qos, rd_last_r[s]);
+    assign wr_pick[s] = pick(wr_cand[s], wr_qos, wr_last_r[s]);
 
-    // read insert with its reorder slot
-    assign o_rd_ins_valid[s]   = |rd_cand[s];
-    assign o_rd_ins[s].req     = i_rd_req[rd_win[s]].req;
-    assign o_rd_ins[s].slot    = i_rob_slot[s];
-    assign o_rob_alloc[s]      = o_rd_ins_valid[s];
-    assign o_rob_alloc_port[s] = rd_win[s];
+    // The room and quota seen at the pick are one cycle old at the insert, so they are checked
+    // again there. A winner that fails the check is dropped and competes again.
+    assign o_rd_ins_valid[s] = rd_win_valid_r[s] && !i_hold && i_rq_ready[s]
+        && i_rob_slot_avail[s] && i_rob_quota_ok[rd_win_r[s]][s];
+    assign o_rd_ins[s].req = i_rd_req[rd_win_r[s]].req;
+    assign o_rd_ins[s].slot = i_rob_slot[s];
+    assign o_rob_alloc[s] = o_rd_ins_valid[s];
+    assign o_rob_alloc_port[s] = rd_win_r[s];
 
-    // write insert, taken only with the queue's ready
-    assign o_wr_ins_valid[s]   = |wr_cand[s];
-    assign o_wr_ins[s]         = i_wr_req[wr_win[s]].req;
-    assign o_wr_ins_data[s]    = i_wr_data[wr_win[s]];
-    assign o_wr_ins_mask[s]    = i_wr_mask[wr_win[s]];
-    assign wr_grant[s]         = o_wr_ins_valid[s] && i_wr_ins_ready[s];
+    assign o_wr_ins_valid[s] = wr_win_valid_r[s] && !i_hold;
+    assign o_wr_ins[s] = i_wr_req[wr_win_r[s]].req;
+    assign o_wr_ins_data[s] = i_wr_data[wr_win_r[s]];
+    assign o_wr_ins_mask[s] = i_wr_mask[wr_win_r[s]];
+    assign wr_grant[s] = o_wr_ins_valid[s] && i_wr_ins_ready[s];
 
-    // A refused write still moves its class pointer, so the next cycle tries another port
-    // while the refused one waits for its entry to reopen.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        rd_last_r[s] <= '0;
-        wr_last_r[s] <= '0;
+        rd_last_r[s]      <= '0;
+        wr_last_r[s]      <= '0;
+        rd_win_valid_r[s] <= 1'b0;
+        wr_win_valid_r[s] <= 1'b0;
+        rd_win_r[s]       <= '0;
+        wr_win_r[s]       <= '0;
       end else begin
-        if (o_rd_ins_valid[s]) begin
-          rd_last_r[s][rd_qos[rd_win[s]]] <= rd_win[s];
+        rd_win_valid_r[s] <= |rd_cand[s];
+        wr_win_valid_r[s] <= |wr_cand[s];
+        rd_win_r[s]       <= rd_pick[s];
+        wr_win_r[s]       <= wr_pick[s];
+        if (|rd_cand[s]) begin
+          rd_last_r[s][rd_qos[rd_pick[s]]] <= rd_pick[s];
         end
-        if (o_wr_ins_valid[s]) begin
-          wr_last_r[s][wr_qos[wr_win[s]]] <= wr_win[s];
+        if (|wr_cand[s]) begin
+          wr_last_r[s][wr_qos[wr_pick[s]]] <= wr_pick[s];
         end
       end
     end
@@ -134,71 +161,65 @@ module tmc_host_arb
     o_wr_req_grant = '0;
     for (int s = 0; s < NUM_SC; s++) begin
       if (o_rd_ins_valid[s]) begin
-        o_rd_req_grant[rd_win[s]] = 1'b1;
+        o_rd_req_grant[rd_win_r[s]] = 1'b1;
       end
       if (wr_grant[s]) begin
-        o_wr_req_grant[wr_win[s]] = 1'b1;
+        o_wr_req_grant[wr_win_r[s]] = 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  logic [NUM_SC-1:0][NUM_PORTS-1:0] rd_grant_vec;
-  logic [NUM_SC-1:0][NUM_PORTS-1:0] wr_grant_vec;
-  logic [NUM_SC-1:0]                rd_top_ok;
-  logic [NUM_SC-1:0]                wr_top_ok;
+  logic [NUM_SC-1:0] rd_top_ok;
+  logic [NUM_SC-1:0] wr_top_ok;
 
   always_comb begin
-    rd_grant_vec = '0;
-    wr_grant_vec = '0;
-    rd_top_ok    = '1;
-    wr_top_ok    = '1;
+    rd_top_ok = '1;
+    wr_top_ok = '1;
     for (int s = 0; s < NUM_SC; s++) begin
-      rd_grant_vec[s][rd_win[s]] = o_rd_ins_valid[s];
-      wr_grant_vec[s][wr_win[s]] = wr_grant[s];
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (rd_cand[s][p] && rd_qos[p] > rd_qos[rd_win[s]]) begin
+        if (rd_cand[s][p] && rd_qos[p] > rd_qos[rd_pick[s]]) begin
           rd_top_ok[s] = 1'b0;
         end
-        if (wr_cand[s][p] && wr_qos[p] > wr_qos[wr_win[s]]) begin
+        if (wr_cand[s][p] && wr_qos[p] > wr_qos[wr_pick[s]]) begin
           wr_top_ok[s] = 1'b0;
         end
       end
     end
   end
 
+  // a winner's offer is still there when it is presented
   for (genvar s = 0; s < NUM_SC; s++) begin : g_assert_sc
-    a_rd_one :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_grant_vec[s]))
-    else $error("more than one read insert into a subchannel");
-    a_wr_one :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant_vec[s]))
-    else $error("more than one write insert into a subchannel");
+    a_rd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_win_valid_r[s] |-> i_rd_req_valid[rd_win_r[s]] && i_rd_req[rd_win_r[s]].sc == 1'(s))
+    else $error("read winner lost its request before the insert");
+    a_wr_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_win_valid_r[s] |-> i_wr_req_valid[wr_win_r[s]] && i_wr_req[wr_win_r[s]].sc == 1'(s))
+    else $error("write winner lost its request before the insert");
     a_rd_winner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_ins_valid[s] |-> rd_cand[s][rd_win[s]])
-    else $error("read insert from a port that was not a candidate");
+    assert property (@(posedge clk) disable iff (!rst_n) |rd_cand[s] |-> rd_cand[s][rd_pick[s]])
+    else $error("read pick of a port that was not a candidate");
     a_wr_winner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_ins_valid[s] |-> wr_cand[s][wr_win[s]])
-    else $error("write insert from a port that was not a candidate");
-    a_rd_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_ins_valid[s] |-> i_rq_ready[s] && i_rob_slot_avail[s]
-          && i_rob_quota_ok[o_rob_alloc_port[s]][s])
-    else $error("read insert without queue room, slot or quota");
+    assert property (@(posedge clk) disable iff (!rst_n) |wr_cand[s] |-> wr_cand[s][wr_pick[s]])
+    else $error("write pick of a port that was not a candidate");
     a_rd_top :
-    assert property (@(posedge clk) disable iff (!rst_n) o_rd_ins_valid[s] |-> rd_top_ok[s])
-    else $error("read insert skipped a higher QoS class");
+    assert property (@(posedge clk) disable iff (!rst_n) |rd_cand[s] |-> rd_top_ok[s])
+    else $error("read pick skipped a higher QoS class");
     a_wr_top :
-    assert property (@(posedge clk) disable iff (!rst_n) o_wr_ins_valid[s] |-> wr_top_ok[s])
-    else $error("write insert skipped a higher QoS class");
-    a_rd_sc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_ins_valid[s] |-> i_rd_req[rd_win[s]].sc == 1'(s))
-    else $error("read inserted into the wrong subchannel");
+    assert property (@(posedge clk) disable iff (!rst_n) |wr_cand[s] |-> wr_top_ok[s])
+    else $error("write pick skipped a higher QoS class");
   end
 
+  a_one_rd_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &rd_win_valid_r |-> rd_win_r[0] != rd_win_r[1])
+  else $error("one port presented to both subchannels");
+  a_one_wr_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &wr_win_valid_r |-> wr_win_r[0] != wr_win_r[1])
+  else $error("one port presented to both subchannels");
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     i_hold |-> !(|o_rd_req_grant) && !(|o_wr_req_grant) && !(|o_rob_alloc))

@@ -19,6 +19,9 @@ module tmc_ram_1r1w #(
 
   localparam int MACRO_DEPTH = 128;
   localparam int MACRO_WIDTH = 64;
+  localparam int RF_DEPTH = 32;
+  localparam int RF_WIDTH = 46;
+  localparam int RF_COLS = (WIDTH + RF_WIDTH - 1) / RF_WIDTH;
 
   if (USE_MACROS && (DEPTH == MACRO_DEPTH) && (WIDTH % MACRO_WIDTH == 0)) begin : g_macro
     for (genvar m = 0; m < WIDTH / MACRO_WIDTH; m++) begin : g_col
@@ -32,6 +35,29 @@ module tmc_ram_1r1w #(
         .waddr_in (i_waddr),
         .wdata_in (i_wdata[m*MACRO_WIDTH+:MACRO_WIDTH]),
         .wmask_in ({MACRO_WIDTH{1'b1}})
+      );
+    end
+  end else if (USE_MACROS && (DEPTH <= RF_DEPTH)) begin : g_regfile
+    // Small tables go into 32-entry macros, with the address and the last column padded.
+    logic [RF_COLS*RF_WIDTH-1:0] wdata_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RF_COLS*RF_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wdata_pad = (RF_COLS * RF_WIDTH)'(i_wdata);
+    assign o_rdata   = rdata_pad[WIDTH-1:0];
+
+    for (genvar m = 0; m < RF_COLS; m++) begin : g_col
+      fakeregfile_32x46 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (i_re),
+        .raddr_in (5'(i_raddr)),
+        .rdata_out(rdata_pad[m*RF_WIDTH+:RF_WIDTH]),
+        .wen_in   (i_we),
+        .waddr_in (5'(i_waddr)),
+        .wdata_in (wdata_pad[m*RF_WIDTH+:RF_WIDTH]),
+        .wmask_in ({RF_WIDTH{1'b1}})
       );
     end
   end else begin : g_array

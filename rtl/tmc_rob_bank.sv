@@ -1,7 +1,8 @@
 // One reorder-buffer bank: the line RAM of a subchannel with its free slots, per-port quota
 // counts and slot owners. The write port takes a DRAM return whenever one arrives, and otherwise
-// drains the forward buffer or takes an error completion. Because returns are hinted one cycle
-// ahead, the error-completion ready can be registered.
+// drains the forward buffer or takes an error completion. Returns are hinted one cycle ahead, so
+// the forward buffer, which sits in a RAM of its own, is read one cycle before its line is
+// written, and the error-completion ready is registered.
 module tmc_rob_bank
   import tmc_pkg::*;
   import tmc_rob_pkg::*;
@@ -47,6 +48,7 @@ module tmc_rob_bank
 
   localparam int FWD_W = ROB_IDX_W + LINE_W;
   localparam int FCNT_W = $clog2(FWD_DEPTH + 1);
+  localparam int FPTR_W = $clog2(FWD_DEPTH);
 
   // slots
   logic          [ROB_DEPTH-1:0]              free_r;
@@ -68,12 +70,13 @@ module tmc_rob_bank
   logic                                       err_ready_r;
   logic                                       fwd_credit_r;
   logic                                       fwd_push;
-  logic                                       fwd_pop;
-  logic                                       fwd_full;
-  logic                                       fwd_empty;
-  logic          [    FWD_W-1:0]              fwd_head;
-  logic          [   FCNT_W-1:0]              fwd_count;
+  logic                                       fwd_read;
+  logic                                       fwd_pop_r;
+  logic          [   FPTR_W-1:0]              fwd_rd_r;
+  logic          [   FPTR_W-1:0]              fwd_wr_r;
+  logic          [   FCNT_W-1:0]              fwd_count_r;
   logic          [   FCNT_W-1:0]              fwd_count_nxt;
+  logic          [    FWD_W-1:0]              fwd_head;
   logic                                       fwd_direct;
   logic                                       err_take;
   logic                                       wr_valid;
@@ -117,16 +120,14 @@ module tmc_rob_bank
   always_comb begin
     fwd_direct = 1'b0;
     err_take   = 1'b0;
-    fwd_pop    = 1'b0;
     wr_valid   = 1'b0;
     wr_slot    = i_ret_slot;
     wr_data    = i_ret_data;
     wr_err     = i_ret_err;
     if (i_ret_valid) begin
       wr_valid = 1'b1;
-    end else if (!fwd_empty) begin
+    end else if (fwd_pop_r) begin
       wr_valid = 1'b1;
-      fwd_pop  = 1'b1;
       wr_slot  = fwd_head[FWD_W-1:LINE_W];
       wr_data  = fwd_head[LINE_W-1:0];
       wr_err   = 1'b0;
@@ -143,23 +144,24 @@ module tmc_rob_bank
       wr_data    = i_fwd_data;
       wr_err     = 1'b0;
     end
+
+    // the head is read in the cycle before a cycle with no return
     fwd_push      = i_fwd_valid && !fwd_direct;
-    fwd_count_nxt = fwd_count + FCNT_W'(fwd_push) - FCNT_W'(fwd_pop);
+    fwd_read      = !i_hint_valid && (fwd_count_r != '0);
+    fwd_count_nxt = fwd_count_r + FCNT_W'(fwd_push) - FCNT_W'(fwd_read);
   end
 
-  tmc_fifo #(
+  tmc_ram_1r1w #(
     .WIDTH(FWD_W),
     .DEPTH(FWD_DEPTH)
   ) u_fwd_buf (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .i_push (fwd_push),
-    .i_data ({i_fwd_slot, i_fwd_data}),
-    .o_full (fwd_full),
-    .i_pop  (fwd_pop),
-    .o_data (fwd_head),
-    .o_empty(fwd_empty),
-    .o_count(fwd_count)
+    .i_we   (fwd_push),
+    .i_waddr(fwd_wr_r),
+    .i_wdata({i_fwd_slot, i_fwd_data}),
+    .i_re   (fwd_read),
+    .i_raddr(fwd_rd_r),
+    .o_rdata(fwd_head)
   );
 
   // A bypassed line can be sent and released in the cycle it is written, so the release wins.
@@ -186,6 +188,10 @@ module tmc_rob_bank
       ret_due_r     <= 1'b0;
       err_ready_r   <= 1'b0;
       fwd_credit_r  <= 1'b0;
+      fwd_pop_r     <= 1'b0;
+      fwd_rd_r      <= '0;
+      fwd_wr_r      <= '0;
+      fwd_count_r   <= '0;
     end else begin
       free_r <= free_nxt;
       if (offer_take) begin
@@ -198,8 +204,16 @@ module tmc_rob_bank
         quota_ok_r[p] <= held_nxt[p] < QUOTA_W'(ROB_QUOTA);
       end
       ret_due_r    <= i_hint_valid;
-      err_ready_r  <= !i_hint_valid && (fwd_count_nxt == '0);
-      fwd_credit_r <= fwd_pop || fwd_direct;
+      err_ready_r  <= !i_hint_valid && !fwd_read && (fwd_count_nxt == '0);
+      fwd_credit_r <= fwd_pop_r || fwd_direct;
+      fwd_pop_r    <= fwd_read;
+      fwd_count_r  <= fwd_count_nxt;
+      if (fwd_push) begin
+        fwd_wr_r <= fwd_wr_r + 1'b1;
+      end
+      if (fwd_read) begin
+        fwd_rd_r <= fwd_rd_r + 1'b1;
+      end
     end
   end
 
@@ -320,7 +334,11 @@ module tmc_rob_bank
   cover property (@(posedge clk) disable iff (!rst_n) fwd_direct);
 
   c_fwd_full :
-  cover property (@(posedge clk) disable iff (!rst_n) fwd_full);
+  cover property (@(posedge clk) disable iff (!rst_n) fwd_count_r == FCNT_W'(FWD_DEPTH));
+
+  a_fwd_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_pop_r |-> !i_ret_valid)
+  else $error("buffered forward met a return at the write port");
 
   c_err_behind_return :
   cover property (@(posedge clk) disable iff (!rst_n) i_err_valid && i_ret_valid);
@@ -332,7 +350,8 @@ module tmc_rob_bank
   cover property (@(posedge clk) disable iff (!rst_n) !offer_valid_r);
 
   a_fwd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fwd_push |-> !fwd_full)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_push |-> fwd_count_r < FCNT_W'(FWD_DEPTH))
   else $error("forward buffer overflow");
 
   a_read_present :

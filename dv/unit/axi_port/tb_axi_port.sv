@@ -171,9 +171,13 @@ module tb_axi_port;
   logic          [   NUM_SC-1:0][   LINE_W-1:0] arb_wr_ins_data;
   logic          [   NUM_SC-1:0][   MASK_W-1:0] arb_wr_ins_mask;
   logic          [   NUM_SC-1:0]                arb_wr_ins_ready;
-  int                                           arb_rd_last      [NUM_SC][NUM_QOS];
-  int                                           arb_wr_last      [NUM_SC][NUM_QOS];
+  int                                           arb_rd_last      [NUM_SC] [NUM_QOS];
+  int                                           arb_wr_last      [NUM_SC] [NUM_QOS];
   logic                                         arb_hold;
+  logic          [NUM_PORTS-1:0]                arb_rd_taken;
+  logic          [NUM_PORTS-1:0]                arb_wr_taken;
+  int                                           arb_rd_next      [NUM_SC];
+  int                                           arb_wr_next      [NUM_SC];
   bit                                           arb_active;
   longint                                       arb_rd_inserts;
   longint                                       arb_wr_inserts;
@@ -892,28 +896,33 @@ module tb_axi_port;
     return -1;
   endfunction
 
-  // random requests and queue state each cycle
+  // random requests and queue state each cycle; a request stays until it is granted
   task automatic arb_drive();
     arb_hold = $urandom_range(99) < 10;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      arb_rd_valid[p]           = $urandom_range(99) < valid_pct;
-      arb_wr_valid[p]           = $urandom_range(99) < valid_pct;
-      arb_rd_req[p]             = '0;
-      arb_wr_req[p]             = '0;
-      arb_rd_req[p].sc          = 1'($urandom());
-      arb_wr_req[p].sc          = 1'($urandom());
-      arb_rd_req[p].req.port    = PORT_W'(p);
-      arb_wr_req[p].req.port    = PORT_W'(p);
-      arb_rd_req[p].req.qos     = ($urandom_range(2) == 0) ? QOS_W'($urandom()) : '0;
-      arb_wr_req[p].req.qos     = ($urandom_range(2) == 0) ? QOS_W'($urandom()) : '0;
-      arb_rd_req[p].req.line    = {$urandom(), 2'(p)};
-      arb_wr_req[p].req.line    = {$urandom(), 2'(p)};
+      if (!arb_rd_valid[p] || arb_rd_taken[p]) begin
+        arb_rd_valid[p]        = $urandom_range(99) < valid_pct;
+        arb_rd_req[p]          = '0;
+        arb_rd_req[p].sc       = 1'($urandom());
+        arb_rd_req[p].req.port = PORT_W'(p);
+        arb_rd_req[p].req.qos  = ($urandom_range(2) == 0) ? QOS_W'($urandom()) : '0;
+        arb_rd_req[p].req.line = {$urandom(), 2'(p)};
+      end
+      if (!arb_wr_valid[p] || arb_wr_taken[p]) begin
+        arb_wr_valid[p]        = $urandom_range(99) < valid_pct;
+        arb_wr_req[p]          = '0;
+        arb_wr_req[p].sc       = 1'($urandom());
+        arb_wr_req[p].req.port = PORT_W'(p);
+        arb_wr_req[p].req.qos  = ($urandom_range(2) == 0) ? QOS_W'($urandom()) : '0;
+        arb_wr_req[p].req.line = {$urandom(), 2'(p)};
+        for (int k = 0; k < LINE_W / 32; k++) begin
+          arb_wr_data[p][32*k+:32] = $urandom();
+        end
+        arb_wr_mask[p] = {$urandom(), $urandom()};
+      end
+      // lookups are redone every cycle while a request waits
       arb_rd_req[p].req.wq_hit  = 1'($urandom());
       arb_wr_req[p].req.row_hit = 1'($urandom());
-      for (int k = 0; k < LINE_W / 32; k++) begin
-        arb_wr_data[p][32*k+:32] = $urandom();
-      end
-      arb_wr_mask[p] = {$urandom(), $urandom()};
       for (int s = 0; s < NUM_SC; s++) begin
         arb_quota_ok[p][s] = $urandom_range(99) < ready_pct;
       end
@@ -926,54 +935,61 @@ module tb_axi_port;
     end
   endtask
 
-  // compare with the model at the edge, then advance its pointers
+  // Compare this cycle's inserts with the winners the model picked in the previous cycle, then
+  // pick the next ones. A port presented in this cycle is not a candidate.
   task automatic arb_check();
     logic [NUM_PORTS-1:0] rd_cand;
     logic [NUM_PORTS-1:0] wr_cand;
+    logic [NUM_PORTS-1:0] rd_shown;
+    logic [NUM_PORTS-1:0] wr_shown;
     logic [NUM_PORTS-1:0] exp_rd_grant;
     logic [NUM_PORTS-1:0] exp_wr_grant;
     int                   rd_qos       [NUM_PORTS];
     int                   wr_qos       [NUM_PORTS];
     int                   rw;
     int                   ww;
+    bit                   rd_ok;
     exp_rd_grant = '0;
     exp_wr_grant = '0;
+    rd_shown     = '0;
+    wr_shown     = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_qos[p] = int'(arb_rd_req[p].req.qos);
       wr_qos[p] = int'(arb_wr_req[p].req.qos);
     end
     for (int s = 0; s < NUM_SC; s++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        rd_cand[p] = !arb_hold && arb_rd_valid[p] && arb_rd_req[p].sc == 1'(s)
-            && arb_rq_ready[s] && arb_slot_avail[s] && arb_quota_ok[p][s];
-        wr_cand[p] = !arb_hold && arb_wr_valid[p] && arb_wr_req[p].sc == 1'(s);
-      end
-      rw = arb_pick(rd_cand, rd_qos, arb_rd_last[s]);
-      ww = arb_pick(wr_cand, wr_qos, arb_wr_last[s]);
-      if (arb_rd_ins_valid[s] !== (rw >= 0) || arb_alloc[s] !== (rw >= 0)) begin
+      rw = arb_rd_next[s];
+      ww = arb_wr_next[s];
+      if (rw >= 0) rd_shown[rw] = 1'b1;
+      if (ww >= 0) wr_shown[ww] = 1'b1;
+      rd_ok = rw >= 0 && !arb_hold && arb_rq_ready[s] && arb_slot_avail[s] && arb_quota_ok[rw][s];
+      if (arb_rd_ins_valid[s] !== rd_ok || arb_alloc[s] !== rd_ok) begin
         fail($sformatf(
-             "subchannel %0d read insert %0b, expected port %0d", s, arb_rd_ins_valid[s], rw));
+             "subchannel %0d read insert %0b, expected port %0d (%0b)",
+             s,
+             arb_rd_ins_valid[s],
+             rw,
+             rd_ok
+             ));
       end
-      if (rw >= 0) begin
+      if (rd_ok) begin
         if (arb_rd_ins[s].req !== arb_rd_req[rw].req || arb_rd_ins[s].slot !== arb_slot[s]
             || arb_alloc_port[s] !== PORT_W'(rw)) begin
           fail($sformatf("subchannel %0d read insert is not port %0d's request", s, rw));
         end
-        exp_rd_grant[rw]           = 1'b1;
-        arb_rd_last[s][rd_qos[rw]] = rw;
+        exp_rd_grant[rw] = 1'b1;
         arb_rd_inserts++;
       end
-      if (arb_wr_ins_valid[s] !== (ww >= 0)) begin
+      if (arb_wr_ins_valid[s] !== (ww >= 0 && !arb_hold)) begin
         fail($sformatf(
              "subchannel %0d write insert %0b, expected port %0d", s, arb_wr_ins_valid[s], ww));
       end
-      if (ww >= 0) begin
+      if (ww >= 0 && !arb_hold) begin
         if (arb_wr_ins[s] !== arb_wr_req[ww].req || arb_wr_ins_data[s] !== arb_wr_data[ww]
             || arb_wr_ins_mask[s] !== arb_wr_mask[ww]) begin
           fail($sformatf("subchannel %0d write insert is not port %0d's request", s, ww));
         end
-        exp_wr_grant[ww]           = arb_wr_ins_ready[s];
-        arb_wr_last[s][wr_qos[ww]] = ww;
+        exp_wr_grant[ww] = arb_wr_ins_ready[s];
         arb_wr_inserts += longint'(arb_wr_ins_ready[s]);
       end
     end
@@ -985,6 +1001,23 @@ module tb_axi_port;
            exp_rd_grant,
            exp_wr_grant
            ));
+    end
+    arb_rd_taken = exp_rd_grant;
+    arb_wr_taken = exp_wr_grant;
+
+    // next winners
+    for (int s = 0; s < NUM_SC; s++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rd_cand[p] = arb_rd_valid[p] && !rd_shown[p] && arb_rd_req[p].sc == 1'(s)
+            && arb_rq_ready[s] && arb_slot_avail[s] && arb_quota_ok[p][s];
+        wr_cand[p] = arb_wr_valid[p] && !wr_shown[p] && arb_wr_req[p].sc == 1'(s);
+      end
+      rw             = arb_pick(rd_cand, rd_qos, arb_rd_last[s]);
+      ww             = arb_pick(wr_cand, wr_qos, arb_wr_last[s]);
+      arb_rd_next[s] = rw;
+      arb_wr_next[s] = ww;
+      if (rw >= 0) arb_rd_last[s][rd_qos[rw]] = rw;
+      if (ww >= 0) arb_wr_last[s][wr_qos[ww]] = ww;
     end
     checks++;
   endtask
@@ -1211,7 +1244,12 @@ module tb_axi_port;
     arb_quota_ok            = '0;
     arb_rq_ready            = '0;
     arb_wr_ins_ready        = '0;
+    arb_hold                = 1'b0;
+    arb_rd_taken            = '0;
+    arb_wr_taken            = '0;
     for (int s = 0; s < NUM_SC; s++) begin
+      arb_rd_next[s] = -1;
+      arb_wr_next[s] = -1;
       for (int q = 0; q < NUM_QOS; q++) begin
         arb_rd_last[s][q] = 0;
         arb_wr_last[s][q] = 0;

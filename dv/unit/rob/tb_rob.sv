@@ -843,17 +843,71 @@ module tb_rob;
     .o_rdata(ram_rdata_array)
   );
 
+  // the small-table branch, checked against the array on the forward buffer's width
+  localparam int SMALL_DEPTH = 32;
+  localparam int SMALL_W = ROB_IDX_W + LINE_W;
+
+  logic               small_re;
+  logic [        4:0] small_waddr;
+  logic [        4:0] small_raddr;
+  logic [SMALL_W-1:0] small_rdata_macro;
+  logic [SMALL_W-1:0] small_rdata_array;
+
+  assign small_waddr = ram_waddr[4:0];
+  assign small_raddr = ram_raddr[4:0];
+
+  tmc_ram_1r1w #(
+    .WIDTH     (SMALL_W),
+    .DEPTH     (SMALL_DEPTH),
+    .USE_MACROS(1'b1)
+  ) u_small_macro (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(small_waddr),
+    .i_wdata({ram_waddr, ram_wdata}),
+    .i_re   (small_re),
+    .i_raddr(small_raddr),
+    .o_rdata(small_rdata_macro)
+  );
+
+  tmc_ram_1r1w #(
+    .WIDTH     (SMALL_W),
+    .DEPTH     (SMALL_DEPTH),
+    .USE_MACROS(1'b0)
+  ) u_small_array (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(small_waddr),
+    .i_wdata({ram_waddr, ram_wdata}),
+    .i_re   (small_re),
+    .i_raddr(small_raddr),
+    .o_rdata(small_rdata_array)
+  );
+
   task automatic run_ram_equiv();
-    bit                written     [ROB_DEPTH];
-    logic [LINE_W-1:0] shadow      [ROB_DEPTH];
-    bit                check_next;
-    int                checked;
-    logic [LINE_W-1:0] expect_data;
+    bit                 written_small [SMALL_DEPTH];
+    bit                 small_next;
+    logic [SMALL_W-1:0] small_expect;
+    logic [SMALL_W-1:0] small_shadow  [SMALL_DEPTH];
+    int                 small_checked;
+    bit                 written       [  ROB_DEPTH];
+    logic [ LINE_W-1:0] shadow        [  ROB_DEPTH];
+    bit                 check_next;
+    int                 checked;
+    logic [ LINE_W-1:0] expect_data;
     foreach (written[i]) written[i] = 1'b0;
-    check_next = 1'b0;
-    checked    = 0;
+    foreach (written_small[i]) written_small[i] = 1'b0;
+    check_next    = 1'b0;
+    checked       = 0;
+    small_next    = 1'b0;
+    small_checked = 0;
     for (int n = 0; n < 20000; n++) begin
       @(negedge clk);
+      if (small_next) begin
+        if (small_rdata_macro !== small_expect || small_rdata_array !== small_expect)
+          fail("small RAM macro and array disagree");
+        small_checked++;
+      end
       if (check_next) begin
         if (ram_rdata_macro !== expect_data || ram_rdata_array !== expect_data)
           fail("RAM macro and array disagree");
@@ -870,14 +924,23 @@ module tb_rob;
       if (ram_re && !written[ram_raddr]) ram_re = 1'b0;
       check_next = ram_re;
       if (ram_re) expect_data = shadow[ram_raddr];
+      small_re = chance(60) && written_small[small_raddr] &&
+        !(ram_we && small_waddr == small_raddr);
+      small_next = small_re;
+      if (small_re) small_expect = small_shadow[small_raddr];
+      if (ram_we) begin
+        written_small[small_waddr] = 1'b1;
+        small_shadow[small_waddr]  = {ram_waddr, ram_wdata};
+      end
       if (ram_we) begin
         written[ram_waddr] = 1'b1;
         shadow[ram_waddr]  = ram_wdata;
       end
     end
-    ram_we = 1'b0;
-    ram_re = 1'b0;
-    if (checked < 5000) fail("too few RAM reads compared");
+    ram_we   = 1'b0;
+    ram_re   = 1'b0;
+    small_re = 1'b0;
+    if (checked < 5000 || small_checked < 5000) fail("too few RAM reads compared");
     $display("RAM wrapper: %0d reads compared", checked);
   endtask
 
@@ -898,6 +961,7 @@ module tb_rob;
     ret_budget      = -1;
     ram_we          = 1'b0;
     ram_re          = 1'b0;
+    small_re        = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       to_push[p] = 0;
       beats[p]   = 0;
