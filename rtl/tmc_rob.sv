@@ -86,9 +86,6 @@ module tmc_rob
   logic           [NUM_PORTS-1:0]                                 start_ready;
   tmc_rob_start_t [NUM_PORTS-1:0]                                 start;
   logic           [NUM_PORTS-1:0][       ID_W-1:0]                start_id;
-  logic           [NUM_PORTS-1:0]                                 late_valid;
-  tmc_rob_start_t [NUM_PORTS-1:0]                                 late;
-  logic           [NUM_PORTS-1:0][       ID_W-1:0]                late_id;
   logic           [NUM_PORTS-1:0]                                 retire;
   logic           [NUM_PORTS-1:0][BURST_IDX_W-1:0]                retire_burst;
   logic           [NUM_PORTS-1:0]                                 free;
@@ -212,9 +209,6 @@ module tmc_rob
       .o_start_valid (start_valid[p]),
       .o_start       (start[p]),
       .o_start_id    (start_id[p]),
-      .o_late_valid  (late_valid[p]),
-      .o_late        (late[p]),
-      .o_late_id     (late_id[p]),
       .i_retire      (retire[p]),
       .i_retire_burst(retire_burst[p])
     );
@@ -228,9 +222,6 @@ module tmc_rob
       .o_start_ready (start_ready[p]),
       .i_start       (start[p]),
       .i_start_id    (start_id[p]),
-      .i_late_valid  (late_valid[p]),
-      .i_late        (late[p]),
-      .i_late_id     (late_id[p]),
       .i_fetch_valid (fetch_valid[p]),
       .i_fetch       (fetch[p]),
       .o_fetch_ok    (fetch_ok[p]),

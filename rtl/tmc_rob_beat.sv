@@ -15,9 +15,6 @@ module tmc_rob_beat
   output logic                                         o_start_ready,
   input  tmc_rob_start_t                               i_start,
   input  logic           [       ID_W-1:0]             i_start_id,
-  input  logic                                         i_late_valid,
-  input  tmc_rob_start_t                               i_late,
-  input  logic           [       ID_W-1:0]             i_late_id,
   // line fetches, data one cycle later
   input  logic                                         i_fetch_valid,
   input  tmc_rob_fetch_t                               i_fetch,
@@ -116,12 +113,12 @@ module tmc_rob_beat
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  // a hinted burst arriving at an empty queue is sent from at once
+  // a burst arriving at an empty queue is sent from at once
   always_comb begin
     if (bq_empty) begin
-      cur_valid = i_late_valid;
-      cur_id    = i_late_id;
-      cur       = i_late;
+      cur_valid = i_start_valid;
+      cur_id    = i_start_id;
+      cur       = i_start;
     end else begin
       cur_valid = 1'b1;
       cur_id    = bq_head[ID_W+START_W-1:START_W];
@@ -271,10 +268,6 @@ module tmc_rob_beat
   assert property (@(posedge clk) disable iff (!rst_n)
     in_burst_r && rvalid_r |-> (rid_r == burst_id_r) && (rburst_r == burst_idx_r))
   else $error("R burst interleaved with another");
-
-  a_late_pushed :
-  assert property (@(posedge clk) disable iff (!rst_n) i_late_valid |-> i_start_valid)
-  else $error("hinted burst not queued");
 
   a_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_start_valid |-> !bq_full)

@@ -1,7 +1,9 @@
 // Burst table and line fetch of one port. Every slot allocated for the port is appended to a
 // ring, so the lines of a burst sit at consecutive ring positions. A burst is picked once the
 // bursts of its ID before it have been picked, its first line is present or hinted, and it is
-// fully allocated or the oldest of the port. Its lines are then fetched in beat order.
+// fully allocated or the oldest of the port. The pick is registered and reads the burst record
+// from a RAM, and in the next cycle the record goes to the beat side and the walker, which
+// fetches the lines in beat order.
 module tmc_rob_fetch
   import tmc_pkg::*;
   import tmc_rob_pkg::*;
@@ -41,9 +43,6 @@ module tmc_rob_fetch
   output logic                                              o_start_valid,
   output tmc_rob_start_t                                    o_start,
   output logic           [       ID_W-1:0]                  o_start_id,
-  output logic                                              o_late_valid,
-  output tmc_rob_start_t                                    o_late,
-  output logic           [       ID_W-1:0]                  o_late_id,
   input  logic                                              i_retire,
   input  logic           [BURST_IDX_W-1:0]                  i_retire_burst
 );
@@ -65,10 +64,10 @@ module tmc_rob_fetch
   logic           [     BURSTS-1:0]                  alloc_done_nxt;
   logic           [     BURSTS-1:0]                  first_ready_r;
   logic           [     BURSTS-1:0]                  first_ready_nxt;
+  logic           [     BURSTS-1:0]                  err_r;
+  logic           [     BURSTS-1:0]                  revisit_r;
   logic           [     BURSTS-1:0][BURST_IDX_W-1:0] succ_r;
   logic           [     BURSTS-1:0][       ID_W-1:0] id_r;
-  tmc_rob_burst_t [     BURSTS-1:0]                  desc_r;
-  logic           [     BURSTS-1:0]                  err_burst;
   logic           [     BURSTS-1:0][ RING_IDX_W-1:0] base_r;
   logic           [BURST_IDX_W-1:0]                  head_r;
   logic           [BURST_IDX_W-1:0]                  head_nxt;
@@ -77,6 +76,8 @@ module tmc_rob_fetch
   logic           [      CNT_W-1:0]                  count_r;
   logic           [      CNT_W-1:0]                  count_nxt;
   logic                                              desc_ready_r;
+  tmc_rob_burst_t                                    desc_rec;
+  tmc_rob_burst_t                                    rec;
 
   // line ring
   logic           [ RING_DEPTH-1:0]                  ring_valid_r;
@@ -91,7 +92,8 @@ module tmc_rob_fetch
   logic                                              afifo_pop;
   logic                                              afifo_full;
   logic                                              afifo_empty;
-  logic           [BURST_IDX_W-1:0]                  afifo_head;
+  tmc_rob_alloc_t                                    afifo_in;
+  tmc_rob_alloc_t                                    afifo_head;
   logic           [   BLINES_W-1:0]                  alloc_cnt_r;
   logic           [   BLINES_W-1:0]                  alloc_cnt_nxt;
   logic                                              alloc_any;
@@ -121,28 +123,31 @@ module tmc_rob_fetch
   logic                                              walk_fire;
   logic                                              walk_last;
   logic                                              walk_free;
+  logic                                              walk_done;
+  logic                                              next_valid_r;
+  tmc_rob_walk_t                                     next_r;
+  tmc_rob_walk_t                                     rec_walk;
+  logic                                              rec_walks;
 
   // selection
   logic           [     BURSTS-1:0]                  ready_base;
   logic           [     BURSTS-1:0]                  elig;
   logic                                              prio_valid;
+  logic                                              pick_free;
   logic                                              hint_found;
   logic           [       SC_W-1:0]                  hint_bank;
   logic                                              hint_start;
   logic           [BURST_IDX_W-1:0]                  hint_sel;
-  logic                                              late_start_r;
-  logic           [BURST_IDX_W-1:0]                  late_sel_r;
-  tmc_rob_start_t                                    late_rec_r;
-  logic           [       ID_W-1:0]                  late_id_r;
   logic           [     BURSTS-1:0]                  elig_rot;
   logic           [BURST_IDX_W-1:0]                  sel_off;
   logic           [BURST_IDX_W-1:0]                  sel;
   logic                                              sel_valid;
-  logic                                              sel_walk;
-  logic                                              sel_bypass;
-  logic           [ RING_IDX_W-1:0]                  sel_pos;
-  logic           [ RING_IDX_W-1:0]                  sel_kmask;
   tmc_rob_loc_t                                      sel_loc;
+  logic                                              pick;
+  logic           [BURST_IDX_W-1:0]                  pick_idx;
+  logic                                              pick_r;
+  logic                                              pick_hint_r;
+  logic           [BURST_IDX_W-1:0]                  pick_sel_r;
 
   // descriptor decode
   logic                                              desc_push;
@@ -227,7 +232,9 @@ module tmc_rob_fetch
     alloc_loc.bank = i_alloc[1];
     alloc_loc.slot = i_alloc_slot[i_alloc[1]];
     afifo_push     = desc_push && (desc_lines != '0);
-    afifo_pop      = alloc_any && (alloc_cnt_r + 1'b1 == desc_r[afifo_head].lines);
+    afifo_in.burst = push_ptr_r;
+    afifo_in.lines = desc_lines;
+    afifo_pop      = alloc_any && (alloc_cnt_r + 1'b1 == afifo_head.lines);
     alloc_cnt_nxt  = alloc_cnt_r;
     if (alloc_any) begin
       alloc_cnt_nxt = afifo_pop ? '0 : alloc_cnt_r + 1'b1;
@@ -235,17 +242,17 @@ module tmc_rob_fetch
     wpos_nxt = wpos_r + RING_IDX_W'(alloc_any);
   end
 
-  assign o_alloc_burst = afifo_head;
+  assign o_alloc_burst = afifo_head.burst;
   assign o_alloc_first = alloc_cnt_r == '0;
 
   tmc_fifo #(
-    .WIDTH(BURST_IDX_W),
+    .WIDTH($bits(tmc_rob_alloc_t)),
     .DEPTH(BURSTS)
   ) u_alloc_order (
     .clk    (clk),
     .rst_n  (rst_n),
     .i_push (afifo_push),
-    .i_data (push_ptr_r),
+    .i_data (afifo_in),
     .o_full (afifo_full),
     .i_pop  (afifo_pop),
     .o_data (afifo_head),
@@ -254,6 +261,30 @@ module tmc_rob_fetch
     // verilator lint_off PINCONNECTEMPTY
     .o_count()
     // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // burst records, written at push and read at pick
+  assign desc_rec.addr     = i_desc.addr;
+  assign desc_rec.len      = i_desc.len;
+  assign desc_rec.size     = i_desc.size;
+  assign desc_rec.wrap     = desc_wrap;
+  assign desc_rec.wrap_log = desc_wrap_log;
+  assign desc_rec.resp     = i_desc.resp;
+  assign desc_rec.visits   = desc_visits;
+  assign desc_rec.revisit  = desc_revisit;
+  assign desc_rec.kmask    = desc_kmask;
+
+  tmc_ram_1r1w #(
+    .WIDTH($bits(tmc_rob_burst_t)),
+    .DEPTH(BURSTS)
+  ) u_records (
+    .clk    (clk),
+    .i_we   (desc_push),
+    .i_waddr(push_ptr_r),
+    .i_wdata(desc_rec),
+    .i_re   (pick),
+    .i_raddr(pick_idx),
+    .o_rdata(rec)
   );
 
   // walker lookup
@@ -271,15 +302,15 @@ module tmc_rob_fetch
 
     // the first visit of a revisited line keeps its slot
     walk_free      = !(walk_revisit_r && (walk_visit_r == '0));
+    walk_done      = !walk_active_r || (walk_fire && walk_last);
   end
 
   // selection
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
-      err_burst[e] = desc_r[e].resp != AXI_RESP_OKAY;
       ready_base[e] = live_r[e] && !started_r[e] && !pred_r[e] &&
         (alloc_done_r[e] || (head_r == BURST_IDX_W'(e)));
-      elig[e] = ready_base[e] && (err_burst[e] || first_ready_r[e]);
+      elig[e] = ready_base[e] && (err_r[e] || first_ready_r[e]);
     end
 
     for (int i = 0; i < BURSTS; i++) begin
@@ -292,6 +323,12 @@ module tmc_rob_fetch
       end
     end
     prio_valid = |elig;
+    sel        = sel_off + head_r;
+
+    // One burst is picked at a time, and only while the start queue has room and no picked
+    // burst still waits for the walker, so the record always finds a place.
+    pick_free  = !pick_r && !next_valid_r && i_start_ready;
+    sel_valid  = pick_free && prio_valid;
 
     // A burst whose first line is hinted starts on a bypass, but only when nothing else is
     // ready. The hint names its burst directly, which keeps the hint off the priority search.
@@ -303,45 +340,36 @@ module tmc_rob_fetch
         hint_bank  = SC_W'(b);
       end
     end
-    hint_sel = i_hint_burst[hint_bank];
-    hint_start = !prio_valid && hint_found && !walk_active_r && i_fetch_ok && i_start_ready &&
-      !late_start_r;
-
-    // a hinted burst is queued for R and handed to the walker in the next cycle
-    sel = late_start_r ? late_sel_r : sel_off + head_r;
-    sel_valid    = late_start_r ||
-      (i_start_ready && prio_valid && (!walk_active_r || (walk_fire && walk_last)));
-    sel_walk = sel_valid && (desc_r[sel].visits != '0);
-    sel_bypass = late_start_r;
-    sel_kmask = desc_r[sel].wrap ? RING_IDX_W'(desc_r[sel].kmask) : '1;
-    sel_pos = base_r[sel];
+    hint_sel     = i_hint_burst[hint_bank];
+    hint_start   = pick_free && !prio_valid && hint_found && !walk_active_r && i_fetch_ok;
     sel_loc.bank = hint_bank;
     sel_loc.slot = i_hint_slot[hint_bank];
+
+    pick         = sel_valid || hint_start;
+    pick_idx     = hint_start ? hint_sel : sel;
   end
 
-  function automatic tmc_rob_start_t start_record(logic [BURST_IDX_W-1:0] b);
-    tmc_rob_start_t r;
-    r.burst = b;
-    r.addr  = desc_r[b].addr;
-    r.len   = desc_r[b].len;
-    r.size  = desc_r[b].size;
-    r.wrap  = desc_r[b].wrap;
+  // picked record, one cycle after the pick
+  always_comb begin
+    o_start_valid = pick_r;
+    o_start.burst = pick_sel_r;
+    o_start.addr  = rec.addr;
+    o_start.len   = rec.len;
+    o_start.size  = rec.size;
+    o_start.wrap  = rec.wrap;
     for (int i = 0; i < BADDR_W; i++) begin
-      r.wrap_mask[i] = 4'(i) < desc_r[b].wrap_log;
+      o_start.wrap_mask[i] = 4'(i) < rec.wrap_log;
     end
-    r.err_burst = desc_r[b].resp != AXI_RESP_OKAY;
-    r.resp      = desc_r[b].resp;
-    return r;
-  endfunction
+    o_start.err_burst = rec.resp != AXI_RESP_OKAY;
+    o_start.resp      = rec.resp;
+    o_start_id        = id_r[pick_sel_r];
 
-  // The hinted burst's record is registered and reaches the beat side on its own port, so the
-  // priority search never feeds the R register in the same cycle.
-  assign o_start_valid = sel_valid;
-  assign o_start       = late_start_r ? late_rec_r : start_record(sel_off + head_r);
-  assign o_start_id    = late_start_r ? late_id_r : id_r[sel_off+head_r];
-  assign o_late_valid  = late_start_r;
-  assign o_late        = late_rec_r;
-  assign o_late_id     = late_id_r;
+    rec_walks         = pick_r && (rec.visits != '0);
+    rec_walk.base     = base_r[pick_sel_r];
+    rec_walk.kmask    = rec.wrap ? RING_IDX_W'(rec.kmask) : '1;
+    rec_walk.visits   = rec.visits;
+    rec_walk.revisit  = rec.revisit;
+  end
 
   // fetch record
   always_comb begin
@@ -353,7 +381,7 @@ module tmc_rob_fetch
       o_fetch.bypass = walk_bypass;
     end else begin
       o_fetch.loc    = sel_loc;
-      o_fetch.free   = !desc_r[hint_sel].revisit;
+      o_fetch.free   = !revisit_r[hint_sel];
       o_fetch.bypass = 1'b1;
     end
   end
@@ -389,7 +417,7 @@ module tmc_rob_fetch
     if (alloc_any) begin
       ring_valid_nxt[wpos_r] = 1'b1;
       if (afifo_pop) begin
-        alloc_done_nxt[afifo_head] = 1'b1;
+        alloc_done_nxt[afifo_head.burst] = 1'b1;
       end
     end
 
@@ -405,32 +433,42 @@ module tmc_rob_fetch
       end
     end
 
-    // pick
-    if (hint_start) begin
-      started_nxt[hint_sel] = 1'b1;
+    // pick, and release the same-ID successor one cycle later
+    if (pick) begin
+      started_nxt[pick_idx] = 1'b1;
     end
-    if (sel_valid) begin
-      started_nxt[sel] = 1'b1;
-      if (succ_valid_r[sel]) begin
-        pred_nxt[succ_r[sel]] = 1'b0;
-      end
+    if (pick_r && succ_valid_r[pick_sel_r]) begin
+      pred_nxt[succ_r[pick_sel_r]] = 1'b0;
     end
-    if (sel_walk) begin
-      walk_active_nxt  = 1'b1;
-      walk_base_nxt    = base_r[sel];
-      walk_kmask_nxt   = sel_kmask;
-      walk_visits_nxt  = desc_r[sel].visits;
-      walk_revisit_nxt = desc_r[sel].revisit;
-      walk_visit_nxt   = '0;
-      walk_k_nxt       = '0;
-      if (sel_bypass) begin
-        walk_visit_nxt = VISITS_W'(1);
-        walk_k_nxt     = RING_IDX_W'(1) & sel_kmask;
-        if (desc_r[sel].visits == VISITS_W'(1)) begin
-          walk_active_nxt = 1'b0;
-        end
-        if (!desc_r[sel].revisit) begin
-          ring_valid_nxt[sel_pos] = 1'b0;
+
+    // Walker start. A hinted burst has its first line on the fetch port already, so its walk
+    // begins at the second visit.
+    if (walk_done) begin
+      if (next_valid_r) begin
+        walk_active_nxt  = 1'b1;
+        walk_base_nxt    = next_r.base;
+        walk_kmask_nxt   = next_r.kmask;
+        walk_visits_nxt  = next_r.visits;
+        walk_revisit_nxt = next_r.revisit;
+        walk_visit_nxt   = '0;
+        walk_k_nxt       = '0;
+      end else if (rec_walks) begin
+        walk_active_nxt  = 1'b1;
+        walk_base_nxt    = rec_walk.base;
+        walk_kmask_nxt   = rec_walk.kmask;
+        walk_visits_nxt  = rec_walk.visits;
+        walk_revisit_nxt = rec_walk.revisit;
+        walk_visit_nxt   = '0;
+        walk_k_nxt       = '0;
+        if (pick_hint_r) begin
+          walk_visit_nxt = VISITS_W'(1);
+          walk_k_nxt     = RING_IDX_W'(1) & rec_walk.kmask;
+          if (rec_walk.visits == VISITS_W'(1)) begin
+            walk_active_nxt = 1'b0;
+          end
+          if (!rec_walk.revisit) begin
+            ring_valid_nxt[rec_walk.base] = 1'b0;
+          end
         end
       end
     end
@@ -448,8 +486,7 @@ module tmc_rob_fetch
     if (desc_push) begin
       live_nxt[push_ptr_r]        = 1'b1;
       started_nxt[push_ptr_r]     = 1'b0;
-      // a predecessor picked in this same cycle no longer holds the new burst back
-      pred_nxt[push_ptr_r]        = link_valid && !(sel_valid && (sel == link_idx));
+      pred_nxt[push_ptr_r]        = link_valid;
       succ_valid_nxt[push_ptr_r]  = 1'b0;
       id_tail_nxt[push_ptr_r]     = 1'b1;
       alloc_done_nxt[push_ptr_r]  = desc_lines == '0;
@@ -478,8 +515,10 @@ module tmc_rob_fetch
       ring_ok_r      <= 1'b0;
       alloc_cnt_r    <= '0;
       walk_active_r  <= 1'b0;
-      late_start_r   <= 1'b0;
-      late_sel_r     <= '0;
+      pick_r         <= 1'b0;
+      pick_hint_r    <= 1'b0;
+      pick_sel_r     <= '0;
+      next_valid_r   <= 1'b0;
       walk_base_r    <= '0;
       walk_k_r       <= '0;
       walk_kmask_r   <= '0;
@@ -491,20 +530,26 @@ module tmc_rob_fetch
       count_r        <= '0;
       desc_ready_r   <= 1'b0;
     end else begin
-      live_r         <= live_nxt;
-      started_r      <= started_nxt;
-      pred_r         <= pred_nxt;
-      succ_valid_r   <= succ_valid_nxt;
-      id_tail_r      <= id_tail_nxt;
-      alloc_done_r   <= alloc_done_nxt;
-      first_ready_r  <= first_ready_nxt;
-      ring_valid_r   <= ring_valid_nxt;
-      wpos_r         <= wpos_nxt;
-      ring_ok_r      <= !ring_valid_r[wpos_nxt];
-      alloc_cnt_r    <= alloc_cnt_nxt;
-      walk_active_r  <= walk_active_nxt;
-      late_start_r   <= hint_start;
-      late_sel_r     <= hint_sel;
+      live_r        <= live_nxt;
+      started_r     <= started_nxt;
+      pred_r        <= pred_nxt;
+      succ_valid_r  <= succ_valid_nxt;
+      id_tail_r     <= id_tail_nxt;
+      alloc_done_r  <= alloc_done_nxt;
+      first_ready_r <= first_ready_nxt;
+      ring_valid_r  <= ring_valid_nxt;
+      wpos_r        <= wpos_nxt;
+      ring_ok_r     <= !ring_valid_r[wpos_nxt];
+      alloc_cnt_r   <= alloc_cnt_nxt;
+      walk_active_r <= walk_active_nxt;
+      pick_r        <= pick;
+      pick_hint_r   <= hint_start;
+      pick_sel_r    <= pick_idx;
+      if (walk_done) begin
+        next_valid_r <= 1'b0;
+      end else if (rec_walks) begin
+        next_valid_r <= 1'b1;
+      end
       walk_base_r    <= walk_base_nxt;
       walk_k_r       <= walk_k_nxt;
       walk_kmask_r   <= walk_kmask_nxt;
@@ -521,29 +566,20 @@ module tmc_rob_fetch
   // table payload, qualified by the flags above
   always_ff @(posedge clk) begin
     if (desc_push) begin
-      id_r[push_ptr_r]            <= i_desc_id;
-      desc_r[push_ptr_r].addr     <= i_desc.addr;
-      desc_r[push_ptr_r].len      <= i_desc.len;
-      desc_r[push_ptr_r].size     <= i_desc.size;
-      desc_r[push_ptr_r].wrap     <= desc_wrap;
-      desc_r[push_ptr_r].wrap_log <= desc_wrap_log;
-      desc_r[push_ptr_r].resp     <= i_desc.resp;
-      desc_r[push_ptr_r].visits   <= desc_visits;
-      desc_r[push_ptr_r].revisit  <= desc_revisit;
-      desc_r[push_ptr_r].kmask    <= desc_kmask;
-      desc_r[push_ptr_r].lines    <= desc_lines;
+      id_r[push_ptr_r]      <= i_desc_id;
+      err_r[push_ptr_r]     <= desc_err;
+      revisit_r[push_ptr_r] <= desc_revisit;
     end
     if (desc_push && link_valid) begin
       succ_r[link_idx] <= push_ptr_r;
     end
-    if (hint_start) begin
-      late_rec_r <= start_record(hint_sel);
-      late_id_r  <= id_r[hint_sel];
+    if (rec_walks && !walk_done) begin
+      next_r <= rec_walk;
     end
     if (alloc_any) begin
       ring_loc_r[wpos_r] <= alloc_loc;
       if (alloc_cnt_r == '0) begin
-        base_r[afifo_head] <= wpos_r;
+        base_r[afifo_head.burst] <= wpos_r;
       end
     end
   end
@@ -592,10 +628,6 @@ module tmc_rob_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_push && !desc_err |-> (i_desc.burst inside {AXI_BURST_INCR, AXI_BURST_WRAP}))
   else $error("FIXED or reserved burst without an error response");
-
-  a_late_start_room :
-  assert property (@(posedge clk) disable iff (!rst_n) late_start_r |-> i_start_ready)
-  else $error("no start queue room for a hinted burst");
 
   a_read_or_bypass :
   assert property (@(posedge clk) disable iff (!rst_n) !(o_rd_req && walk_hint))

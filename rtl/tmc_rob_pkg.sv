@@ -39,7 +39,7 @@ package tmc_rob_pkg;
   // lines of a WRAP burst, which covers at most eight
   localparam int WRAP_K_W = 3;
 
-  // a burst as kept in the per-port table
+  // the part of a burst record read only when the burst is picked, kept in a RAM per port
   typedef struct packed {
     logic [BADDR_W-1:0]  addr;
     logic [BEATS_W-1:0]  len;
@@ -50,8 +50,21 @@ package tmc_rob_pkg;
     logic [VISITS_W-1:0] visits;
     logic                revisit;
     logic [WRAP_K_W-1:0] kmask;
-    logic [BLINES_W-1:0] lines;
   } tmc_rob_burst_t;
+
+  // a burst waiting for its lines, in allocation order
+  typedef struct packed {
+    logic [BURST_IDX_W-1:0] burst;
+    logic [BLINES_W-1:0]    lines;
+  } tmc_rob_alloc_t;
+
+  // walker setup of a picked burst
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] base;
+    logic [RING_IDX_W-1:0] kmask;
+    logic [VISITS_W-1:0]   visits;
+    logic                  revisit;
+  } tmc_rob_walk_t;
 
   // a selected burst, handed from the fetch side to the beat side
   typedef struct packed {
