@@ -25,8 +25,9 @@ lint-format:
 	    { echo "format: $$f differs from verible-verilog-format"; status=1; }; \
 	done; exit $$status
 
+# Lint needs none of the dataflow optimizations, and on the scheduler they take minutes.
 lint-verilator:
-	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -fno-dfg rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
 
 lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
@@ -65,7 +66,7 @@ pnr:
 	$(PYTHON) syn/report.py $(BUILD)/pnr $(UNIT)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw_mutants.py

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build every testbench and run every listed test; the last line is the tally.
+# Build every testbench once and run every listed test; the last line is the tally.
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,76 +9,144 @@ jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 cd "$root" || exit 2
 
-vflags=(--binary --assert --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style
+for tool in verilator timeout; do
+  command -v "$tool" > /dev/null || { echo "missing tool: $tool"; echo "0 passed, 1 failed"; exit 1; }
+done
+
+# The scheduler's pick logic keeps Verilator's DFG peephole pass busy for minutes, and that pass
+# buys the simulation little, so it is switched off.
+vflags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -fno-dfg-peephole
         --x-assign unique --x-initial unique -O2 -CFLAGS -O1)
 
+selected() { [ -z "$filter" ] || [ "$filter" = all ] || grep -q "^$1" <<< "$filter"; }
+
+# benches, the top level first because it takes longest
 declare -a benches=()
+[ -e dv/tb/files.f ] && selected top && benches+=("top:dv/tb/files.f:tb_top:dv/tests/tests.txt")
 for f in dv/unit/*/files.f; do
-  [ -e "$f" ] && benches+=("$(basename "$(dirname "$f")"):$f:tb_$(basename "$(dirname "$f")"):$(dirname "$f")/tests.txt")
+  [ -e "$f" ] || continue
+  name=$(basename "$(dirname "$f")")
+  selected "$name" && benches+=("$name:$f:tb_$name:$(dirname "$f")/tests.txt")
 done
-[ -e dv/tb/files.f ] && benches+=("top:dv/tb/files.f:tb_top:dv/tests/tests.txt")
 
 known=()
 [ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')
 is_known() { local t; for t in "${known[@]}"; do [ "$t" = "$1" ] && return 0; done; return 1; }
 
-: > "$build/results.txt"
-: > "$build/jobs.txt"
-for b in "${benches[@]}"; do
-  IFS=: read -r name flist top list <<< "$b"
-  [ -n "$filter" ] && ! grep -q "^$name" <<< "$filter" && [ "$filter" != all ] && continue
+results=$build/results.txt
+: > "$results"
+
+# A build takes one core, except the top level, which compiles with all of them.
+build_bench() {
+  local name=$1 flist=$2 top=$3 threads=1
+  [ "$name" = top ] && threads=$jobs
   echo "build $name"
-  if ! verilator "${vflags[@]}" -f "$flist" --top-module "$top" \
+  if ! verilator "${vflags[@]}" -j "$threads" -f "$flist" --top-module "$top" \
        -Mdir "$build/$name" -o sim > "$build/$name.build.log" 2>&1; then
     echo "BUILD FAILED $name (see $build/$name.build.log)"
     tail -20 "$build/$name.build.log"
-    if [ -e "$list" ]; then
-      grep -v '^\s*#' "$list" | awk -v n="$name" 'NF {print n"/"$1" BUILD"}' >> "$build/results.txt"
-    else
-      echo "$name/build BUILD" >> "$build/results.txt"
-    fi
-    continue
+    return 1
   fi
-  if [ ! -e "$list" ]; then
-    echo "$name/list MISSING" >> "$build/results.txt"
-    continue
-  fi
-  grep -v '^\s*#' "$list" | awk -v n="$name" -v d="$build/$name" 'NF {printf "%s %s", n"/"$1, d; for (i = 2; i <= NF; i++) printf " %s", $i; printf "\n"}' >> "$build/jobs.txt"
-done
+}
 
-# script checks: dv/unit/*/scripts.txt, one per line: <name> <command...>, run from the root
-for list in dv/unit/*/scripts.txt; do
-  [ -e "$list" ] || continue
-  name=$(basename "$(dirname "$list")")
-  [ -n "$filter" ] && [ "$filter" != all ] && ! grep -q "^$name" <<< "$filter" && continue
-  while read -r test cmd; do
-    [ -z "$test" ] && continue
-    case "$test" in \#*) continue ;; esac
-    if bash -c "$cmd" > "$build/$name.$test.log" 2>&1; then
-      echo "$name/$test PASS" >> "$build/results.txt"
-    else
-      echo "$name/$test FAIL" >> "$build/results.txt"
-    fi
-  done < "$list"
-done
-
-run_one() {
+run_test() {
   local id=$1 dir=$2
   shift 2
   local log="$dir/${id#*/}.log"
   timeout "${TEST_TIMEOUT:-900}" "$dir/sim" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED\|%Error' "$log"; then
-    echo "$id PASS"
+    echo "$id PASS" >> "$results"
   elif [ $rc -eq 124 ]; then
-    echo "$id TIMEOUT"
+    echo "$id TIMEOUT" >> "$results"
   else
-    echo "$id FAIL"
+    echo "$id FAIL" >> "$results"
   fi
 }
-export -f run_one
-export TEST_TIMEOUT
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" >> "$build/results.txt"
+
+run_script() {
+  local id=$1 cmd=$2
+  if bash -c "$cmd" > "$build/${id/\//.}.log" 2>&1; then
+    echo "$id PASS" >> "$results"
+  else
+    echo "$id FAIL" >> "$results"
+  fi
+}
+
+# Work queue. Each entry is a tab-separated command line, and a finished build queues its
+# tests, so unit tests run while the top level still compiles.
+declare -a queue=()
+declare -A running=()
+for b in "${benches[@]}"; do
+  queue+=("build"$'\t'"$b")
+done
+for list in dv/unit/*/scripts.txt; do
+  [ -e "$list" ] || continue
+  name=$(basename "$(dirname "$list")")
+  selected "$name" || continue
+  while read -r test cmd; do
+    [ -z "$test" ] && continue
+    case "$test" in \#*) continue ;; esac
+    queue+=("script"$'\t'"$name/$test"$'\t'"$cmd")
+  done < "$list"
+done
+
+queue_tests() {
+  local name=$1 list=$2 line test
+  if [ ! -e "$list" ]; then
+    echo "$name/list MISSING" >> "$results"
+    return
+  fi
+  while read -r line; do
+    [ -z "${line// /}" ] && continue
+    case "$line" in \#*) continue ;; esac
+    test=${line%% *}
+    [ "$test" = "$line" ] && line="$test "
+    queue+=("test"$'\t'"$name/$test"$'\t'"$build/$name"$'\t'"${line#* }")
+  done < "$list"
+}
+
+start() {
+  local kind rest
+  IFS=$'\t' read -r kind rest <<< "$1"
+  case "$kind" in
+    build)
+      IFS=: read -r name flist top list <<< "$rest"
+      build_bench "$name" "$flist" "$top"
+      ;;
+    test)
+      IFS=$'\t' read -r id dir args <<< "$rest"
+      # shellcheck disable=SC2086
+      run_test "$id" "$dir" $args
+      ;;
+    script)
+      IFS=$'\t' read -r id cmd <<< "$rest"
+      run_script "$id" "$cmd"
+      ;;
+  esac
+}
+
+while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
+  while [ ${#running[@]} -lt "$jobs" ] && [ ${#queue[@]} -gt 0 ]; do
+    start "${queue[0]}" &
+    running[$!]=${queue[0]}
+    queue=("${queue[@]:1}")
+  done
+  wait -n -p done_pid
+  rc=$?
+  item=${running[$done_pid]}
+  unset "running[$done_pid]"
+  if [ "${item%%$'\t'*}" = build ]; then
+    IFS=: read -r name flist top list <<< "${item#*$'\t'}"
+    if [ $rc -eq 0 ]; then
+      queue_tests "$name" "$list"
+    elif [ -e "$list" ]; then
+      grep -v '^\s*#' "$list" | awk -v n="$name" 'NF {print n"/"$1" BUILD"}' >> "$results"
+    else
+      echo "$name/build BUILD" >> "$results"
+    fi
+  fi
+done
 
 pass=0; fail=0; xfail=0; xpass=0
 while read -r id status; do
@@ -87,7 +155,11 @@ while read -r id status; do
     else echo "KNOWN $id $status"; xfail=$((xfail+1)); fi
   elif [ "$status" = PASS ]; then echo "PASS  $id"; pass=$((pass+1))
   else echo "FAIL  $id $status"; fail=$((fail+1)); fi
-done < <(sort "$build/results.txt")
+done < <(sort "$results")
+if [ ${#benches[@]} -eq 0 ]; then
+  echo "no testbench selected"
+  fail=$((fail+1))
+fi
 echo "known issues: $xfail failing as listed in dv/known_issues.txt, $xpass listed but passing"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
