@@ -25,9 +25,9 @@ lint-format:
 	    { echo "format: $$f differs from verible-verilog-format"; status=1; }; \
 	done; exit $$status
 
-# Lint needs none of the dataflow optimizations, and on the scheduler they take minutes.
+# The DFG peephole pass takes minutes on the scheduler and adds nothing to lint.
 lint-verilator:
-	verilator --lint-only -Wall -fno-dfg rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -fno-dfg-peephole rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
 
 lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
