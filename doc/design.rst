@@ -109,10 +109,20 @@ Arbitration
 
 Per subchannel, ``tmc_host_arb`` inserts at most one read and one write per cycle. The highest
 QoS class among the candidates wins, and within a class a pointer per class rotates among the
-ports. A read is a candidate only with ``i_rq_ready``, a free reorder slot and the port's
-quota, and it then raises ``o_rob_alloc`` and carries the offered slot. A write is presented
-first and granted only if ``i_wr_ins_ready`` accepts it. A refused write still moves its class
-pointer, so another port is tried in the next cycle.
+ports. We make the pick one cycle ahead and register only the winning port, so in the insert
+cycle the arbiter is a 4-to-1 select of the port offer registers and the scheduler's insert
+stage has the whole cycle. The lookups in the offer register are therefore still against the
+previous cycle's tables when the line is inserted.
+
+A read is a candidate only with ``i_rq_ready``, a free reorder slot and the port's quota. These
+are checked again in the insert cycle, and a winner that no longer has them is dropped and
+competes again. A read insert raises ``o_rob_alloc`` and carries the offered slot. A write is
+presented and granted only if ``i_wr_ins_ready`` accepts it. A port whose request is being
+presented is not a candidate for the next cycle, because a grant replaces its offer, so each
+port inserts at most every other cycle in each direction. That matches its AXI rate of one
+256-bit beat per cycle, which is half a line. A picked write that is refused still moved its
+class pointer, so another port is tried next. While ``i_hold`` is high nothing is inserted or
+granted and the requests wait at their ports.
 
 
 Queues and scheduler
@@ -364,6 +374,16 @@ deadlock on itself. Each bank's read port is shared round-robin by the ports, an
 for a read only while its two-line buffer has room, so R backpressure on one port never holds
 a bank read.
 
+The burst table keeps only what the pick needs in flops: the state bits, the ID for the
+same-ID link, the ring position of the first line and the successor link. Address, length,
+size, WRAP shape, response and visit count sit in a 32-entry RAM per port
+(``tmc_ram_1r1w``, one fakeregfile_32x46 in layout), written at AR accept. The pick is
+registered and reads the record in the same cycle, so the record reaches the beat side and
+the line walker one cycle after the pick. One burst is picked at a time, and the next pick
+waits until the walker has taken the previous one, so a port sends single-beat bursts at one
+per two cycles at best. The successor of a picked burst is released in the cycle after the
+pick.
+
 ================================================================ ========
 Limit                                                            Value
 ================================================================ ========
@@ -381,10 +401,13 @@ Returns and beats
 ~~~~~~~~~~~~~~~~~
 
 The write port of a bank takes a DRAM return whenever one arrives, otherwise the oldest
-forwarded line, otherwise an error completion. A forwarded line that finds the buffer empty in
-a cycle with no return is written at once, and ``o_fwd_credit`` pulses in the cycle after every
-forwarded line is written. ``o_err_ready`` is registered and high only in a cycle with no
-hinted return and an empty forward buffer.
+forwarded line, otherwise an error completion. A forwarded line that finds the write port free
+in a cycle with no return is written at once, and ``o_fwd_credit`` pulses in the cycle after
+every forwarded line is written. The forward buffer is a four-entry RAM of its own
+(``tmc_ram_1r1w``, twelve fakeregfile_32x46 in layout). Because every return is hinted one
+cycle ahead, we read the buffer's head in a cycle whose next cycle has no return, and write
+it into the bank in that next cycle. ``o_err_ready`` is registered and high only in a cycle
+with no return, no buffered forward being written and an empty forward buffer.
 
 The decoder's hint, one cycle ahead of a return, lets the port decide early whether the line
 is the next one it needs. If it is, the returning line is written into the bank and loaded into
