@@ -151,9 +151,11 @@ module tmc_axi_port_rd
     end
   end
 
-  // map and lookups, redone every cycle while the offer waits
+  // Map and lookups, redone every cycle while the offer waits. The read grant comes from the
+  // arbiter's registers, so the held or new line is chosen before its single lookup.
   tmc_axi_port_stage #(
-    .PORT(PORT)
+    .PORT     (PORT),
+    .LATE_TAKE(1'b0)
   ) u_stage (
     .clk         (clk),
     .i_amap      (i_cfg.amap),
