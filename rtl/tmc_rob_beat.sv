@@ -200,9 +200,7 @@ module tmc_rob_beat
 
   // datapath
   always_ff @(posedge clk) begin
-    if (i_fetch_valid) begin
-      infl_r <= i_fetch;
-    end
+    infl_r <= i_fetch;
     if (lf_push) begin
       lf_data_r[lf_wr_r] <= in_data;
       lf_err_r[lf_wr_r]  <= in_err;

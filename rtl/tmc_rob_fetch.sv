@@ -218,7 +218,8 @@ module tmc_rob_fetch
     link_valid = 1'b0;
     link_idx   = '0;
     for (int e = 0; e < BURSTS; e++) begin
-      id_match[e] = live_r[e] && !started_r[e] && id_tail_r[e] && (id_r[e] == i_desc_id);
+      id_match[e] = live_r[e] && !started_r[e] && !(pick_r && (pick_sel_r == BURST_IDX_W'(e)))
+          && id_tail_r[e] && (id_r[e] == i_desc_id);
       if (id_match[e]) begin
         link_valid = 1'b1;
         link_idx   = BURST_IDX_W'(e);
@@ -332,21 +333,19 @@ module tmc_rob_fetch
 
     // A burst whose first line is hinted starts on a bypass, but only when nothing else is
     // ready. The hint names its burst directly, which keeps the hint off the priority search.
+    // With first-line hints from both banks in one cycle, bank 0 is tried.
+    hint_bank  = SC_W'(!(i_hint_valid[0] && i_hint_first[0]));
+    hint_sel   = i_hint_burst[hint_bank];
     hint_found = 1'b0;
-    hint_bank  = '0;
-    for (int b = NUM_SC - 1; b >= 0; b--) begin
-      if (i_hint_valid[b] && i_hint_first[b] && ready_base[i_hint_burst[b]]) begin
-        hint_found = 1'b1;
-        hint_bank  = SC_W'(b);
-      end
+    if (i_hint_valid[hint_bank] && i_hint_first[hint_bank] && ready_base[hint_sel]) begin
+      hint_found = 1'b1;
     end
-    hint_sel     = i_hint_burst[hint_bank];
     hint_start   = pick_free && !prio_valid && hint_found && !walk_active_r && i_fetch_ok;
     sel_loc.bank = hint_bank;
     sel_loc.slot = i_hint_slot[hint_bank];
 
     pick         = sel_valid || hint_start;
-    pick_idx     = hint_start ? hint_sel : sel;
+    pick_idx     = prio_valid ? sel : hint_sel;
   end
 
   // picked record, one cycle after the pick
@@ -371,11 +370,12 @@ module tmc_rob_fetch
     rec_walk.revisit  = rec.revisit;
   end
 
-  // fetch record
+  // Fetch record. A hinted start needs an idle walker, so the registered walker state picks
+  // the source and the late fire signals only qualify it.
   always_comb begin
     o_fetch_valid = walk_fire || hint_start;
     o_fetch       = '0;
-    if (walk_fire) begin
+    if (walk_active_r) begin
       o_fetch.loc    = walk_loc;
       o_fetch.free   = walk_free;
       o_fetch.bypass = walk_bypass;
@@ -433,12 +433,13 @@ module tmc_rob_fetch
       end
     end
 
-    // pick, and release the same-ID successor one cycle later
-    if (pick) begin
-      started_nxt[pick_idx] = 1'b1;
-    end
-    if (pick_r && succ_valid_r[pick_sel_r]) begin
-      pred_nxt[succ_r[pick_sel_r]] = 1'b0;
+    // A pick is marked and releases its same-ID successor one cycle later, which is safe
+    // because no other pick is made in that cycle.
+    if (pick_r) begin
+      started_nxt[pick_sel_r] = 1'b1;
+      if (succ_valid_r[pick_sel_r]) begin
+        pred_nxt[succ_r[pick_sel_r]] = 1'b0;
+      end
     end
 
     // Walker start. A hinted burst has its first line on the fetch port already, so its walk
