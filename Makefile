@@ -52,10 +52,14 @@ formal:
 	cd dv/formal && for f in *.sby; do sby -f -d $(BUILD)/formal/$${f%.sby} $$f || exit 1; done
 
 # Full-size synthesis and timing; pnr takes one unit at a time (UNIT=tmc_wbuf ...)
+SYN_OUT       = asap7/$(TOP)/$(TOP)
+
 synth:
 	mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(TOP) FLOW_VARIANT=$(TOP) synth
+	cd $(BUILD)/synth && PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=results/$(SYN_OUT) \
+	  REPORTS_DIR=reports/$(SYN_OUT) openroad -no_init -exit $(ROOT)/syn/timing.tcl
 	$(PYTHON) syn/report.py $(BUILD)/synth $(TOP)
 
 pnr:
@@ -63,6 +67,9 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT)
+	cd $(BUILD)/pnr && STAGE=6_final PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  RESULTS_DIR=results/asap7/$(UNIT)/$(UNIT) REPORTS_DIR=reports/asap7/$(UNIT)/$(UNIT) \
+	  openroad -no_init -exit $(ROOT)/syn/timing.tcl
 	$(PYTHON) syn/report.py $(BUILD)/pnr $(UNIT)
 
 mutants:

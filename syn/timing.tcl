@@ -4,11 +4,14 @@ foreach lib [concat [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
                     [glob $lib_dir/fakeregfile_*.lib]] {
   read_liberty $lib
 }
-read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+set stage [expr {[info exists ::env(STAGE)] ? $::env(STAGE) : "1_synth"}]
+read_db $::env(RESULTS_DIR)/$stage.odb
+read_sdc $::env(RESULTS_DIR)/$stage.sdc
 
-# Before placement the reset net is one unbuffered net, so paths from it are not timed here.
-set_false_path -from [get_ports rst_n]
+# Before placement the reset net is one unbuffered net, so paths from it are not timed there.
+if {$stage == "1_synth"} {
+  set_false_path -from [get_ports rst_n]
+}
 
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end \
   > $::env(REPORTS_DIR)/timing_end.txt
