@@ -39,12 +39,15 @@ module tmc_rob_beat
 
   localparam int LPTR_W = (LINE_DEPTH > 1) ? $clog2(LINE_DEPTH) : 1;
   localparam int START_W = $bits(tmc_rob_start_t);
+  localparam int START_DEPTH = 4;
+  localparam int SCNT_W = $clog2(START_DEPTH + 1);
 
   // start queue
   logic                                          bq_push;
   logic                                          bq_pop;
   logic                                          cur_valid;
   logic                                          bq_full;
+  logic           [      SCNT_W-1:0]             bq_count;
   logic                                          bq_empty;
   logic           [ID_W+START_W-1:0]             bq_head;
   tmc_rob_start_t                                cur;
@@ -95,9 +98,10 @@ module tmc_rob_beat
   logic                                          rlast_r;
   logic           [ BURST_IDX_W-1:0]             rburst_r;
 
+  // Picks reach the queue one cycle after they are made, so ready means room for two.
   tmc_fifo #(
     .WIDTH(ID_W + START_W),
-    .DEPTH(2)
+    .DEPTH(START_DEPTH)
   ) u_start_queue (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -107,10 +111,7 @@ module tmc_rob_beat
     .i_pop  (bq_pop),
     .o_data (bq_head),
     .o_empty(bq_empty),
-    // the fill level is not needed here
-    // verilator lint_off PINCONNECTEMPTY
-    .o_count()
-    // verilator lint_on PINCONNECTEMPTY
+    .o_count(bq_count)
   );
 
   // a burst arriving at an empty queue is sent from at once
@@ -126,7 +127,7 @@ module tmc_rob_beat
     end
   end
 
-  assign o_start_ready = !bq_full;
+  assign o_start_ready = 32'(bq_count) + 2 <= START_DEPTH;
 
   // incoming line and buffer head
   always_comb begin

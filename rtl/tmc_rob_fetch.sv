@@ -124,8 +124,10 @@ module tmc_rob_fetch
   logic                                              walk_last;
   logic                                              walk_free;
   logic                                              walk_done;
-  logic                                              next_valid_r;
-  tmc_rob_walk_t                                     next_r;
+  logic           [            1:0]                  next_count_r;
+  tmc_rob_walk_t  [            1:0]                  next_r;
+  logic                                              next_take;
+  logic                                              next_put;
   tmc_rob_walk_t                                     rec_walk;
   logic                                              rec_walks;
 
@@ -310,6 +312,7 @@ module tmc_rob_fetch
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
       ready_base[e] = live_r[e] && !started_r[e] && !pred_r[e] &&
+        !(pick_r && (pick_sel_r == BURST_IDX_W'(e))) &&
         (alloc_done_r[e] || (head_r == BURST_IDX_W'(e)));
       elig[e] = ready_base[e] && (err_r[e] || first_ready_r[e]);
     end
@@ -326,9 +329,9 @@ module tmc_rob_fetch
     prio_valid = |elig;
     sel        = sel_off + head_r;
 
-    // One burst is picked at a time, and only while the start queue has room and no picked
-    // burst still waits for the walker, so the record always finds a place.
-    pick_free  = !pick_r && !next_valid_r && i_start_ready;
+    // A pick is made only while its record and the one in flight both find a place in the
+    // walker queue and in the start queue.
+    pick_free  = i_start_ready && (32'(next_count_r) + 32'(pick_r) <= 1);
     sel_valid  = pick_free && prio_valid;
 
     // A burst whose first line is hinted starts on a bypass, but only when nothing else is
@@ -340,12 +343,13 @@ module tmc_rob_fetch
     if (i_hint_valid[hint_bank] && i_hint_first[hint_bank] && ready_base[hint_sel]) begin
       hint_found = 1'b1;
     end
-    hint_start   = pick_free && !prio_valid && hint_found && !walk_active_r && i_fetch_ok;
+    hint_start   = pick_free && !pick_r && (next_count_r == '0) && !prio_valid && hint_found &&
+      !walk_active_r && i_fetch_ok;
     sel_loc.bank = hint_bank;
     sel_loc.slot = i_hint_slot[hint_bank];
 
-    pick         = sel_valid || hint_start;
-    pick_idx     = prio_valid ? sel : hint_sel;
+    pick = sel_valid || hint_start;
+    pick_idx = prio_valid ? sel : hint_sel;
   end
 
   // picked record, one cycle after the pick
@@ -444,13 +448,15 @@ module tmc_rob_fetch
 
     // Walker start. A hinted burst has its first line on the fetch port already, so its walk
     // begins at the second visit.
+    next_take = walk_done && (next_count_r != '0);
+    next_put  = rec_walks && !(walk_done && (next_count_r == '0));
     if (walk_done) begin
-      if (next_valid_r) begin
+      if (next_count_r != '0) begin
         walk_active_nxt  = 1'b1;
-        walk_base_nxt    = next_r.base;
-        walk_kmask_nxt   = next_r.kmask;
-        walk_visits_nxt  = next_r.visits;
-        walk_revisit_nxt = next_r.revisit;
+        walk_base_nxt    = next_r[0].base;
+        walk_kmask_nxt   = next_r[0].kmask;
+        walk_visits_nxt  = next_r[0].visits;
+        walk_revisit_nxt = next_r[0].revisit;
         walk_visit_nxt   = '0;
         walk_k_nxt       = '0;
       end else if (rec_walks) begin
@@ -519,7 +525,7 @@ module tmc_rob_fetch
       pick_r         <= 1'b0;
       pick_hint_r    <= 1'b0;
       pick_sel_r     <= '0;
-      next_valid_r   <= 1'b0;
+      next_count_r   <= '0;
       walk_base_r    <= '0;
       walk_k_r       <= '0;
       walk_kmask_r   <= '0;
@@ -531,26 +537,22 @@ module tmc_rob_fetch
       count_r        <= '0;
       desc_ready_r   <= 1'b0;
     end else begin
-      live_r        <= live_nxt;
-      started_r     <= started_nxt;
-      pred_r        <= pred_nxt;
-      succ_valid_r  <= succ_valid_nxt;
-      id_tail_r     <= id_tail_nxt;
-      alloc_done_r  <= alloc_done_nxt;
-      first_ready_r <= first_ready_nxt;
-      ring_valid_r  <= ring_valid_nxt;
-      wpos_r        <= wpos_nxt;
-      ring_ok_r     <= !ring_valid_r[wpos_nxt];
-      alloc_cnt_r   <= alloc_cnt_nxt;
-      walk_active_r <= walk_active_nxt;
-      pick_r        <= pick;
-      pick_hint_r   <= hint_start;
-      pick_sel_r    <= pick_idx;
-      if (walk_done) begin
-        next_valid_r <= 1'b0;
-      end else if (rec_walks) begin
-        next_valid_r <= 1'b1;
-      end
+      live_r         <= live_nxt;
+      started_r      <= started_nxt;
+      pred_r         <= pred_nxt;
+      succ_valid_r   <= succ_valid_nxt;
+      id_tail_r      <= id_tail_nxt;
+      alloc_done_r   <= alloc_done_nxt;
+      first_ready_r  <= first_ready_nxt;
+      ring_valid_r   <= ring_valid_nxt;
+      wpos_r         <= wpos_nxt;
+      ring_ok_r      <= !ring_valid_r[wpos_nxt];
+      alloc_cnt_r    <= alloc_cnt_nxt;
+      walk_active_r  <= walk_active_nxt;
+      pick_r         <= pick;
+      pick_hint_r    <= hint_start;
+      pick_sel_r     <= pick_idx;
+      next_count_r   <= next_count_r + 2'(next_put) - 2'(next_take);
       walk_base_r    <= walk_base_nxt;
       walk_k_r       <= walk_k_nxt;
       walk_kmask_r   <= walk_kmask_nxt;
@@ -574,8 +576,12 @@ module tmc_rob_fetch
     if (desc_push && link_valid) begin
       succ_r[link_idx] <= push_ptr_r;
     end
-    if (rec_walks && !walk_done) begin
-      next_r <= rec_walk;
+    // walker queue, head in entry 0
+    if (next_take) begin
+      next_r[0] <= next_r[1];
+    end
+    if (next_put) begin
+      next_r[1'(next_count_r-2'(next_take))] <= rec_walk;
     end
     if (alloc_any) begin
       ring_loc_r[wpos_r] <= alloc_loc;
