@@ -77,10 +77,12 @@ The offer register holds the mapped line together with its lookups against the r
 state of both subchannels: the pending write entry that holds the line (``wq_hit``,
 ``wq_idx``) and whether the target bank has the line's row open (``row_hit``). While a request
 waits we redo the lookups every cycle, so the arbiter always sees them against the previous
-cycle's tables. The grant arrives late in the cycle, so we look up the held line (with its
-stored map) and the next line in parallel and let the grant pick one. With no backpressure a
-line is offered two cycles after its AR handshake. Moving the lookups here keeps the insert
-stage short enough for 2.08 ns.
+cycle's tables. A write grant arrives late in the cycle, because it waits for the write
+queue's ready, so the write side looks up the held line (with its stored map) and the next
+line in parallel and lets the grant pick one. A read grant comes from the arbiter's registers
+early in the cycle, so the read side chooses between the held and the next line first and
+looks up only that one. With no backpressure a line is offered two cycles after its AR
+handshake. Moving the lookups here keeps the insert stage short enough for 2.08 ns.
 
 Address map
 ~~~~~~~~~~~
@@ -379,10 +381,11 @@ same-ID link, the ring position of the first line and the successor link. Addres
 size, WRAP shape, response and visit count sit in a 32-entry RAM per port
 (``tmc_ram_1r1w``, one fakeregfile_32x46 in layout), written at AR accept. The pick is
 registered and reads the record in the same cycle, so the record reaches the beat side and
-the line walker one cycle after the pick. One burst is picked at a time, and the next pick
-waits until the walker has taken the previous one, so a port sends single-beat bursts at one
-per two cycles at best. The successor of a picked burst is released in the cycle after the
-pick.
+the line walker one cycle after the pick. A burst can be picked every cycle. The walker takes
+records through a two-entry queue, and the beat side keeps a four-entry start queue that
+signals ready while two entries are free, because a pick and the record in flight may both
+arrive. A picked burst is marked, and its same-ID successor released, in the cycle after the
+pick, and the pick of that cycle skips it.
 
 ================================================================ ========
 Limit                                                            Value
