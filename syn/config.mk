@@ -11,6 +11,9 @@ export SDC_FILE            = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
+# Keep only unit-sized modules. With the default, each of the timing engine's 600 small timers
+# got its own ABC run, which took two hours of the whole-design synthesis.
+export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
 export ADDER_MAP_FILE      :=
 
 # register-file macros of the reorder buffer (line banks, forward buffers, burst records)
