@@ -11,11 +11,16 @@ export SDC_FILE            = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
+# Keep only unit-sized modules. With the default, each of the timing engine's 600 small timers
+# got its own ABC run, which took two hours of the whole-design synthesis.
+export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
 export ADDER_MAP_FILE      :=
 
-# register-file macros of the reorder buffer
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# register-file macros of the reorder buffer (line banks, forward buffers, burst records)
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
 
