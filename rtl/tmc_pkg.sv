@@ -356,14 +356,14 @@ package tmc_pkg;
 
   // PRAC manager and refresh engine status of one subchannel
   typedef struct packed {
-    logic [31:0]                     alert_count;
-    logic                            alert_event;
-    logic                            throttled;
-    logic                            throttle_on;
-    logic [MAX_RANKS-1:0]            obligation;
-    logic                            raa_rfm;
-    logic                            refsb_fallback;
-    logic [MAX_RANKS-1:0][4:0]       ref_debt;
+    logic [31:0]               alert_count;
+    logic                      alert_event;
+    logic                      throttled;
+    logic                      throttle_on;
+    logic [MAX_RANKS-1:0]      obligation;
+    logic                      raa_rfm;
+    logic                      refsb_fallback;
+    logic [MAX_RANKS-1:0][4:0] ref_debt;
   } tmc_maint_status_t;
 
   // RAS logger and patrol scrubber settings
@@ -377,13 +377,13 @@ package tmc_pkg;
 
   // one error record
   typedef struct packed {
-    logic                   valid;
-    tmc_ecc_status_e        kind;
-    logic                   scrub;
-    tmc_daddr_t             addr;
-    logic [2:0]             codeword;
-    logic [2*SYM_W-1:0]     syndrome;
-    logic [3:0]             device;
+    logic               valid;
+    tmc_ecc_status_e    kind;
+    logic               scrub;
+    tmc_daddr_t         addr;
+    logic [2:0]         codeword;
+    logic [2*SYM_W-1:0] syndrome;
+    logic [3:0]         device;
   } tmc_err_rec_t;
 
   // RAS status of one subchannel
@@ -398,12 +398,12 @@ package tmc_pkg;
 
   // init program instruction, two registers in the table
   typedef enum logic [2:0] {
-    SEQ_END       = 3'd0,
-    SEQ_MRW       = 3'd1,
-    SEQ_MRR       = 3'd2,
-    SEQ_MPC       = 3'd3,
-    SEQ_WAIT      = 3'd4,
-    SEQ_RESET     = 3'd5
+    SEQ_END   = 3'd0,
+    SEQ_MRW   = 3'd1,
+    SEQ_MRR   = 3'd2,
+    SEQ_MPC   = 3'd3,
+    SEQ_WAIT  = 3'd4,
+    SEQ_RESET = 3'd5
   } tmc_seq_op_e;
 
   typedef struct packed {
@@ -432,12 +432,12 @@ package tmc_pkg;
 
   // init and power sequencer status
   typedef struct packed {
-    logic                                 busy;
-    logic                                 init_done;
-    logic                                 done_event;
+    logic                                  busy;
+    logic                                  init_done;
+    logic                                  done_event;
     logic [NUM_SC-1:0][MAX_RANKS-1:0][1:0] pwr;
     logic [NUM_SC-1:0][MR_W-1:0]           mrr_data;
-    logic                                 mrr_valid;
+    logic                                  mrr_valid;
   } tmc_seq_status_t;
 
   function automatic logic is_two_ck(tmc_cmd_e cmd);

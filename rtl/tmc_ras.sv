@@ -26,6 +26,7 @@ module tmc_ras
   input  logic            [NUM_SC-1:0][       1:0][LINE_ADDR_W-1:0] i_wr_event_line,
   // sequencer quiesce
   input  logic                                                      i_hold,
+  input  logic            [NUM_SC-1:0]                              i_fenced,
   output tmc_ras_status_t [NUM_SC-1:0]                              o_status
 );
 
@@ -46,6 +47,7 @@ module tmc_ras
     .i_cfg           (i_cfg),
     .i_ras_cfg       (i_ras_cfg),
     .i_hold          (i_hold),
+    .i_fenced        (i_fenced),
     .o_rd_valid      (o_scrub_rd_valid),
     .o_rd            (o_scrub_rd),
     .i_rd_ready      (i_scrub_rd_ready),

@@ -16,6 +16,7 @@ module tmc_ras_scrub
   input  tmc_ras_cfg_t                                              i_ras_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                                      i_hold,
+  input  logic            [NUM_SC-1:0]                              i_fenced,
   // scrub read
   output logic            [NUM_SC-1:0]                              o_rd_valid,
   output tmc_req_t                                                  o_rd,
@@ -92,12 +93,13 @@ module tmc_ras_scrub
   end
 
   // handshakes
-  assign rd_offer = state_r == SCRUB_READ && wait_r == '0 && !i_hold && i_ras_cfg.scrub_en;
-  assign rd_take  = rd_offer && i_rd_ready[sc_r];
+  assign rd_offer = state_r == SCRUB_READ && wait_r == '0 && !i_hold && i_ras_cfg.scrub_en &&
+    !i_fenced[sc_r];
+  assign rd_take = rd_offer && i_rd_ready[sc_r];
   assign returned = state_r == SCRUB_RETURN && i_ret_valid[sc_r];
   assign wr_offer = state_r == SCRUB_WRITE && !dirty_r && !event_hit && !i_hold;
-  assign wr_take  = wr_offer && i_wr_ready[sc_r];
-  assign wr_lost  = state_r == SCRUB_WRITE && (dirty_r || event_hit);
+  assign wr_take = wr_offer && i_wr_ready[sc_r];
+  assign wr_lost = state_r == SCRUB_WRITE && (dirty_r || event_hit);
 
   always_comb begin
     state_nxt = state_r;
@@ -114,14 +116,22 @@ module tmc_ras_scrub
         else if (in_range) state_nxt = SCRUB_READ;
         else line_nxt = skip_line;
       end
+      // A fenced subchannel discards its queued scrub read and takes no new one, so its lines
+      // are passed over.
       SCRUB_READ: begin
-        if (!i_ras_cfg.scrub_en) state_nxt = SCRUB_OFF;
-        else if (rd_take) state_nxt = SCRUB_RETURN;
+        if (!i_ras_cfg.scrub_en) begin
+          state_nxt = SCRUB_OFF;
+        end else if (i_fenced[sc_r]) begin
+          state_nxt = SCRUB_MAP;
+          line_nxt  = next_line;
+        end else if (rd_take) begin
+          state_nxt = SCRUB_RETURN;
+        end
       end
       SCRUB_RETURN: begin
-        if (returned && i_ret_status[sc_r] == ECC_CE) begin
+        if (returned && i_ret_status[sc_r] == ECC_CE && !i_fenced[sc_r]) begin
           state_nxt = SCRUB_WRITE;
-        end else if (returned) begin
+        end else if (returned || i_fenced[sc_r]) begin
           state_nxt = i_ras_cfg.scrub_en ? SCRUB_MAP : SCRUB_OFF;
           line_nxt  = next_line;
         end
@@ -190,7 +200,7 @@ module tmc_ras_scrub
 
   a_return_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-    i_ret_valid[sc_r] |-> state_r == SCRUB_RETURN)
+    i_ret_valid[sc_r] && !i_fenced[sc_r] |-> state_r == SCRUB_RETURN)
   else $error("scrub return with no scrub read outstanding");
 
   a_return_known :

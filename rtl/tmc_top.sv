@@ -84,6 +84,7 @@ module tmc_top
   tmc_seq_cfg_t                                                      seq_cfg;
   tmc_seq_instr_t    [SEQ_DEPTH-1:0]                                 seq_prog;
   tmc_sc_status_t    [   NUM_SC-1:0]                                 sc_status;
+  logic              [   NUM_SC-1:0]                                 sc_fenced;
   logic              [   NUM_SC-1:0]                                 temp_high_sync;
   logic              [   NUM_SC-1:0]                                 phy_ready_sync;
   logic              [   NUM_SC-1:0]                                 dram_reset_n;
@@ -235,6 +236,10 @@ module tmc_top
   // a RESET instruction of the init program holds the pin low whatever the register says
   assign o_dram_reset_n = dram_reset_n & dram_reset_n_hold;
 
+  for (genvar s = 0; s < NUM_SC; s++) begin : g_fenced
+    assign sc_fenced[s] = sc_status[s].fenced;
+  end
+
   tmc_init_seq u_init_seq (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -284,6 +289,7 @@ module tmc_top
     .i_wr_event_valid  (wr_event_valid),
     .i_wr_event_line   (wr_event_line),
     .i_hold            (host_hold),
+    .i_fenced          (sc_fenced),
     .o_status          (ras_status)
   );
 

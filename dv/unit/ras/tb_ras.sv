@@ -52,6 +52,7 @@ module tb_ras;
   logic            [     NUM_SC-1:0][       1:0]                  event_valid;
   logic            [     NUM_SC-1:0][       1:0][LINE_ADDR_W-1:0] event_line;
   logic                                                           hold;
+  logic            [     NUM_SC-1:0]                              sc_fenced;
   tmc_ras_status_t [     NUM_SC-1:0]                              status;
 
   // environment knobs
@@ -123,6 +124,7 @@ module tb_ras;
     .i_wr_event_valid  (event_valid),
     .i_wr_event_line   (event_line),
     .i_hold            (hold),
+    .i_fenced          (sc_fenced),
     .o_status          (status)
   );
 
@@ -542,6 +544,7 @@ module tb_ras;
     ret_data    = '0;
     event_valid = '0;
     event_line  = '0;
+    sc_fenced   = '0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -688,6 +691,56 @@ module tb_ras;
     end
   endtask
 
+  // A fence on a subchannel whose scrub read is outstanding: the read never returns, and the
+  // walk must carry on over the other subchannel without offering the fenced one a read.
+  task automatic test_fence(int cycles);
+    int   sc_reads    [NUM_SC];
+    int   fence_sc;
+    int   after_fence;
+    int   pending_due;
+    logic pending;
+    logic fence_on;
+    sc_reads         = '{0, 0};
+    after_fence      = 0;
+    pending          = 1'b0;
+    pending_due      = 0;
+    fence_on         = 1'b0;
+    fence_sc         = -1;
+    ras_cfg.scrub_en = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      rd_ready  = '1;
+      wr_ready  = '1;
+      ret_valid = '0;
+      for (int s = 0; s < NUM_SC; s++) begin
+        if (rd_valid[s] && sc_fenced[s]) fail("scrub read offered to a fenced subchannel");
+      end
+      if (pending && n >= pending_due) begin
+        ret_valid[fence_sc]  = 1'b1;
+        ret_status[fence_sc] = ECC_OK;
+        pending              = 1'b0;
+      end
+      if (rd_valid != '0) begin
+        int s;
+        s = rd_valid[1] ? 1 : 0;
+        sc_reads[s]++;
+        if (fence_on) after_fence++;
+        // fence the subchannel of the third read while it is outstanding
+        if (!fence_on && sc_reads[0] + sc_reads[1] == 3) begin
+          fence_on     = 1'b1;
+          sc_fenced[s] = 1'b1;
+        end else begin
+          pending     = 1'b1;
+          pending_due = n + 10;
+          fence_sc    = s;
+        end
+      end
+    end
+    if (!fence_on) fail("no scrub read reached the fence point");
+    if (after_fence < 3) fail("the walk stopped at the fenced subchannel");
+    $display("fence test: %0d reads after the fence", after_fence);
+  endtask
+
   initial begin
     int seed;
     int cycles;
@@ -772,6 +825,7 @@ module tb_ras;
       end
       "reset":    test_reset(cycles);
       "toggle":   test_toggle(cycles);
+      "fence":    test_fence(cycles);
       default:    fail({"unknown test ", test_name});
     endcase
 
