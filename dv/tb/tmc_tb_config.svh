@@ -28,11 +28,22 @@ class tmc_tb_config;
   longint             capacity_lines;
   int                 map_bits;
 
+  // maintenance units as programmed
+  bit                 maintenance;
+  tmc_ref_cfg_t       ref_cfg;
+  tmc_prac_cfg_t      prac_cfg;
+  tmc_ras_cfg_t       ras_cfg;
+  tmc_seq_cfg_t       seq_cfg;
+  tmc_seq_instr_t     cold_program [$];
+  tmc_timing_t        shadow_tim;
+
   // device and PHY model settings
   int                 alert_threshold;
   int                 alert_latency;
-  int                 rfm_count;
-  int                 act_limit;
+  int                 random_alert;
+  int                 clk_ack_delay;
+  int                 refresh_slack;
+  bit                 temp_high    [NUM_SC];
 
   function new();
     timing_name = "reset";
@@ -55,8 +66,59 @@ class tmc_tb_config;
     hash            = 1;
     alert_threshold = 0;
     alert_latency   = 4;
-    rfm_count       = 1;
-    act_limit       = 3;
+    random_alert    = 0;
+    clk_ack_delay   = 24;
+    refresh_slack   = 64;
+    foreach (temp_high[sc]) temp_high[sc] = 0;
+    maintenance            = 1;
+    ref_cfg                = '0;
+    ref_cfg.enable         = 1;
+    ref_cfg.postpone_max   = 4;
+    ref_cfg.pullin_max     = 2;
+    prac_cfg               = '0;
+    prac_cfg.rfm_count     = 1;
+    prac_cfg.act_limit     = 3;
+    prac_cfg.ts_ref_every  = 1;
+    ras_cfg                = '0;
+    seq_cfg                = '0;
+    seq_cfg.pd_idle        = 16'd256;
+    default_program();
+  endfunction
+
+  // A short cold start: mode registers, ZQ calibration start and latch, end. The waits cover
+  // tZQCAL (1 us) and tZQLAT at the controller clock.
+  function void default_program();
+    cold_program.delete();
+    cold_program.push_back(instruction(SEQ_MRW, 8'd0, 8'h08));
+    cold_program.push_back(instruction(SEQ_MRW, 8'd2, 8'h00));
+    cold_program.push_back(instruction(SEQ_MRW, 8'd8, 8'h08));
+    cold_program.push_back(instruction(SEQ_MPC, 8'd0, 8'h05));
+    cold_program.push_back(instruction(SEQ_WAIT, 8'd0, 8'd0, 480));
+    cold_program.push_back(instruction(SEQ_MPC, 8'd0, 8'h04));
+    cold_program.push_back(instruction(SEQ_WAIT, 8'd0, 8'd0, 16));
+    cold_program.push_back(instruction(SEQ_END, 8'd0, 8'd0));
+  endfunction
+
+  static function tmc_seq_instr_t instruction(tmc_seq_op_e op, bit [7:0] mra, bit [7:0] mrd,
+                                              int wait_cycles = 0, bit [NUM_SC-1:0] sc_mask = '1,
+                                              bit [MAX_RANKS-1:0] rank_mask = '1);
+    tmc_seq_instr_t result;
+    result.op          = op;
+    result.sc_mask     = sc_mask;
+    result.rank_mask   = rank_mask;
+    result.mra         = mra;
+    result.mrd         = mrd;
+    result.wait_cycles = 20'(wait_cycles);
+    return result;
+  endfunction
+
+  // RFMab per Alert: 1, 2 or 4, other values behave as 4
+  function int rfm_needed();
+    return prac_cfg.rfm_count inside {3'd1, 3'd2, 3'd4} ? int'(prac_cfg.rfm_count) : 4;
+  endfunction
+
+  function bit is_7600();
+    return tim.cl > 40;
   endfunction
 
   // DDR5-3200 with PRAC timings, the register reset values
@@ -93,6 +155,9 @@ class tmc_tb_config;
     tim.t_refi        = 6240;
     tim.t_abo         = 288;
     tim.t_alert_quiet = 96;
+    tim.t_rdpden      = 35;
+    tim.t_wrpden      = 81;
+    shadow_tim        = tim;
   endfunction
 
   function bit set_field(string key, longint value);
@@ -128,6 +193,8 @@ class tmc_tb_config;
       "t_refi":          tim.t_refi = REFI_W'(value);
       "t_abo":           tim.t_abo = TIM_W'(value);
       "t_alert_quiet":   tim.t_alert_quiet = TIM_W'(value);
+      "t_rdpden":        tim.t_rdpden = TIM_W'(value);
+      "t_wrpden":        tim.t_wrpden = TIM_W'(value);
       "dev_x8":          dev_x8 = value != 0;
       "ranks":           ranks = int'(value);
       "banks":           banks = int'(value);
@@ -145,8 +212,18 @@ class tmc_tb_config;
       "hash":            hash = value != 0;
       "alert_threshold": alert_threshold = int'(value);
       "alert_latency":   alert_latency = int'(value);
-      "rfm_count":       rfm_count = int'(value);
-      "act_limit":       act_limit = int'(value);
+      "random_alert":    random_alert = int'(value);
+      "clk_ack_delay":   clk_ack_delay = int'(value);
+      "refresh_slack":   refresh_slack = int'(value);
+      "maintenance":     maintenance = value != 0;
+      "rfm_count":       prac_cfg.rfm_count = 3'(value);
+      "act_limit":       prac_cfg.act_limit = 2'(value);
+      "prac_en":         prac_cfg.prac_en = value != 0;
+      "same_bank":       ref_cfg.same_bank = value != 0;
+      "refresh":         ref_cfg.enable = value != 0;
+      "postpone_max":    ref_cfg.postpone_max = 4'(value);
+      "pullin_max":      ref_cfg.pullin_max = 4'(value);
+      "temp_high":       foreach (temp_high[sc]) temp_high[sc] = value != 0;
       default:           return 0;
     endcase
     return 1;
@@ -158,6 +235,8 @@ class tmc_tb_config;
     string  line;
     string  key;
     longint value;
+    tim.t_rdpden = 0;
+    tim.t_wrpden = 0;
     fd = $fopen(path, "r");
     if (fd == 0) return $sformatf("cannot open timing set %s", path);
     while ($fgets(
@@ -171,6 +250,9 @@ class tmc_tb_config;
       end
     end
     $fclose(fd);
+    if (tim.t_rdpden == 0) tim.t_rdpden = tim.cl + 9;
+    if (tim.t_wrpden == 0) tim.t_wrpden = tim.cwl + 9 + tim.t_wr;
+    shadow_tim  = tim;
     timing_name = path;
     return "";
   endfunction
@@ -195,8 +277,18 @@ class tmc_tb_config;
       "hash",
       "alert_threshold",
       "alert_latency",
+      "random_alert",
+      "clk_ack_delay",
+      "refresh_slack",
+      "maintenance",
       "rfm_count",
       "act_limit",
+      "prac_en",
+      "same_bank",
+      "refresh",
+      "postpone_max",
+      "pullin_max",
+      "temp_high",
       "cl",
       "cwl",
       "t_rcd",

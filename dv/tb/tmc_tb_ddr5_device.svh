@@ -48,12 +48,28 @@ class tmc_tb_ddr5_device;
   power_e             power;
   bit           [7:0] mode_register[       256];
 
-  // PRAC
+  // PRAC and RAA
   int unsigned        row_count    [     BANKS][int];
+  int                 rows_over;
   bit                 alert;
+  int                 raa          [     BANKS];
+  int                 raa_worst;
   longint             activates;
   longint             refreshes;
   longint             rfms;
+
+  // refresh debt, counted in REFab units against the tREFI ticks
+  bit                 refresh_on;
+  real                next_tick;
+  real                tick_queue   [         $];
+  longint             ticks;
+  longint             ticks_early;
+  longint             ticks_late;
+  longint             refreshed;
+  bit                 round_done   [         4];
+  bit                 hot;
+  int                 worst_debt;
+  int                 lowest_debt;
 
   function new(int sc, int rank, tmc_tb_config cfg);
     this.sc   = sc;
@@ -94,6 +110,11 @@ class tmc_tb_ddr5_device;
     last_srx   = LONG_AGO;
     quiet_load = LONG_AGO;
     power      = POWER_ACTIVE;
+    foreach (raa[b]) raa[b] = 0;
+    raa_worst  = 0;
+    refresh_on = 0;
+    hot        = 0;
+    restart_debt(0);
   endfunction
 
   function void need(longint t, longint earliest, string name);
@@ -185,6 +206,17 @@ class tmc_tb_ddr5_device;
         if (act_history.size() > 4) void'(act_history.pop_front());
         activates++;
         count_row(b, int'(cmd.row));
+        if (rows_over > 0) alert = 1;
+        if (cfg.prac_cfg.raa_en) begin
+          raa[b]++;
+          if (raa[b] > raa_worst) raa_worst = raa[b];
+          rule(raa[b] <= int'(cfg.prac_cfg.raa_mmt), $sformatf(
+               "ACT RAA count of bank %0d is %0d, above the maximum threshold %0d",
+               b,
+               raa[b],
+               cfg.prac_cfg.raa_mmt
+               ));
+        end
       end
       CMD_RD, CMD_RDA: begin
         rule(open[b], $sformatf("%s to closed bank %0d", name, b));
@@ -235,7 +267,12 @@ class tmc_tb_ddr5_device;
         if (kind == CMD_RFMAB) begin
           mitigate();
           rfms++;
-        end else refreshes++;
+          raa_lower(-1, int'(cfg.prac_cfg.raa_rfm_dec));
+        end else begin
+          refreshes++;
+          refresh_counted(t);
+          raa_lower(-1, int'(cfg.prac_cfg.raa_ref_dec));
+        end
       end
       CMD_REFSB: begin
         for (int group = 0; group < GROUPS; group++) begin
@@ -248,6 +285,13 @@ class tmc_tb_ddr5_device;
         refsb_end[cmd.ba] = t + cfg.tim.t_rfcsb;
         last_refsb        = t;
         refreshes++;
+        raa_lower(int'(cmd.ba), int'(cfg.prac_cfg.raa_ref_dec));
+        rule(!round_done[cmd.ba], $sformatf("REFsb of bank %0d twice in one round", cmd.ba));
+        round_done[cmd.ba] = 1;
+        if (round_complete()) begin
+          foreach (round_done[i]) round_done[i] = 0;
+          refresh_counted(t);
+        end
       end
       CMD_MRW: begin
         need(t, last_mrw + cfg.tim.t_mrd, "MRW tMRD");
@@ -263,6 +307,8 @@ class tmc_tb_ddr5_device;
       CMD_MPC: ;
       CMD_PDE: begin
         need(t, quiet_load + cfg.tim.t_alert_quiet, "PDE alert quiet time");
+        need(t, last_rd + cfg.tim.t_rdpden, "PDE tRDPDEN");
+        need(t, last_wr + cfg.tim.t_wrpden, "PDE tWRPDEN");
         power    = POWER_DOWN;
         last_pde = t;
       end
@@ -280,6 +326,7 @@ class tmc_tb_ddr5_device;
         need(t, last_pde + cfg.tim.t_cpded, "SRX tCPDED");
         power    = POWER_ACTIVE;
         last_srx = t;
+        restart_debt(t);
       end
       default: rule(0, $sformatf("command code %0d", kind));
     endcase
@@ -294,10 +341,11 @@ class tmc_tb_ddr5_device;
   function void count_row(int b, int row);
     if (!row_count[b].exists(row)) row_count[b][row] = 0;
     row_count[b][row]++;
-    if (cfg.alert_threshold > 0 && row_count[b][row] >= cfg.alert_threshold) alert = 1;
+    if (cfg.alert_threshold > 0 && row_count[b][row] == cfg.alert_threshold) rows_over++;
   endfunction
 
-  // every RFMab resets the highest counter of each bank
+  // Every RFMab resets the highest counter of each bank and releases Alert. A row still at
+  // the threshold raises Alert again at the rank's next ACT, so each episode is a new edge.
   function void mitigate();
     alert = 0;
     for (int b = 0; b < BANKS; b++) begin
@@ -308,10 +356,96 @@ class tmc_tb_ddr5_device;
         top     = row_count[b][row];
         top_row = row;
       end
-      if (top_row >= 0) row_count[b][top_row] = 0;
-      foreach (row_count[b][row])
-      if (cfg.alert_threshold > 0 && row_count[b][row] >= cfg.alert_threshold) alert = 1;
+      if (top_row < 0) continue;
+      if (cfg.alert_threshold > 0 && top >= cfg.alert_threshold) rows_over--;
+      row_count[b][top_row] = 0;
     end
+  endfunction
+
+  // rolling activation counts, bank -1 for every bank
+  function void raa_lower(int bank_index, int amount);
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_index >= 0 && b % 4 != bank_index) continue;
+      raa[b] = raa[b] > amount ? raa[b] - amount : 0;
+    end
+  endfunction
+
+  function bit round_complete();
+    for (int i = 0; i < (cfg.banks == 32 ? 4 : 2); i++) if (!round_done[i]) return 0;
+    return 1;
+  endfunction
+
+  // refresh debt
+  function void restart_debt(longint t);
+    tick_queue.delete();
+    next_tick   = real'(t) + refresh_period();
+    ticks       = 0;
+    ticks_early = 0;
+    ticks_late  = 0;
+    refreshed   = 0;
+    worst_debt  = 0;
+    lowest_debt = 0;
+    foreach (round_done[i]) round_done[i] = 0;
+  endfunction
+
+  function real refresh_period();
+    return hot ? cfg.tim.t_refi / 2.0 : real'(cfg.tim.t_refi);
+  endfunction
+
+  function void start_refresh(longint t);
+    restart_debt(t);
+    refresh_on = 1;
+  endfunction
+
+  // The design's tick may differ from ours by the slack, and by up to one period when the
+  // temperature flag changes, so the limits are checked against late and early tick counts.
+  function void advance_refresh(longint now, bit temp_high);
+    int slack = cfg.refresh_slack;
+    if (!refresh_on || power == POWER_SELF_REFRESH) return;
+    if (temp_high != hot) begin
+      real remaining = next_tick - now;
+      hot = temp_high;
+      ticks_early++;
+      tick_queue.push_back(now + (remaining > refresh_period() ? remaining : refresh_period()));
+      next_tick = now + 2 * refresh_period();
+    end
+    while (next_tick - slack <= now) begin
+      ticks_early++;
+      tick_queue.push_back(next_tick);
+      next_tick += refresh_period();
+    end
+    while (tick_queue.size() > 0 && tick_queue[0] + slack <= now) begin
+      void'(tick_queue.pop_front());
+      ticks_late++;
+      if (ticks_late - refreshed > cfg.ref_cfg.postpone_max)
+        violations.push_back($sformatf(
+                             "refresh debt %0d above the postponement limit %0d at CK %0d",
+                             ticks_late - refreshed,
+                             cfg.ref_cfg.postpone_max,
+                             now
+                             ));
+    end
+    ticks = ticks_late;
+    foreach (tick_queue[i]) if (tick_queue[i] <= now) ticks++;
+    if (ticks - refreshed > worst_debt) worst_debt = int'(ticks - refreshed);
+  endfunction
+
+  function void refresh_counted(longint t);
+    if (!refresh_on) return;
+    refreshed++;
+    if (ticks - refreshed < lowest_debt) lowest_debt = int'(ticks - refreshed);
+    if (ticks_early - refreshed < -int'(cfg.ref_cfg.pullin_max))
+      violations.push_back($sformatf(
+                           "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
+                           t,
+                           refreshed - ticks_early,
+                           cfg.ref_cfg.pullin_max
+                           ));
+  endfunction
+
+  // a rank at its postponement limit, as every tick count sees it
+  function bit refresh_urgent();
+    return refresh_on && ticks_late - refreshed >= cfg.ref_cfg.postpone_max;
   endfunction
 
   // CK at which a window that would open at s really opens for this rank

@@ -20,6 +20,7 @@ class tmc_tb_env;
   longint           stall_limit;
   longint           last_progress;
   longint           port_disabled_at[NUM_PORTS];
+  bit               clk_acked       [   NUM_SC];
 
   function new();
     cfg        = new();
@@ -117,10 +118,19 @@ class tmc_tb_env;
       masters[p].put(drive);
     end
     foreach (phys[sc]) phys[sc].drive(cycle + 1, next_reset, drive);
-    drive.phy_ready       = '1;
-    drive.phy_clk_chg_ack = '0;
-    drive.temp_high       = '0;
+    drive.phy_ready = '1;
+    timing_switch();
     ->tick;
+  endfunction
+
+  // The checkers take the new timing set in the cycle the PHY acknowledges the clock change.
+  function void timing_switch();
+    bit acked = 0;
+    foreach (phys[sc]) if (phys[sc].clk_ack && !clk_acked[sc]) acked = 1;
+    foreach (phys[sc]) clk_acked[sc] = phys[sc].clk_ack;
+    if (!acked) return;
+    tmc_tb_log::info("clock change acknowledged, checkers take the shadow timing set");
+    cfg.tim = cfg.shadow_tim;
   endfunction
 
   function void dump_pending();

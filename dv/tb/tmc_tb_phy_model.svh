@@ -21,12 +21,21 @@ class tmc_tb_phy_model;
 
   typedef struct {
     bit     open;
+    longint reference;
     longint start;
     longint deadline;
     int     acts;
     int     rfm_left;
     bit     first_done;
   } obligation_t;
+
+  // one command of the init program as a rank must see it
+  typedef struct {
+    tmc_cmd_e kind;
+    bit [7:0] mra;
+    bit [7:0] mrd;
+    longint   gap;
+  } init_step_t;
 
   int                sc;
   tmc_tb_config      cfg;
@@ -55,6 +64,28 @@ class tmc_tb_phy_model;
   bit                alert_pipe             [        $];
   longint            pending_reference      [        $];
   obligation_t       obligation             [MAX_RANKS];
+  bit                random_alert_on;
+  longint            random_alert_until;
+
+  // init program, power and clock change
+  bit                init_armed;
+  init_step_t        init_steps             [MAX_RANKS][$];
+  longint            init_last              [MAX_RANKS];
+  longint            init_free_at           [MAX_RANKS];
+  longint            init_tail              [MAX_RANKS];
+  bit                clk_req;
+  longint            clk_req_cycle;
+  longint            clk_ack_at;
+  bit                clk_ack;
+  bit                dram_reset_low;
+
+  // ABO and refresh figures
+  longint            alerts_seen;
+  longint            obligations_met;
+  int                worst_acts;
+  longint            worst_first_rfm;
+  longint            worst_from_reference;
+  longint            last_maintenance_cycle;
 
   // statistics
   longint            bus_starts             [        $];
@@ -62,6 +93,7 @@ class tmc_tb_phy_model;
   longint            row_hits;
   longint            row_misses;
   longint            last_command_cycle;
+  longint            last_traffic_cycle;
 
   function new(int sc, tmc_tb_config cfg, tmc_tb_ecc ecc, tmc_tb_scoreboard scoreboard,
                tmc_tb_coverage coverage);
@@ -73,6 +105,7 @@ class tmc_tb_phy_model;
     for (int r = 0; r < MAX_RANKS; r++) devices[r] = new(sc, r, cfg);
     delay_read_index = -1;
     delay_cycles     = 0;
+    clear_figures();
     reset_state();
   endfunction
 
@@ -88,9 +121,100 @@ class tmc_tb_phy_model;
     for (int r = 0; r < MAX_RANKS; r++) begin
       obligation[r].open = 0;
       devices[r].reset_state();
+      init_steps[r].delete();
+      init_last[r]    = LONG_AGO;
+      init_free_at[r] = cfg.maintenance ? NEVER : LONG_AGO;
+      init_tail[r]    = 0;
     end
-    reads_issued = 0;
+    init_armed             = cfg.maintenance;
+    random_alert_on        = 0;
+    random_alert_until     = 0;
+    clk_req                = 0;
+    clk_ack                = 0;
+    clk_ack_at             = NEVER;
+    dram_reset_low         = 1;
+    reads_issued           = 0;
+    last_maintenance_cycle = LONG_AGO;
   endfunction
+
+  function void clear_figures();
+    alerts_seen          = 0;
+    obligations_met      = 0;
+    worst_acts           = 0;
+    worst_first_rfm      = 0;
+    worst_from_reference = 0;
+  endfunction
+
+  // Every rank must first see exactly the commands of the init program, in order and with its
+  // waits, and nothing else until the waits after its last one have passed.
+  function void expect_program(tmc_seq_instr_t steps[$], int entry);
+    longint waited[MAX_RANKS];
+    foreach (waited[r]) begin
+      waited[r] = 0;
+      init_steps[r].delete();
+      init_last[r] = LONG_AGO;
+    end
+    for (int i = entry; i < steps.size() && steps[i].op != SEQ_END; i++) begin
+      tmc_seq_instr_t step = steps[i];
+      if (step.op == SEQ_WAIT) begin
+        foreach (waited[r]) waited[r] += step.wait_cycles;
+        continue;
+      end
+      if (!(step.op inside {SEQ_MRW, SEQ_MRR, SEQ_MPC}) || !step.sc_mask[sc]) continue;
+      for (int r = 0; r < cfg.ranks; r++) begin
+        init_step_t item;
+        if (!step.rank_mask[r]) continue;
+        item.kind = step.op == SEQ_MRW ? CMD_MRW : step.op == SEQ_MRR ? CMD_MRR : CMD_MPC;
+        item.mra  = step.op == SEQ_MPC ? 8'h0 : step.mra;
+        item.mrd  = step.op == SEQ_MRR ? 8'h0 : step.mrd;
+        item.gap  = waited[r];
+        init_steps[r].push_back(item);
+        waited[r] = 0;
+      end
+    end
+    foreach (init_tail[r]) begin
+      init_tail[r]    = waited[r];
+      init_free_at[r] = init_steps[r].size() == 0 ? LONG_AGO : NEVER;
+    end
+    init_armed = 1;
+  endfunction
+
+  function bit init_done(int rank);
+    return init_steps[rank].size() == 0 && init_free_at[rank] != NEVER;
+  endfunction
+
+  // A wait may be counted from the cycle after the command, so one cycle is given.
+  function void init_check(tmc_phy_cmd_t cmd, longint t, longint cycle);
+    int         r = int'(cmd.rank);
+    init_step_t step;
+    if (!init_armed) return;
+    if (init_steps[r].size() == 0) begin
+      if (cycle < init_free_at[r])
+        fail($sformatf("%s before the init program of rank %0d ended", show(cmd, t), r));
+      return;
+    end
+    step = init_steps[r][0];
+    if (cmd.cmd != step.kind || cmd.mra != step.mra || cmd.mrd != step.mrd)
+      fail($sformatf(
+           "%s during the init program of rank %0d, expected %s mra %02h mrd %02h",
+           show(cmd, t),
+           r,
+           step.kind.name(),
+           step.mra,
+           step.mrd
+           ));
+    if (init_last[r] != LONG_AGO && cycle < init_last[r] + step.gap - 1)
+      fail($sformatf(
+           "%s only %0d cycles after the previous program command, wait %0d",
+           show(cmd, t),
+           cycle - init_last[r],
+           step.gap
+           ));
+    void'(init_steps[r].pop_front());
+    init_last[r] = cycle;
+    if (init_steps[r].size() == 0) init_free_at[r] = cycle + init_tail[r] - 1;
+  endfunction
+
 
   function void fail(string message);
     tmc_tb_log::fail($sformatf("subchannel %0d: %s", sc, message));
@@ -99,14 +223,16 @@ class tmc_tb_phy_model;
   function string show(tmc_phy_cmd_t cmd, longint t);
     tmc_cmd_e kind = cmd.cmd;
     return $sformatf(
-      "%s CK %0d rank %0d bg %0d ba %0d row %0h col %0h",
+      "%s CK %0d rank %0d bg %0d ba %0d row %0h col %0h mra %02h mrd %02h",
       kind.name(),
       t,
       cmd.rank,
       cmd.bg,
       cmd.ba,
       cmd.row,
-      cmd.col
+      cmd.col,
+      cmd.mra,
+      cmd.mrd
     );
   endfunction
 
@@ -133,10 +259,21 @@ class tmc_tb_phy_model;
       return;
     end
     if (in_reset) return;
+    dram_reset_low = !o.dram_reset_n[sc];
 
     // ABO windows open at the reference cycle
     while (pending_reference.size() > 0 && pending_reference[0] <= cycle)
     open_obligations(pending_reference.pop_front());
+
+    // refresh ticks
+    for (int r = 0; r < cfg.ranks; r++) begin
+      devices[r].violations.delete();
+      devices[r].advance_refresh(8 * cycle, cfg.temp_high[sc]);
+      if (devices[r].violations.size() > 0)
+        fail($sformatf("rank %0d: %s", r, devices[r].violations[0]));
+    end
+
+    clock_change(o.phy_clk_chg_req[sc], cycle);
 
     // slots, CA bus
     if (ca_spill == 8 * cycle) occupied[8*cycle] = 1;
@@ -180,6 +317,14 @@ class tmc_tb_phy_model;
     tmc_cmd_e          kind = cmd.cmd;
     dram_key_t         key;
     device.violations.delete();
+    if (dram_reset_low) fail($sformatf("%s while DRAM reset is asserted", show(cmd, t)));
+    if (clk_req) fail($sformatf("%s during the clock change", show(cmd, t)));
+    init_check(cmd, t, cycle);
+    if (kind == CMD_ACT && device.refresh_urgent())
+      fail($sformatf("%s to a rank at its refresh postponement limit", show(cmd, t)));
+    if (!is_column(kind) && !(kind inside {CMD_ACT, CMD_PREPB})) last_maintenance_cycle = cycle;
+    if (kind == CMD_SRE && obligation[cmd.rank].open)
+      fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
     if (is_column(kind)) key = device.key_of(cmd);
     burst = device.command(cmd, t, row_hit);
     if (kind inside {CMD_RD, CMD_RDA, CMD_MRR}) data_bus(t + cfg.tim.cl, cmd.rank, 0, show(cmd, t));
@@ -192,6 +337,7 @@ class tmc_tb_phy_model;
       fail($sformatf("rank %0d timing: %s (%s)", cmd.rank, device.violations[0], show(cmd, t)));
     tmc_tb_log::debug($sformatf("sc %0d %s", sc, show(cmd, t)));
     last_command_cycle = cycle;
+    if (is_column(kind) || kind inside {CMD_ACT, CMD_PREPB}) last_traffic_cycle = cycle;
     if (!command_count.exists(kind)) command_count[kind] = 0;
     command_count[kind]++;
     if (coverage != null)
@@ -221,7 +367,11 @@ class tmc_tb_phy_model;
         scoreboard.dram_write(sc, key, t);
       end
       CMD_ACT:   abo_act(int'(cmd.rank), t);
-      CMD_RFMAB: abo_rfm(int'(cmd.rank), t);
+      CMD_RFMAB: begin
+        abo_rfm(int'(cmd.rank), t);
+        abo_busy(int'(cmd.rank), t, cfg.tim.t_rfm);
+      end
+      CMD_REFAB: abo_busy(int'(cmd.rank), t, cfg.tim.t_rfc);
       default:   ;
     endcase
   endfunction
@@ -351,35 +501,81 @@ class tmc_tb_phy_model;
       read_schedule.delete();
     end
 
-    // Alert pin through the PHY latency
+    // Alert pin through the PHY latency, with random pulses of 2 to 8 cycles from the PHY
     for (int r = 0; r < cfg.ranks; r++) alert |= devices[r].alert;
     alert_pipe.push_back(alert);
     while (alert_pipe.size() > cfg.alert_latency + 1) void'(alert_pipe.pop_front());
-    i.phy_alert[sc]     = alert_pipe.size() > cfg.alert_latency ? alert_pipe[0] : 1'b0;
+    if (cfg.random_alert > 0 && cycle >= random_alert_until + 4 &&
+        $urandom_range(0, 999_999) < cfg.random_alert)
+      random_alert_until = cycle + $urandom_range(2, 8);
+    i.phy_alert[sc] = (alert_pipe.size() > cfg.alert_latency ? alert_pipe[0] : 1'b0) ||
+      cycle < random_alert_until;
+    if (next_reset) i.phy_alert[sc] = 0;
     alert_driven[cycle] = i.phy_alert[sc];
-    if (i.phy_alert[sc] && !(alert_driven.exists(cycle - 1) && alert_driven[cycle-1]))
+    if (i.phy_alert[sc] && !(alert_driven.exists(cycle - 1) && alert_driven[cycle-1])) begin
       pending_reference.push_back(cycle + 2);
+      alerts_seen++;
+    end
     if (alert_driven.exists(cycle - 64)) alert_driven.delete(cycle - 64);
+
+    i.temp_high[sc]       = cfg.temp_high[sc];
+    clk_ack               = clk_req && cycle >= clk_ack_at && !next_reset;
+    i.phy_clk_chg_ack[sc] = clk_ack;
   endfunction
 
-  // ABO window per rank, with the busy-time rule
+  // The request must find every rank in self-refresh, quiet and without an obligation.
+  function void clock_change(bit request, longint cycle);
+    if (request && !clk_req) begin
+      clk_req       = 1;
+      clk_req_cycle = cycle;
+      clk_ack_at    = cycle + cfg.clk_ack_delay;
+      for (int r = 0; r < cfg.ranks; r++) begin
+        if (devices[r].power != tmc_tb_ddr5_device::POWER_SELF_REFRESH)
+          fail($sformatf("clock-change request in cycle %0d with rank %0d awake", cycle, r));
+        if (obligation[r].open)
+          fail($sformatf("clock-change request in cycle %0d with an obligation on rank %0d",
+                         cycle, r));
+        if (8 * cycle < devices[r].quiet_load + cfg.tim.t_alert_quiet)
+          fail($sformatf("clock-change request at CK %0d inside the alert quiet time of rank %0d",
+                         8 * cycle, r));
+      end
+    end
+    if (!request && clk_req) begin
+      if (!clk_ack) fail($sformatf("clock-change request dropped in cycle %0d before its ack", cycle));
+      clk_req    = 0;
+      clk_ack_at = NEVER;
+    end
+  endfunction
+
+  // ABO window per rank, with the busy-time rule. An Alert during an open obligation reloads
+  // it in full.
   function void open_obligations(longint reference_cycle);
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
-      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH) continue;
+      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !cfg.prac_cfg.prac_en) continue;
       obligation[r].open       = 1;
+      obligation[r].reference  = 8 * reference_cycle;
       obligation[r].start      = device.window_start(8 * reference_cycle);
       obligation[r].deadline   = obligation[r].start + cfg.tim.t_abo;
       obligation[r].acts       = 0;
-      obligation[r].rfm_left   = cfg.rfm_count;
+      obligation[r].rfm_left   = cfg.rfm_needed();
       obligation[r].first_done = 0;
-      tmc_tb_log::info($sformatf(
-                       "subchannel %0d rank %0d: Alert window from CK %0d to %0d",
-                       sc,
-                       r,
-                       obligation[r].start,
-                       obligation[r].deadline
-                       ));
+      tmc_tb_log::debug($sformatf(
+                        "subchannel %0d rank %0d: Alert window from CK %0d to %0d",
+                        sc,
+                        r,
+                        obligation[r].start,
+                        obligation[r].deadline
+                        ));
+    end
+  endfunction
+
+  // a REFab or RFMab on the reference CK itself still postpones the window
+  function void abo_busy(int rank, longint t, longint busy);
+    if (!obligation[rank].open || obligation[rank].first_done) return;
+    if (t == obligation[rank].reference && obligation[rank].acts == 0) begin
+      obligation[rank].start    = t + busy;
+      obligation[rank].deadline = t + busy + cfg.tim.t_abo;
     end
   endfunction
 
@@ -388,25 +584,43 @@ class tmc_tb_phy_model;
     if (obligation[rank].first_done)
       fail($sformatf("rank %0d: ACT at CK %0d between RFMab of one Alert", rank, t));
     obligation[rank].acts++;
-    if (obligation[rank].acts > cfg.act_limit)
+    if (obligation[rank].acts > worst_acts) worst_acts = obligation[rank].acts;
+    if (obligation[rank].acts > cfg.prac_cfg.act_limit)
       fail($sformatf(
-           "rank %0d: ACT %0d after Alert, limit %0d", rank, obligation[rank].acts, cfg.act_limit));
+           "rank %0d: ACT %0d after Alert, limit %0d",
+           rank,
+           obligation[rank].acts,
+           cfg.prac_cfg.act_limit
+           ));
   endfunction
 
   function void abo_rfm(int rank, longint t);
     if (!obligation[rank].open) return;
-    if (!obligation[rank].first_done && t > obligation[rank].deadline)
-      fail($sformatf(
-           "rank %0d: first RFMab at CK %0d, deadline %0d", rank, t, obligation[rank].deadline));
+    if (!obligation[rank].first_done) begin
+      if (t > obligation[rank].deadline)
+        fail($sformatf(
+             "rank %0d: first RFMab at CK %0d, deadline %0d", rank, t, obligation[rank].deadline));
+      if (t - obligation[rank].start > worst_first_rfm) worst_first_rfm = t - obligation[rank].start;
+      if (t - obligation[rank].reference > worst_from_reference)
+        worst_from_reference = t - obligation[rank].reference;
+    end
     obligation[rank].first_done = 1;
     obligation[rank].rfm_left--;
-    if (obligation[rank].rfm_left == 0) obligation[rank].open = 0;
+    if (obligation[rank].rfm_left == 0) begin
+      obligation[rank].open = 0;
+      obligations_met++;
+    end
   endfunction
 
   function void check_obligations(longint cycle);
     for (int r = 0; r < cfg.ranks; r++)
     if (obligation[r].open && !obligation[r].first_done && 8 * cycle + 7 > obligation[r].deadline)
       fail($sformatf("rank %0d: no RFMab by CK %0d after Alert", r, obligation[r].deadline));
+  endfunction
+
+  function bit obligations_open();
+    for (int r = 0; r < cfg.ranks; r++) if (obligation[r].open) return 1;
+    return 0;
   endfunction
 
   function bit idle();

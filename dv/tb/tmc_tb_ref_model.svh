@@ -64,8 +64,16 @@ class tmc_tb_ref_model;
 
   function void allowed(longint line, int index, longint t_ar, longint now,
                         ref byte unsigned values[$]);
+    longint sources[$];
+    allowed_sources(line, index, t_ar, now, values, sources);
+  endfunction
+
+  // Allowed values of one byte with the record that gives each (-1 for the initial value).
+  function void allowed_sources(longint line, int index, longint t_ar, longint now,
+                                ref byte unsigned values[$], ref longint sources[$]);
     bit base_allowed = 1;
     values.delete();
+    sources.delete();
     if (history.exists(line)) begin
       foreach (history[line][i]) begin
         tmc_tb_write_record record = history[line][i];
@@ -78,11 +86,71 @@ class tmc_tb_ref_model;
         if (record.t_done < t_ar) begin
           foreach (history[line][j])
           if (supersedes(history[line][j], record, index, t_ar)) superseded = 1;
-          if (!superseded) values.push_back(record.data[8*index+:8]);
-        end else if (record.t_start <= now) values.push_back(record.data[8*index+:8]);
+          if (superseded) continue;
+        end else if (record.t_start > now) continue;
+        values.push_back(record.data[8*index+:8]);
+        sources.push_back(record.uid);
       end
     end
-    if (base_allowed) values.push_back(base.exists(line) ? base[line][8*index+:8] : 8'h00);
+    if (base_allowed) begin
+      values.push_back(base.exists(line) ? base[line][8*index+:8] : 8'h00);
+      sources.push_back(-1);
+    end
+  endfunction
+
+  // b must come after a in every order the ordering rules allow
+  static function bit ordered_after(tmc_tb_write_record b, tmc_tb_write_record a);
+    return b.t_start > a.t_done || (b.port == a.port && b.t_start > a.t_start);
+  endfunction
+
+  // A read sees each write whole or not at all. Once a byte shows a value that only record w
+  // can give, every other byte w wrote must show w or a record that may follow w. Returns the
+  // reason when the returned bytes (seen) break that.
+  function string torn(longint line, longint t_ar, longint now, line_data_t data,
+                       line_mask_t seen);
+    if (!history.exists(line)) return "";
+    foreach (history[line][w]) begin
+      tmc_tb_write_record record = history[line][w];
+      int                 witness = -1;
+      if (record.t_start > now) continue;
+      for (int i = 0; i < LINE_BYTES && witness < 0; i++) begin
+        byte unsigned values [$];
+        longint       sources[$];
+        int           givers = 0;
+        bit           mine = 0;
+        if (!seen[i] || !record.mask[i] || data[8*i+:8] != record.data[8*i+:8]) continue;
+        allowed_sources(line, i, t_ar, now, values, sources);
+        foreach (values[k])
+        if (values[k] == data[8*i+:8]) begin
+          givers++;
+          if (sources[k] == record.uid) mine = 1;
+        end
+        if (mine && givers == 1) witness = i;
+      end
+      if (witness < 0) continue;
+      for (int i = 0; i < LINE_BYTES; i++) begin
+        byte unsigned values [$];
+        longint       sources[$];
+        bit           explained = 0;
+        if (!seen[i] || !record.mask[i] || data[8*i+:8] == record.data[8*i+:8]) continue;
+        allowed_sources(line, i, t_ar, now, values, sources);
+        foreach (values[k])
+        if (values[k] == data[8*i+:8] && sources[k] >= 0)
+          foreach (history[line][v])
+          if (history[line][v].uid == sources[k] && !ordered_after(record, history[line][v]))
+            explained = 1;
+        if (!explained)
+          return $sformatf(
+            "line %0h torn: byte %0d shows write uid %0d but byte %0d holds %02h, which no write that may follow it gave",
+            line,
+            witness,
+            record.uid,
+            i,
+            data[8*i+:8]
+          );
+      end
+    end
+    return "";
   endfunction
 
   // A record that every later read must see past, on every byte it wrote, is dropped.

@@ -11,6 +11,11 @@ class tmc_tb_scoreboard;
   bit              partial_pending[int]                         [dram_key_t];
   bit              poison_lines[int]                            [dram_key_t];
 
+  // bytes each open read has returned, by read and line, for the line check
+  line_data_t      seen_data[longint][longint];
+  line_mask_t      seen_mask[longint][longint];
+  longint          lines_checked;
+
   // totals
   longint          reads_done;
   longint          writes_done;
@@ -56,6 +61,8 @@ class tmc_tb_scoreboard;
     writes_since_dram.delete();
     partial_pending.delete();
     model.open_reads.delete();
+    seen_data.delete();
+    seen_mask.delete();
   endfunction
 
   // line data and mask that a write burst gives each of its lines
@@ -193,6 +200,12 @@ class tmc_tb_scoreboard;
       byte unsigned value = data[8*lane+:8];
       byte unsigned values                                   [$];
       model.allowed(line, offset, txn.t_start, cycle, values);
+      if (!seen_mask[txn.uid].exists(line)) begin
+        seen_data[txn.uid][line] = '0;
+        seen_mask[txn.uid][line] = '0;
+      end
+      seen_data[txn.uid][line][8*offset+:8] = value;
+      seen_mask[txn.uid][line][offset]      = 1'b1;
       if (!(value inside {values})) begin
         string list = "";
         foreach (values[i]) list = {list, $sformatf(" %02h", values[i])};
@@ -210,6 +223,7 @@ class tmc_tb_scoreboard;
 
   function void read_done(tmc_tb_axi_txn txn, longint cycle);
     longint touched[$];
+    check_lines(txn, cycle);
     model.read_closed(txn.uid);
     reads_done++;
     last_response = cycle;
@@ -227,6 +241,19 @@ class tmc_tb_scoreboard;
         end
       end
     end
+  endfunction
+
+  // every line of a finished read burst as a whole
+  function void check_lines(tmc_tb_axi_txn txn, longint cycle);
+    if (!seen_mask.exists(txn.uid)) return;
+    foreach (seen_mask[txn.uid][line]) begin
+      string reason = model.torn(line, txn.t_start, cycle, seen_data[txn.uid][line],
+                                 seen_mask[txn.uid][line]);
+      if (reason != "") tmc_tb_log::fail({reason, ", ", txn.describe()});
+      lines_checked++;
+    end
+    seen_data.delete(txn.uid);
+    seen_mask.delete(txn.uid);
   endfunction
 
   // DRAM commands seen by the PHY models, for the forward, merge and RMW events

@@ -55,8 +55,7 @@ class tmc_tb_test;
 
   // geometry, map, scheduler, PHY and the active timing set, ports last
   task program_registers(bit [3:0] ports = 4'hF);
-    tmc_tb_config        cfg = env.cfg;
-    bit           [31:0] timing        [TIM_REGS];
+    tmc_tb_config cfg = env.cfg;
     apb_write(CTRL_OFFSET, {22'b0, cfg.dev_x8, cfg.ecc_en, 8'h0});
     apb_write(GEOMETRY_OFFSET, {
               12'h0, 4'd11, 3'b0, 5'(cfg.row_bits), 6'b0, cfg.banks == 32, cfg.ranks == 2});
@@ -131,43 +130,168 @@ class tmc_tb_test;
     apb_write(PHY_RD_LAT_OFFSET, 32'(cfg.phy_rd_lat));
     apb_write(PHY_WR_OFF_OFFSET, 32'(cfg.phy_wr_off));
     apb_write(RD_WINDOW_OFFSET, 32'(cfg.rd_window));
-    timing[TIM_T_RCD_IDX]         = 32'(cfg.tim.t_rcd);
-    timing[TIM_T_RP_IDX]          = 32'(cfg.tim.t_rp);
-    timing[TIM_T_RAS_IDX]         = 32'(cfg.tim.t_ras);
-    timing[TIM_T_RC_IDX]          = 32'(cfg.tim.t_rc);
-    timing[TIM_T_RRD_S_IDX]       = 32'(cfg.tim.t_rrd_s);
-    timing[TIM_T_RRD_L_IDX]       = 32'(cfg.tim.t_rrd_l);
-    timing[TIM_T_FAW_IDX]         = 32'(cfg.tim.t_faw);
-    timing[TIM_T_CCD_S_IDX]       = 32'(cfg.tim.t_ccd_s);
-    timing[TIM_T_CCD_L_IDX]       = 32'(cfg.tim.t_ccd_l);
-    timing[TIM_T_CCD_L_WR_IDX]    = 32'(cfg.tim.t_ccd_l_wr);
-    timing[TIM_T_WTR_S_IDX]       = 32'(cfg.tim.t_wtr_s);
-    timing[TIM_T_WTR_L_IDX]       = 32'(cfg.tim.t_wtr_l);
-    timing[TIM_T_RTP_IDX]         = 32'(cfg.tim.t_rtp);
-    timing[TIM_T_WR_IDX]          = 32'(cfg.tim.t_wr);
-    timing[TIM_CL_IDX]            = 32'(cfg.tim.cl);
-    timing[TIM_CWL_IDX]           = 32'(cfg.tim.cwl);
-    timing[TIM_T_RTRS_IDX]        = 32'(cfg.tim.t_rtrs);
-    timing[TIM_T_RTW_IDX]         = 32'(cfg.tim.t_rtw);
-    timing[TIM_T_RFC_IDX]         = 32'(cfg.tim.t_rfc);
-    timing[TIM_T_RFCSB_IDX]       = 32'(cfg.tim.t_rfcsb);
-    timing[TIM_T_REFSBRD_IDX]     = 32'(cfg.tim.t_refsbrd);
-    timing[TIM_T_RFM_IDX]         = 32'(cfg.tim.t_rfm);
-    timing[TIM_T_MRW_IDX]         = 32'(cfg.tim.t_mrw);
-    timing[TIM_T_MRD_IDX]         = 32'(cfg.tim.t_mrd);
-    timing[TIM_T_MRR_IDX]         = 32'(cfg.tim.t_mrr);
-    timing[TIM_T_XP_IDX]          = 32'(cfg.tim.t_xp);
-    timing[TIM_T_XS_IDX]          = 32'(cfg.tim.t_xs);
-    timing[TIM_T_CPDED_IDX]       = 32'(cfg.tim.t_cpded);
-    timing[TIM_T_REFI_IDX]        = 32'(cfg.tim.t_refi);
-    timing[TIM_T_ABO_IDX]         = 32'(cfg.tim.t_abo);
-    timing[TIM_T_ALERT_QUIET_IDX] = 32'(cfg.tim.t_alert_quiet);
-    for (int i = 0; i < TIM_REGS; i++) apb_write(ATIM_BASE + 12'(4 * i), timing[i]);
-    for (int i = 0; i < TIM_REGS; i++)
-      apb_expect(ATIM_BASE + 12'(4 * i), 32'hFFFF, timing[i], "timing set");
+    write_timing_set(ATIM_BASE, cfg.tim, 1);
+    write_timing_set(STIM_BASE, cfg.shadow_tim, 0);
     apb_write(IRQ_EN_OFFSET, 32'h3F);
     apb_write(DRAM_RESET_OFFSET, 32'h3);
+    if (cfg.maintenance) begin
+      cold_start();
+      write_maintenance();
+    end
     if (ports != 0) apb_write(CTRL_OFFSET, {22'b0, cfg.dev_x8, cfg.ecc_en, 4'h0, ports});
+  endtask
+
+  task write_timing_set(bit [11:0] base, tmc_timing_t set, bit verify);
+    bit [31:0] timing[TIM_REGS];
+    timing[TIM_T_RCD_IDX]         = 32'(set.t_rcd);
+    timing[TIM_T_RP_IDX]          = 32'(set.t_rp);
+    timing[TIM_T_RAS_IDX]         = 32'(set.t_ras);
+    timing[TIM_T_RC_IDX]          = 32'(set.t_rc);
+    timing[TIM_T_RRD_S_IDX]       = 32'(set.t_rrd_s);
+    timing[TIM_T_RRD_L_IDX]       = 32'(set.t_rrd_l);
+    timing[TIM_T_FAW_IDX]         = 32'(set.t_faw);
+    timing[TIM_T_CCD_S_IDX]       = 32'(set.t_ccd_s);
+    timing[TIM_T_CCD_L_IDX]       = 32'(set.t_ccd_l);
+    timing[TIM_T_CCD_L_WR_IDX]    = 32'(set.t_ccd_l_wr);
+    timing[TIM_T_WTR_S_IDX]       = 32'(set.t_wtr_s);
+    timing[TIM_T_WTR_L_IDX]       = 32'(set.t_wtr_l);
+    timing[TIM_T_RTP_IDX]         = 32'(set.t_rtp);
+    timing[TIM_T_WR_IDX]          = 32'(set.t_wr);
+    timing[TIM_CL_IDX]            = 32'(set.cl);
+    timing[TIM_CWL_IDX]           = 32'(set.cwl);
+    timing[TIM_T_RTRS_IDX]        = 32'(set.t_rtrs);
+    timing[TIM_T_RTW_IDX]         = 32'(set.t_rtw);
+    timing[TIM_T_RFC_IDX]         = 32'(set.t_rfc);
+    timing[TIM_T_RFCSB_IDX]       = 32'(set.t_rfcsb);
+    timing[TIM_T_REFSBRD_IDX]     = 32'(set.t_refsbrd);
+    timing[TIM_T_RFM_IDX]         = 32'(set.t_rfm);
+    timing[TIM_T_MRW_IDX]         = 32'(set.t_mrw);
+    timing[TIM_T_MRD_IDX]         = 32'(set.t_mrd);
+    timing[TIM_T_MRR_IDX]         = 32'(set.t_mrr);
+    timing[TIM_T_XP_IDX]          = 32'(set.t_xp);
+    timing[TIM_T_XS_IDX]          = 32'(set.t_xs);
+    timing[TIM_T_CPDED_IDX]       = 32'(set.t_cpded);
+    timing[TIM_T_REFI_IDX]        = 32'(set.t_refi);
+    timing[TIM_T_ABO_IDX]         = 32'(set.t_abo);
+    timing[TIM_T_ALERT_QUIET_IDX] = 32'(set.t_alert_quiet);
+    timing[TIM_T_RDPDEN_IDX]      = 32'(set.t_rdpden);
+    timing[TIM_T_WRPDEN_IDX]      = 32'(set.t_wrpden);
+    for (int i = 0; i < TIM_REGS; i++) apb_write(base + 12'(4 * i), timing[i]);
+    if (verify)
+      for (int i = 0; i < TIM_REGS; i++)
+        apb_expect(base + 12'(4 * i), 32'hFFFF, timing[i], "timing set");
+  endtask
+
+  // init program table, from instruction first on
+  task load_program(tmc_seq_instr_t steps[$], int first);
+    foreach (steps[i]) begin
+      bit [31:0] word = '0;
+      word[INSTR_CMD_OP_LSB+:INSTR_CMD_OP_W]               = steps[i].op;
+      word[INSTR_CMD_SC_MASK_LSB+:INSTR_CMD_SC_MASK_W]     = steps[i].sc_mask;
+      word[INSTR_CMD_RANK_MASK_LSB+:INSTR_CMD_RANK_MASK_W] = steps[i].rank_mask;
+      word[INSTR_CMD_MRA_LSB+:INSTR_CMD_MRA_W]             = steps[i].mra;
+      word[INSTR_CMD_MRD_LSB+:INSTR_CMD_MRD_W]             = steps[i].mrd;
+      apb_write(INSTR_CMD_OFFSET + 12'(INSTR_CMD_STRIDE * (first + i)), word);
+      apb_write(INSTR_WAIT_OFFSET + 12'(INSTR_CMD_STRIDE * (first + i)),
+                32'(steps[i].wait_cycles));
+    end
+  endtask
+
+  // The cold-start program must run before the sequencer lets anything else reach the DRAM.
+  task cold_start();
+    bit [31:0] word = '0;
+    load_program(env.cfg.cold_program, 0);
+    word[SEQ_ENTRY_COLD_LSB+:SEQ_ENTRY_COLD_W]   = '0;
+    word[SEQ_ENTRY_SPEED_LSB+:SEQ_ENTRY_SPEED_W] = 6'(env.cfg.seq_cfg.speed_entry);
+    apb_write(SEQ_ENTRY_OFFSET, word);
+    foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0);
+    apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
+    wait_sequencer("cold start");
+    apb_expect(SEQ_STATUS_OFFSET, 32'(1) << SEQ_STATUS_INIT_DONE_LSB,
+               32'(1) << SEQ_STATUS_INIT_DONE_LSB, "init done after the cold start");
+  endtask
+
+  task wait_sequencer(string what, longint limit = 40000);
+    longint    start = env.cycle;
+    bit [31:0] status;
+    do begin
+      wait_cycles(8);
+      apb_read(SEQ_STATUS_OFFSET, status);
+      if (env.cycle - start > limit)
+        tmc_tb_log::fail($sformatf("%s: sequencer still busy after %0d cycles", what, limit));
+    end while (status[SEQ_STATUS_BUSY_LSB]);
+  endtask
+
+  // PRAC, RAS and power settings, refresh last so that the debt check starts with it
+  task write_maintenance();
+    tmc_tb_config cfg = env.cfg;
+    bit    [31:0] word;
+    word = '0;
+    word[PRAC_TS_PERIOD_LSB+:PRAC_TS_PERIOD_W]       = cfg.prac_cfg.ts_period;
+    word[PRAC_TS_LEAD_LSB+:PRAC_TS_LEAD_W]           = cfg.prac_cfg.ts_lead;
+    word[PRAC_TS_REF_EVERY_LSB+:PRAC_TS_REF_EVERY_W] = cfg.prac_cfg.ts_ref_every;
+    apb_write(PRAC_TS_OFFSET, word);
+    word = '0;
+    word[PRAC_RAA_THR_IMT_LSB+:PRAC_RAA_THR_IMT_W] = cfg.prac_cfg.raa_imt;
+    word[PRAC_RAA_THR_MMT_LSB+:PRAC_RAA_THR_MMT_W] = cfg.prac_cfg.raa_mmt;
+    apb_write(PRAC_RAA_THR_OFFSET, word);
+    word = '0;
+    word[PRAC_RAA_DEC_RFM_LSB+:PRAC_RAA_DEC_RFM_W] = cfg.prac_cfg.raa_rfm_dec;
+    word[PRAC_RAA_DEC_REF_LSB+:PRAC_RAA_DEC_REF_W] = cfg.prac_cfg.raa_ref_dec;
+    apb_write(PRAC_RAA_DEC_OFFSET, word);
+    word = '0;
+    word[PRAC_THR_INTERVAL_LSB+:PRAC_THR_INTERVAL_W] = cfg.prac_cfg.thr_interval;
+    word[PRAC_THR_ALERTS_LSB+:PRAC_THR_ALERTS_W]     = cfg.prac_cfg.thr_alerts;
+    apb_write(PRAC_THR_OFFSET, word);
+    apb_write(PRAC_THR_BUDGET_OFFSET, 32'(cfg.prac_cfg.thr_budget));
+    write_prac_ctrl();
+
+    apb_write(RAS_CE_THR_OFFSET, 32'(cfg.ras_cfg.ce_threshold));
+    apb_write(SCRUB_INTERVAL_OFFSET, 32'(cfg.ras_cfg.scrub_interval));
+    apb_write(SCRUB_START_LO_OFFSET, cfg.ras_cfg.scrub_start[31:0]);
+    apb_write(SCRUB_START_HI_OFFSET, 32'(cfg.ras_cfg.scrub_start[33:32]));
+    apb_write(SCRUB_END_LO_OFFSET, cfg.ras_cfg.scrub_end[31:0]);
+    apb_write(SCRUB_END_HI_OFFSET, 32'(cfg.ras_cfg.scrub_end[33:32]));
+    apb_write(SCRUB_CTRL_OFFSET, 32'(cfg.ras_cfg.scrub_en));
+    write_power();
+    write_refresh();
+  endtask
+
+  task write_prac_ctrl();
+    tmc_prac_cfg_t prac = env.cfg.prac_cfg;
+    bit     [31:0] word = '0;
+    word[PRAC_CTRL_PRAC_EN_LSB]                          = prac.prac_en;
+    word[PRAC_CTRL_RAA_EN_LSB]                           = prac.raa_en;
+    word[PRAC_CTRL_TS_EN_LSB]                            = prac.ts_en;
+    word[PRAC_CTRL_THR_EN_LSB]                           = prac.thr_en;
+    word[PRAC_CTRL_RFM_COUNT_LSB+:PRAC_CTRL_RFM_COUNT_W] = prac.rfm_count;
+    word[PRAC_CTRL_ACT_LIMIT_LSB+:PRAC_CTRL_ACT_LIMIT_W] = prac.act_limit;
+    apb_write(PRAC_CTRL_OFFSET, word);
+  endtask
+
+  task write_power();
+    tmc_seq_cfg_t seq = env.cfg.seq_cfg;
+    bit    [31:0] word = '0;
+    word[SEQ_POWER_PD_EN_LSB]                        = seq.pd_en;
+    word[SEQ_POWER_SR_REQ_LSB+:SEQ_POWER_SR_REQ_W]   = seq.sr_req;
+    word[SEQ_POWER_PD_IDLE_LSB+:SEQ_POWER_PD_IDLE_W] = seq.pd_idle;
+    apb_write(SEQ_POWER_OFFSET, word);
+  endtask
+
+  // The debt check of every rank starts from the cycle the enable is written.
+  task write_refresh();
+    tmc_ref_cfg_t refresh = env.cfg.ref_cfg;
+    bit    [31:0] word = '0;
+    word[REF_CTRL_ENABLE_LSB]                            = refresh.enable;
+    word[REF_CTRL_SAME_BANK_LSB]                         = refresh.same_bank;
+    word[REF_CTRL_POSTPONE_MAX_LSB+:REF_CTRL_POSTPONE_MAX_W] = refresh.postpone_max;
+    word[REF_CTRL_PULLIN_MAX_LSB+:REF_CTRL_PULLIN_MAX_W] = refresh.pullin_max;
+    apb_write(REF_CTRL_OFFSET, word);
+    foreach (env.phys[sc])
+    foreach (env.phys[sc].devices[r]) begin
+      if (refresh.enable) env.phys[sc].devices[r].start_refresh(8 * env.cycle);
+      else env.phys[sc].devices[r].refresh_on = 0;
+    end
   endtask
 
   task wait_idle(longint limit = 200000);
@@ -252,15 +376,28 @@ class tmc_tb_test;
     end
   endfunction
 
+  // Refresh and power commands go on, so only traffic has to stop.
   function bit quiet(int cycles);
-    foreach (env.phys[sc]) if (env.cycle - env.phys[sc].last_command_cycle < cycles) return 0;
+    foreach (env.phys[sc]) if (env.cycle - env.phys[sc].last_traffic_cycle < cycles) return 0;
     return 1;
   endfunction
+
+  // every Alert answered before the end
+  task wait_obligations(longint limit = 50000);
+    longint start = env.cycle;
+    foreach (env.phys[sc])
+    while (env.phys[sc].obligations_open()) begin
+      @(env.tick);
+      if (env.cycle - start > limit)
+        tmc_tb_log::fail($sformatf("Alert obligation of subchannel %0d still open at the end", sc));
+    end
+  endtask
 
   // ends the test: everything drained, something was checked
   task finish();
     longint start;
     wait_idle();
+    wait_obligations();
     start = env.cycle;
     while (!quiet(
       300
@@ -291,10 +428,19 @@ class tmc_tb_test;
   endtask
 
   task run();
+    bit    known;
     string message = env.ecc.self_test();
     if (message != "") tmc_tb_log::fail({"testbench ECC: ", message});
     tmc_tb_log::info($sformatf("test %s, %s", name, env.cfg.describe()));
-    case (name)
+    foreach (env.phys[sc]) env.phys[sc].reset_state();
+    dispatch(name, known);
+    if (!known) tmc_tb_log::fail({"unknown test ", name});
+    finish();
+  endtask
+
+  virtual task dispatch(string test, output bit known);
+    known = 1;
+    case (test)
       "bringup":           test_bringup();
       "reset_traffic":     test_reset_traffic();
       "seq_rw":            test_seq_rw();
@@ -306,6 +452,7 @@ class tmc_tb_test;
       "forward_stream":    test_forward_stream();
       "age_cap":           test_age_cap();
       "merge_race":        test_merge_race();
+      "line_atomic":       test_line_atomic();
       "rob_deadlock":      test_rob_deadlock();
       "phy_timeout":       test_phy_timeout();
       "ecc_correct":       test_ecc(0);
@@ -315,9 +462,8 @@ class tmc_tb_test;
       "perf_mix":          test_perf_mix();
       "latency":           test_latency();
       "checker_selftest":  test_checker_selftest();
-      default:             tmc_tb_log::fail({"unknown test ", name});
+      default:             known = 0;
     endcase
-    finish();
   endtask
 
   // APB and AXI in the first cycle after reset, then the bring-up sequence
@@ -333,7 +479,7 @@ class tmc_tb_test;
       tmc_tb_log::fail(
         $sformatf(
         "APB transfer done in cycle %0d, reset released in %0d", first.t_done, env.reset_release));
-    if (first.rdata != ID_RESET || first.slverr)
+    if (first.rdata != REG_RESET[IDX_ID] || first.slverr)
       tmc_tb_log::fail($sformatf("ID reads %08h err %0d", first.rdata, first.slverr));
     if (read.t_request != env.reset_release)
       tmc_tb_log::fail(
@@ -343,10 +489,10 @@ class tmc_tb_test;
     if (read.t_start >= 0) tmc_tb_log::fail("AR accepted while every port is disabled");
 
     // register access rules
-    apb_expect(CTRL_OFFSET, 32'hFFFF_FFFF, CTRL_RESET, "CTRL reset value");
-    apb_expect(GEOMETRY_OFFSET, 32'hFFFF_FFFF, GEOMETRY_RESET, "GEOMETRY reset value");
-    apb_read(12'h140, data, 1);
-    apb_write(12'h7FC, 32'h1, 1);
+    apb_expect(CTRL_OFFSET, 32'hFFFF_FFFF, REG_RESET[IDX_CTRL], "CTRL reset value");
+    apb_expect(GEOMETRY_OFFSET, 32'hFFFF_FFFF, REG_RESET[IDX_GEOMETRY], "GEOMETRY reset value");
+    apb_read(12'h144, data, 1);
+    apb_write(12'h9FC, 32'h1, 1);
     apb_write(ID_OFFSET, 32'h0, 1);
     program_registers();
     apb_write(ATIM_BASE, 32'(env.cfg.tim.t_rcd), 1);
@@ -375,7 +521,7 @@ class tmc_tb_test;
     send(1, read);
     wait_reset_release();
     while (!first.done) @(env.tick);
-    if (first.t_done != env.reset_release || first.rdata != CTRL_RESET)
+    if (first.t_done != env.reset_release || first.rdata != REG_RESET[IDX_CTRL])
       tmc_tb_log::fail($sformatf(
                        "APB after reset: done %0d (release %0d) data %08h",
                        first.t_done,
@@ -579,6 +725,25 @@ class tmc_tb_test;
         send(q, make(1, q, (line << 6) + 8 * $urandom_range(0, 7), 0, 3, AXI_BURST_INCR));
       send((q + 1) % NUM_PORTS, make(0, 0, line << 6, 1, 5, AXI_BURST_INCR));
     end
+  endtask
+
+  // Full-line writes from two ports race reads of the same lines, read as two 32-byte beats
+  // and as eight 8-byte beats, so a line torn between two writes shows up.
+  task test_line_atomic();
+    longint lines[$];
+    wait_reset_release();
+    program_registers();
+    backpressure(80, 80, 5);
+    for (int i = 0; i < 12; i++) lines.push_back(random_line());
+    for (int n = 0; n < 400; n++) begin
+      longint line = lines[$urandom_range(0, lines.size() - 1)];
+      send(n % 2, make(1, n % 2, line << 6, 1, 5, AXI_BURST_INCR));
+      if (n % 3 == 0) send(2, make(0, 2, line << 6, 7, 3, AXI_BURST_INCR));
+      else send(2, make(0, 2, line << 6, 1, 5, AXI_BURST_INCR));
+      send(3, make(0, 3, lines[$urandom_range(0, lines.size() - 1)] << 6, 1, 5, AXI_BURST_INCR));
+    end
+    wait_idle();
+    tmc_tb_log::info($sformatf("%0d read lines checked whole", env.scoreboard.lines_checked));
   endtask
 
   // multi-ID bursts split across subchannels under R backpressure
@@ -869,13 +1034,25 @@ class tmc_tb_test;
     expect_caught(what, part, cases);
   endfunction
 
-  function void phy_case(string what, string part, tmc_phy_cmd_t slots[$], int cycles[$],
-                         ref int cases);
+  // a PHY model with DRAM reset released and no init program to follow
+  function tmc_tb_phy_model fresh_phy();
     tmc_tb_phy_model phy = new(0, env.cfg, env.ecc, env.scoreboard, null);
-    tb_dut_out_t     o;
-    int              last = cycles[cycles.size()-1];
+    phy.init_armed = 0;
+    foreach (phy.init_free_at[r]) phy.init_free_at[r] = LONG_AGO;
+    return phy;
+  endfunction
+
+  // Commands and Alert reference cycles, as offsets from cycle 100, then 40 quiet cycles.
+  function void phy_script(tmc_tb_phy_model phy, tmc_phy_cmd_t slots[$], int cycles[$],
+                           int alerts[$], bit reset_low = 0, int clock_request = -1);
+    tb_dut_out_t o;
+    int          last = cycles.size() > 0 ? cycles[cycles.size()-1] : 0;
+    foreach (alerts[i]) if (alerts[i] > last) last = alerts[i];
     for (int c = 0; c <= last + 40; c++) begin
-      o = '0;
+      o                    = '0;
+      o.dram_reset_n       = reset_low ? '0 : '1;
+      o.phy_clk_chg_req[0] = clock_request >= 0 && c >= clock_request;
+      foreach (alerts[i]) if (alerts[i] == c) phy.pending_reference.push_back(100 + c);
       foreach (slots[i]) if (cycles[i] == c) o.phy_cmd[0][is_column(slots[i].cmd)?0 : 1] = slots[i];
       foreach (slots[i])
       if (cycles[i] == c && slots[i].cmd == CMD_NOP) begin
@@ -884,21 +1061,248 @@ class tmc_tb_test;
       end
       phy.observe(o, 100 + c, 0, 0);
     end
+  endfunction
+
+  function void phy_case(string what, string part, tmc_phy_cmd_t slots[$], int cycles[$],
+                         ref int cases, input int alerts[$] = '{}, input bit reset_low = 0,
+                         input int clock_request = -1);
+    phy_script(fresh_phy(), slots, cycles, alerts, reset_low, clock_request);
     expect_caught(what, part, cases);
   endfunction
 
-  // An Alert window opened by hand, then ACTs or silence
+  // An Alert window, then ACTs four cycles apart or silence
   function void abo_case(string what, string part, int acts, ref int cases);
-    tmc_tb_phy_model phy = new(0, env.cfg, env.ecc, env.scoreboard, null);
-    tb_dut_out_t     o;
-    phy.open_obligations(100);
-    for (int c = 100; c < 100 + env.cfg.tim.t_abo / 8 + 4; c++) begin
-      o = '0;
-      if (c - 100 < acts * 4 && (c - 100) % 4 == 0)
-        o.phy_cmd[0][1] = command(CMD_ACT, 0, 0, (c - 100) / 4, 0, 1);
-      phy.observe(o, c, 0, 0);
+    tmc_phy_cmd_t slots [$];
+    int           cycles[$];
+    for (int i = 0; i < acts; i++) begin
+      slots.push_back(command(CMD_ACT, 0, 0, i, 0, 1));
+      cycles.push_back(4 * i);
+    end
+    if (acts == 0) begin
+      slots.push_back(command(CMD_PREAB, 0, 0, 0, 0, 0));
+      cycles.push_back(env.cfg.tim.t_abo / 8 + 4);
+    end
+    phy_case(what, part, slots, cycles, cases, '{0});
+  endfunction
+
+  // commands with their own banks, straight to a fresh rank model
+  function void rank_case(string what, string part, tmc_phy_cmd_t commands[$], longint times[$],
+                          ref int cases);
+    tmc_tb_ddr5_device device = new(0, 0, env.cfg);
+    bit                hit;
+    tmc_tb_burst       burst;
+    foreach (commands[i]) begin
+      burst = device.command(commands[i], times[i], hit);
+      foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
+      device.violations.delete();
     end
     expect_caught(what, part, cases);
+  endfunction
+
+  // PRAC, refresh, power and init rules, each broken once
+  function void maintenance_selftest(ref int cases);
+    tmc_tb_config    cfg = env.cfg;
+    longint          a = 1000;
+    longint          refi = cfg.tim.t_refi;
+    int              late = cfg.tim.t_abo / 8 + 3;
+    int              rfm_cycles = cfg.tim.t_rfm / 8 + 2;
+    tmc_tb_phy_model phy;
+    tmc_tb_ddr5_device device;
+    tmc_tb_ref_model model;
+    tmc_prac_cfg_t   prac = cfg.prac_cfg;
+    tmc_ref_cfg_t    refresh = cfg.ref_cfg;
+    line_data_t      first_data;
+    line_data_t      second_data;
+    string           reason;
+    bit              hit_unused;
+    cfg.prac_cfg.prac_en = 1;
+
+    // ABO window
+    cfg.prac_cfg.act_limit = 0;
+    abo_case("ACT limit 0 after Alert", "limit 0", 1, cases);
+    cfg.prac_cfg.act_limit = prac.act_limit;
+    begin
+      int design_window = cfg.tim.t_abo;
+      cfg.tim.t_abo = 40;
+      phy_case("window shorter than the design's", "first RFMab",
+               '{command(CMD_RFMAB, 0, 0, 0, 0, 0)}, '{10}, cases, '{0});
+      cfg.tim.t_abo = TIM_W'(design_window);
+    end
+    cfg.prac_cfg.rfm_count = 2;
+    phy_case("N of 2 with an ACT after the first RFMab", "between RFMab",
+             '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 0, 0, 1)},
+             '{2, 2 + rfm_cycles}, cases, '{0});
+    phy_case("second Alert reloads the count to N", "between RFMab",
+             '{
+               command(CMD_RFMAB, 0, 0, 0, 0, 0),
+               command(CMD_RFMAB, 0, 0, 0, 0, 0),
+               command(CMD_ACT, 0, 0, 0, 0, 1)
+             },
+             '{2, 2 + rfm_cycles, 2 + 2 * rfm_cycles}, cases, '{0, 8});
+    cfg.prac_cfg.rfm_count = 3;
+    phy_case("rfm_count 3 behaves as 4", "between RFMab",
+             '{
+               command(CMD_RFMAB, 0, 0, 0, 0, 0),
+               command(CMD_RFMAB, 0, 0, 0, 0, 0),
+               command(CMD_RFMAB, 0, 0, 0, 0, 0),
+               command(CMD_ACT, 0, 0, 0, 0, 1)
+             },
+             '{2, 2 + rfm_cycles, 2 + 2 * rfm_cycles, 2 + 3 * rfm_cycles}, cases, '{0});
+    cfg.prac_cfg.rfm_count = prac.rfm_count;
+    phy_case("tRFCsb does not postpone the window", "first RFMab",
+             '{command(CMD_REFSB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 0, 0, 0, 0)},
+             '{0, 2 + late}, cases, '{2});
+    phy_case("tRFC postpones the window, RFMab late after its end", "first RFMab",
+             '{command(CMD_REFAB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 0, 0, 0, 0)},
+             '{0, cfg.tim.t_rfc / 8 + late}, cases, '{2});
+    phy_case("self-refresh entry with an obligation open", "obligation open",
+             '{command(CMD_SRE, 0, 0, 0, 0, 0)}, '{2}, cases, '{0});
+
+    // refresh debt, rounds and urgency
+    device = new(0, 0, cfg);
+    cfg.ref_cfg.postpone_max = 0;
+    device.start_refresh(0);
+    device.advance_refresh(refi + cfg.refresh_slack + 8, 0);
+    foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
+    expect_caught("debt limit of 0", "postponement limit", cases);
+    cfg.ref_cfg.postpone_max = refresh.postpone_max;
+    device = new(0, 0, cfg);
+    cfg.ref_cfg.pullin_max = 0;
+    device.start_refresh(0);
+    device.advance_refresh(8, 0);
+    void'(device.command(command(CMD_REFAB, 0, 0, 0, 0, 0), 800, hit_unused));
+    foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
+    expect_caught("pull-in limit of 0", "pull-in limit", cases);
+    cfg.ref_cfg.pullin_max = refresh.pullin_max;
+    device = new(0, 0, cfg);
+    cfg.ref_cfg.postpone_max = 2;
+    device.start_refresh(0);
+    for (longint t = 8; t < refi + refi / 2 + cfg.refresh_slack + 16; t += 8)
+      device.advance_refresh(t, 1);
+    foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
+    expect_caught("temperature flag doubles the tick", "postponement limit", cases);
+    cfg.ref_cfg.postpone_max = 1;
+    phy = fresh_phy();
+    phy.devices[0].start_refresh(800);
+    phy_script(phy, '{command(CMD_ACT, 0, 0, 0, 0, 1)},
+               '{int'((refi + cfg.refresh_slack) / 8) + 2}, '{});
+    expect_caught("ACT at the postponement limit", "postponement limit", cases);
+    cfg.ref_cfg.postpone_max = refresh.postpone_max;
+    rank_case("REFsb twice in one round", "twice in one round",
+              '{command(CMD_REFSB, 0, 0, 0, 0, 0), command(CMD_REFSB, 0, 0, 0, 0, 0)},
+              '{a, a + cfg.tim.t_rfcsb}, cases);
+    rank_case("tRFCsb", "ACT tRFCsb",
+              '{command(CMD_REFSB, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 3, 0, 1)},
+              '{a, a + cfg.tim.t_rfcsb - 1}, cases);
+    rank_case("tREFSBRD", "ACT tREFSBRD",
+              '{command(CMD_REFSB, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 3, 1, 1)},
+              '{a, a + cfg.tim.t_refsbrd - 1}, cases);
+
+    // RAA
+    cfg.prac_cfg.raa_en  = 1;
+    cfg.prac_cfg.raa_mmt = 2;
+    rank_case("RAA above the maximum threshold", "maximum threshold",
+              '{
+                command(CMD_ACT, 0, 0, 0, 0, 1),
+                command(CMD_PREPB, 0, 0, 0, 0, 0),
+                command(CMD_ACT, 0, 0, 0, 0, 1),
+                command(CMD_PREPB, 0, 0, 0, 0, 0),
+                command(CMD_ACT, 0, 0, 0, 0, 1)
+              },
+              '{a, a + 100, a + 300, a + 400, a + 600}, cases);
+    cfg.prac_cfg = prac;
+    cfg.prac_cfg.prac_en = 1;
+
+    // power states and mode registers
+    rank_case("SRE inside the alert quiet time", "SRE alert quiet",
+              '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_PREPB, 0, 0, 0, 0, 0),
+                command(CMD_SRE, 0, 0, 0, 0, 0)},
+              '{a, a + 100, a + 100 + cfg.tim.t_rp}, cases);
+    rank_case("PDE inside the alert quiet time", "PDE alert quiet",
+              '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_PDE, 0, 0, 0, 0, 0)}, '{a, a + 10},
+              cases);
+    rank_case("tRDPDEN", "PDE tRDPDEN",
+              '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_RD, 0, 0, 0, 0, 0),
+                command(CMD_PDE, 0, 0, 0, 0, 0)},
+              '{a, a + 300, a + 300 + cfg.tim.t_rdpden - 1}, cases);
+    rank_case("command in power-down", "in power-down",
+              '{command(CMD_PDE, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 0, 0, 1)}, '{a, a + 100},
+              cases);
+    rank_case("tCPDED", "PDX tCPDED",
+              '{command(CMD_PDE, 0, 0, 0, 0, 0), command(CMD_PDX, 0, 0, 0, 0, 0)},
+              '{a, a + cfg.tim.t_cpded - 1}, cases);
+    rank_case("tXP", "ACT tXP",
+              '{command(CMD_PDE, 0, 0, 0, 0, 0), command(CMD_PDX, 0, 0, 0, 0, 0),
+                command(CMD_ACT, 0, 0, 0, 0, 1)},
+              '{a, a + 50, a + 50 + cfg.tim.t_xp - 1}, cases);
+    rank_case("command in self-refresh", "in self-refresh",
+              '{command(CMD_SRE, 0, 0, 0, 0, 0), command(CMD_REFAB, 0, 0, 0, 0, 0)}, '{a, a + 100},
+              cases);
+    rank_case("tXS", "ACT tXS",
+              '{command(CMD_SRE, 0, 0, 0, 0, 0), command(CMD_SRX, 0, 0, 0, 0, 0),
+                command(CMD_ACT, 0, 0, 0, 0, 1)},
+              '{a, a + 50, a + 50 + cfg.tim.t_xs - 1}, cases);
+    rank_case("tMRW", "ACT tMRW",
+              '{mode_command(CMD_MRW, 0, 8'h08), command(CMD_ACT, 0, 0, 0, 0, 1)},
+              '{a, a + cfg.tim.t_mrw - 1}, cases);
+    rank_case("tMRD", "MRW tMRD",
+              '{mode_command(CMD_MRW, 0, 8'h08), mode_command(CMD_MRW, 2, 8'h00)},
+              '{a, a + cfg.tim.t_mrd - 1}, cases);
+    rank_case("tMRR", "ACT tMRR",
+              '{mode_command(CMD_MRR, 0, 8'h00), command(CMD_ACT, 0, 0, 0, 0, 1)},
+              '{a, a + cfg.tim.t_mrr - 1}, cases);
+
+    // init program, DRAM reset and clock change
+    phy = fresh_phy();
+    phy.init_armed = 1;
+    foreach (phy.init_free_at[r]) phy.init_free_at[r] = NEVER;
+    phy_script(phy, '{command(CMD_ACT, 0, 0, 0, 0, 1)}, '{0}, '{});
+    expect_caught("ACT before the init program", "before the init program", cases);
+    phy = fresh_phy();
+    phy.expect_program(cfg.cold_program, 0);
+    phy_script(phy, '{mode_command(CMD_MRW, cfg.cold_program[0].mra, cfg.cold_program[0].mrd + 1)}, '{0}, '{});
+    expect_caught("wrong program command", "during the init program", cases);
+    phy = fresh_phy();
+    phy.expect_program(cfg.cold_program, 0);
+    phy_script(phy, '{
+                 mode_command(CMD_MRW, cfg.cold_program[0].mra, cfg.cold_program[0].mrd),
+                 mode_command(CMD_MRW, cfg.cold_program[1].mra, cfg.cold_program[1].mrd),
+                 mode_command(CMD_MRW, cfg.cold_program[2].mra, cfg.cold_program[2].mrd),
+                 mode_command(CMD_MPC, 0, cfg.cold_program[3].mrd),
+                 mode_command(CMD_MPC, 0, cfg.cold_program[5].mrd)
+               }, '{0, 10, 20, 30, 40}, '{});
+    expect_caught("program wait too short", "after the previous program command", cases);
+    phy_case("command with DRAM reset asserted", "DRAM reset",
+             '{command(CMD_ACT, 0, 0, 0, 0, 1)}, '{2}, cases, '{}, 1);
+    phy_case("clock-change request with a rank awake", "rank 0 awake", '{}, '{}, cases, '{}, 0, 2);
+
+    // a torn line in the reference model
+    model       = new(cfg);
+    first_data  = {16{32'h1111_1111}};
+    second_data = {16{32'h2222_2222}};
+    model.add_write(1, 0, 77, 10, first_data, '1);
+    model.complete_write(1, 77, 20);
+    model.add_write(2, 1, 77, 30, second_data, '1);
+    reason = model.torn(77, 25, 40, {second_data[511:256], first_data[255:0]}, '1);
+    if (reason != "") tmc_tb_log::fail(reason);
+    expect_caught("torn line", "torn", cases);
+    reason = model.torn(77, 25, 40, second_data, '1);
+    if (reason != "") begin
+      tmc_tb_log::capture = 0;
+      tmc_tb_log::fail({"line check rejects a whole line: ", reason});
+    end
+
+    cfg.prac_cfg = prac;
+    cfg.ref_cfg  = refresh;
+  endfunction
+
+  function tmc_phy_cmd_t mode_command(tmc_cmd_e kind, bit [7:0] address, bit [7:0] data);
+    tmc_phy_cmd_t cmd = '0;
+    cmd.valid = 1;
+    cmd.cmd   = kind;
+    cmd.mra   = kind == CMD_MPC ? 8'h0 : address;
+    cmd.mrd   = kind == CMD_MRR ? 8'h0 : data;
+    return cmd;
   endfunction
 
   task test_checker_selftest();
@@ -973,8 +1377,11 @@ class tmc_tb_test;
              '{0, 20, 40, 41}, cases);
     phy_case("missing write data", "not driven",
              '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_WR, 0, 0, 0, 0, 0)}, '{0, 20}, cases);
-    abo_case("ACT limit after Alert", "limit", env.cfg.act_limit + 1, cases);
+    env.cfg.prac_cfg.prac_en = 1;
+    abo_case("ACT limit after Alert", "limit", env.cfg.prac_cfg.act_limit + 1, cases);
     abo_case("no RFMab in the ABO window", "no RFMab", 0, cases);
+    maintenance_selftest(cases);
+    env.cfg.prac_cfg.prac_en = 0;
     tmc_tb_log::capture = 0;
     env.cfg.tim         = saved;
     env.cfg.ranks       = 1;
