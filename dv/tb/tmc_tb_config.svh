@@ -43,6 +43,8 @@ class tmc_tb_config;
   int                 random_alert;
   int                 clk_ack_delay;
   int                 refresh_slack;
+  int                 alert_in_sequence;
+  bit                 alert_in_refresh;
   bit                 temp_high    [NUM_SC];
 
   function new();
@@ -69,6 +71,8 @@ class tmc_tb_config;
     random_alert    = 0;
     clk_ack_delay   = 24;
     refresh_slack   = 64;
+    alert_in_sequence = 0;
+    alert_in_refresh  = 0;
     foreach (temp_high[sc]) temp_high[sc] = 0;
     maintenance            = 1;
     ref_cfg                = '0;
@@ -224,6 +228,8 @@ class tmc_tb_config;
       "postpone_max":    ref_cfg.postpone_max = 4'(value);
       "pullin_max":      ref_cfg.pullin_max = 4'(value);
       "temp_high":       foreach (temp_high[sc]) temp_high[sc] = value != 0;
+      "alert_in_sequence": alert_in_sequence = int'(value);
+      "alert_in_refresh":  alert_in_refresh = value != 0;
       default:           return 0;
     endcase
     return 1;
@@ -289,6 +295,11 @@ class tmc_tb_config;
       "postpone_max",
       "pullin_max",
       "temp_high",
+      "alert_in_sequence",
+      "alert_in_refresh",
+      "t_abo",
+      "t_rfcsb",
+      "t_refi",
       "cl",
       "cwl",
       "t_rcd",
@@ -298,6 +309,15 @@ class tmc_tb_config;
     if ($value$plusargs("timing=%s", path)) begin
       string message = load_file(path);
       if (message != "") return message;
+    end
+    if ($value$plusargs("shadow_timing=%s", path)) begin
+      tmc_timing_t active = tim;
+      string       name = timing_name;
+      string       message = load_file(path);
+      if (message != "") return message;
+      shadow_tim  = tim;
+      tim         = active;
+      timing_name = name;
     end
     foreach (names[i]) begin
       longint value;

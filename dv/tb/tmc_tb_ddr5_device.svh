@@ -45,6 +45,8 @@ class tmc_tb_ddr5_device;
   longint             last_pdx;
   longint             last_srx;
   longint             quiet_load;
+  bit                 quiet_from_auto;
+  longint             refreshes_after_auto;
   power_e             power;
   bit           [7:0] mode_register[       256];
 
@@ -109,6 +111,7 @@ class tmc_tb_ddr5_device;
     last_pdx   = LONG_AGO;
     last_srx   = LONG_AGO;
     quiet_load = LONG_AGO;
+    quiet_from_auto = 0;
     power      = POWER_ACTIVE;
     foreach (raa[b]) raa[b] = 0;
     raa_worst  = 0;
@@ -148,7 +151,20 @@ class tmc_tb_ddr5_device;
     need(t, bank_wr[b] + cfg.tim.cwl + 8 + cfg.tim.t_wr, {name, " tWR"});
     open[b]     = 0;
     bank_pre[b] = t;
-    if (t > quiet_load) quiet_load = t;
+    if (t > quiet_load) begin
+      quiet_load      = t;
+      quiet_from_auto = name != "PREpb" && name != "PREab";
+    end
+  endfunction
+
+  // a REF right behind the quiet time of an RDA or WRA precharge
+  function void note_refresh_quiet(longint t);
+    if (quiet_from_auto && t < quiet_load + cfg.tim.t_alert_quiet + 64) refreshes_after_auto++;
+  endfunction
+
+  function bit in_refsb(longint t);
+    foreach (refsb_end[i]) if (t < refsb_end[i] && t >= refsb_end[i] - cfg.tim.t_rfcsb) return 1;
+    return 0;
   endfunction
 
   function void all_closed(longint t, string name);
@@ -202,6 +218,7 @@ class tmc_tb_ddr5_device;
         group_act[g]   = t;
         last_act       = t;
         quiet_load     = t;
+        quiet_from_auto = 0;
         act_history.push_back(t);
         if (act_history.size() > 4) void'(act_history.pop_front());
         activates++;
@@ -260,6 +277,7 @@ class tmc_tb_ddr5_device;
       end
       CMD_REFAB, CMD_RFMAB: begin
         all_closed(t, name);
+        if (kind == CMD_REFAB) note_refresh_quiet(t);
         need(t, quiet_load + cfg.tim.t_alert_quiet, {name, " alert quiet time"});
         busy_start = t;
         busy_until = t + (kind == CMD_REFAB ? cfg.tim.t_rfc : cfg.tim.t_rfm);
@@ -282,6 +300,7 @@ class tmc_tb_ddr5_device;
         end
         need(t, refsb_end[cmd.ba], "REFsb tRFCsb");
         need(t, quiet_load + cfg.tim.t_alert_quiet, "REFsb alert quiet time");
+        note_refresh_quiet(t);
         refsb_end[cmd.ba] = t + cfg.tim.t_rfcsb;
         last_refsb        = t;
         refreshes++;

@@ -86,6 +86,18 @@ class tmc_tb_phy_model;
   longint            worst_first_rfm;
   longint            worst_from_reference;
   longint            last_maintenance_cycle;
+  longint            alerts_at_limit;
+  longint            alerts_in_sequence;
+  longint            alerts_in_rfc;
+  longint            alerts_in_rfcsb;
+  longint            alerts_in_power_down;
+  longint            alerts_all_asleep;
+  longint            alerts_some_asleep;
+  longint            rfm_times               [$];
+  longint            ref_times               [$];
+  bit                act_log_on;
+  longint            act_log                 [$];
+  dram_key_t         act_log_row             [$];
 
   // statistics
   longint            bus_starts             [        $];
@@ -143,6 +155,15 @@ class tmc_tb_phy_model;
     worst_acts           = 0;
     worst_first_rfm      = 0;
     worst_from_reference = 0;
+    alerts_at_limit      = 0;
+    alerts_in_sequence   = 0;
+    alerts_in_rfc        = 0;
+    alerts_in_rfcsb      = 0;
+    alerts_in_power_down = 0;
+    alerts_all_asleep    = 0;
+    alerts_some_asleep   = 0;
+    rfm_times.delete();
+    ref_times.delete();
   endfunction
 
   // Every rank must first see exactly the commands of the init program, in order and with its
@@ -366,12 +387,28 @@ class tmc_tb_phy_model;
         write_windows.push_back(window);
         scoreboard.dram_write(sc, key, t);
       end
-      CMD_ACT:   abo_act(int'(cmd.rank), t);
+      CMD_ACT: begin
+        abo_act(int'(cmd.rank), t);
+        if (act_log_on) begin
+          tmc_daddr_t addr = '0;
+          addr.rank = cmd.rank;
+          addr.bg   = cmd.bg;
+          addr.ba   = cmd.ba;
+          addr.row  = cmd.row;
+          act_log.push_back(t);
+          act_log_row.push_back(tmc_tb_config::key_of(addr));
+        end
+      end
       CMD_RFMAB: begin
+        rfm_times.push_back(t);
         abo_rfm(int'(cmd.rank), t);
         abo_busy(int'(cmd.rank), t, cfg.tim.t_rfm);
       end
-      CMD_REFAB: abo_busy(int'(cmd.rank), t, cfg.tim.t_rfc);
+      CMD_REFAB: begin
+        abo_busy(int'(cmd.rank), t, cfg.tim.t_rfc);
+        ref_times.push_back(t);
+      end
+      CMD_REFSB: ref_times.push_back(t);
       default:   ;
     endcase
   endfunction
@@ -508,6 +545,8 @@ class tmc_tb_phy_model;
     if (cfg.random_alert > 0 && cycle >= random_alert_until + 4 &&
         $urandom_range(0, 999_999) < cfg.random_alert)
       random_alert_until = cycle + $urandom_range(2, 8);
+    if (cycle >= random_alert_until + 4 && corner_alert(cycle))
+      random_alert_until = cycle + 2;
     i.phy_alert[sc] = (alert_pipe.size() > cfg.alert_latency ? alert_pipe[0] : 1'b0) ||
       cycle < random_alert_until;
     if (next_reset) i.phy_alert[sc] = 0;
@@ -521,6 +560,20 @@ class tmc_tb_phy_model;
     i.temp_high[sc]       = cfg.temp_high[sc];
     clk_ack               = clk_req && cycle >= clk_ack_at && !next_reset;
     i.phy_clk_chg_ack[sc] = clk_ack;
+  endfunction
+
+  // Alerts aimed at the corner cases: during an RFMab sequence, inside tRFC or tRFCsb
+  function bit corner_alert(longint cycle);
+    for (int r = 0; r < cfg.ranks; r++) begin
+      if (cfg.alert_in_sequence > 0 && obligation[r].open && obligation[r].first_done &&
+          $urandom_range(0, 99) < cfg.alert_in_sequence)
+        return 1;
+      if (cfg.alert_in_refresh && $urandom_range(0, 15) == 0 &&
+          ((devices[r].busy_name == "tRFC" && 8 * cycle + 40 < devices[r].busy_until &&
+            8 * cycle > devices[r].busy_start) || devices[r].in_refsb(8 * cycle + 24)))
+        return 1;
+    end
+    return 0;
   endfunction
 
   // The request must find every rank in self-refresh, quiet and without an obligation.
@@ -550,6 +603,21 @@ class tmc_tb_phy_model;
   // ABO window per rank, with the busy-time rule. An Alert during an open obligation reloads
   // it in full.
   function void open_obligations(longint reference_cycle);
+    longint reference_ck = 8 * reference_cycle;
+    bit     asleep = 1;
+    for (int r = 0; r < cfg.ranks; r++) begin
+      tmc_tb_ddr5_device device = devices[r];
+      if (device.power != tmc_tb_ddr5_device::POWER_SELF_REFRESH) asleep = 0;
+      else alerts_some_asleep++;
+      if (device.power == tmc_tb_ddr5_device::POWER_DOWN) alerts_in_power_down++;
+      if (device.refresh_on && device.ticks - device.refreshed >= cfg.ref_cfg.postpone_max)
+        alerts_at_limit++;
+      if (obligation[r].open && obligation[r].first_done) alerts_in_sequence++;
+      if (reference_ck >= device.busy_start && reference_ck < device.busy_until && device.busy_name == "tRFC")
+        alerts_in_rfc++;
+      if (device.in_refsb(reference_ck)) alerts_in_rfcsb++;
+    end
+    if (asleep) alerts_all_asleep++;
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
       if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !cfg.prac_cfg.prac_en) continue;

@@ -23,4 +23,6 @@ package tmc_tb_pkg;
   `include "tmc_tb_phy_model.svh"
   `include "tmc_tb_env.svh"
   `include "tmc_tb_test.svh"
+  `include "tmc_tb_test_maint.svh"
+  `include "tmc_tb_test_power.svh"
 endpackage

@@ -15,6 +15,7 @@ class tmc_tb_scoreboard;
   line_data_t      seen_data[longint][longint];
   line_mask_t      seen_mask[longint][longint];
   longint          lines_checked;
+  longint          lines_by_port[NUM_PORTS];
 
   // totals
   longint          reads_done;
@@ -226,6 +227,7 @@ class tmc_tb_scoreboard;
     check_lines(txn, cycle);
     model.read_closed(txn.uid);
     reads_done++;
+    if (txn.expected == AXI_RESP_OKAY) lines_by_port[txn.port] += txn.len / 2 + 1;
     last_response = cycle;
     if (txn.expected != AXI_RESP_OKAY) return;
     txn.lines(touched);

@@ -5,6 +5,7 @@ class tmc_tb_test;
   longint    lines_used[        $];
   longint    pool      [        $];
   int        next_id   [NUM_PORTS];
+  longint    prac_written;
 
   function new(tmc_tb_env env);
     this.env = env;
@@ -267,6 +268,7 @@ class tmc_tb_test;
     word[PRAC_CTRL_RFM_COUNT_LSB+:PRAC_CTRL_RFM_COUNT_W] = prac.rfm_count;
     word[PRAC_CTRL_ACT_LIMIT_LSB+:PRAC_CTRL_ACT_LIMIT_W] = prac.act_limit;
     apb_write(PRAC_CTRL_OFFSET, word);
+    prac_written = env.cycle;
   endtask
 
   task write_power();

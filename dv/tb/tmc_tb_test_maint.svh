@@ -1,0 +1,419 @@
+// Top-level tests of the PRAC manager and the refresh engine
+class tmc_tb_maint_test extends tmc_tb_test;
+  function new(tmc_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task dispatch(string test, output bit known);
+    known = 1;
+    case (test)
+      "prac_random":       test_prac_random();
+      "alert_postponed":   test_alert_postponed();
+      "second_alert":      test_second_alert();
+      "alert_refresh":     test_alert_refresh();
+      "quiet_ref":         test_quiet_ref();
+      "timing_safe":       test_timing_safe();
+      "throttle":          test_throttle();
+      "raa_mode":          test_raa_mode();
+      "temp_double":       test_temp_double();
+      "pullin_idle":       test_pullin_idle();
+      default:             super.dispatch(test, known);
+    endcase
+  endtask
+
+  function string speed();
+    return env.cfg.is_7600() ? "7600" : "3200";
+  endfunction
+
+  // PRAC-N with the device threshold and random PHY Alerts, unless the run sets them
+  function void prac_on(int count);
+    tmc_tb_config cfg = env.cfg;
+    cfg.prac_cfg.prac_en = 1;
+    if (!$test$plusargs("rfm_count")) cfg.prac_cfg.rfm_count = 3'(count);
+    if (!$test$plusargs("random_alert")) cfg.random_alert = 400;
+    if (!$test$plusargs("alert_threshold")) cfg.alert_threshold = 24;
+  endfunction
+
+  task full_traffic(int bursts);
+    backpressure(100, 100);
+    random_traffic(bursts, 66, 0, 1);
+    wait_idle();
+    wait_obligations();
+  endtask
+
+  // worst figures over both subchannels
+  function void report_abo(string tag);
+    int     acts = 0;
+    longint first_rfm = 0;
+    longint from_reference = 0;
+    longint alerts = 0;
+    longint met = 0;
+    foreach (env.phys[sc]) begin
+      tmc_tb_phy_model phy = env.phys[sc];
+      if (phy.worst_acts > acts) acts = phy.worst_acts;
+      if (phy.worst_first_rfm > first_rfm) first_rfm = phy.worst_first_rfm;
+      if (phy.worst_from_reference > from_reference) from_reference = phy.worst_from_reference;
+      alerts += phy.alerts_seen;
+      met += phy.obligations_met;
+    end
+    $display("METRIC abo_acts_%s %0d bound %0d alerts %0d obligations %0d", tag, acts,
+             env.cfg.prac_cfg.act_limit, alerts, met);
+    $display("METRIC abo_first_rfm_ck_%s %0d bound %0d from_reference %0d", tag, first_rfm,
+             env.cfg.tim.t_abo, from_reference);
+    if (alerts == 0 || met == 0)
+      tmc_tb_log::fail($sformatf("%s: %0d Alerts and %0d obligations met, nothing was checked",
+                                 tag, alerts, met));
+  endfunction
+
+  function void report_refresh(string tag);
+    int worst = -99;
+    int lowest = 99;
+    foreach (env.phys[sc])
+    for (int r = 0; r < env.cfg.ranks; r++) begin
+      tmc_tb_ddr5_device device = env.phys[sc].devices[r];
+      if (device.worst_debt > worst) worst = device.worst_debt;
+      if (device.lowest_debt < lowest) lowest = device.lowest_debt;
+      if (device.refreshes == 0) tmc_tb_log::fail($sformatf(
+            "%s: rank %0d of subchannel %0d was never refreshed", tag, r, sc));
+    end
+    $display("METRIC refresh_debt_%s %0d bound %0d lowest %0d pullin %0d", tag, worst,
+             env.cfg.ref_cfg.postpone_max, lowest, env.cfg.ref_cfg.pullin_max);
+  endfunction
+
+  function longint sum_counter(string which);
+    longint total = 0;
+    foreach (env.phys[sc])
+    case (which)
+      "limit":      total += env.phys[sc].alerts_at_limit;
+      "sequence":   total += env.phys[sc].alerts_in_sequence;
+      "rfc":        total += env.phys[sc].alerts_in_rfc;
+      "rfcsb":      total += env.phys[sc].alerts_in_rfcsb;
+      "power_down": total += env.phys[sc].alerts_in_power_down;
+      "asleep":     total += env.phys[sc].alerts_all_asleep;
+      default:      ;
+    endcase
+    return total;
+  endfunction
+
+  function void require_case(string what, longint count);
+    tmc_tb_log::info($sformatf("%s: %0d", what, count));
+    if (count == 0) tmc_tb_log::fail({"the corner case never happened: ", what});
+  endfunction
+
+  // Under full traffic PRAC-4 with random Alerts keeps the ACT limit, the window and the
+  // refresh postponement limit.
+  task test_prac_random();
+    int    bursts = 300;
+    string tag = $sformatf("%s_l%0d", speed(), env.cfg.prac_cfg.act_limit);
+    void'($value$plusargs("bursts=%d", bursts));
+    prac_on(4);
+    wait_reset_release();
+    program_registers();
+    full_traffic(bursts);
+    report_abo(tag);
+    report_refresh(tag);
+  endtask
+
+  // Postponement limit 1, so every tick leaves the rank urgent, with frequent Alerts
+  task test_alert_postponed();
+    prac_on(2);
+    env.cfg.ref_cfg.postpone_max = 1;
+    env.cfg.ref_cfg.pullin_max   = 0;
+    if (!$test$plusargs("random_alert")) env.cfg.random_alert = 3000;
+    wait_reset_release();
+    program_registers();
+    full_traffic(300);
+    report_abo({"postponed_", speed()});
+    report_refresh({"postponed_", speed()});
+    require_case("Alerts with the refresh debt at its limit", sum_counter("limit"));
+  endtask
+
+  task test_second_alert();
+    prac_on(4);
+    if (!$test$plusargs("alert_in_sequence")) env.cfg.alert_in_sequence = 2;
+    wait_reset_release();
+    program_registers();
+    full_traffic(250);
+    report_abo({"second_alert_", speed()});
+    require_case("Alerts during an RFMab sequence", sum_counter("sequence"));
+  endtask
+
+  // Alerts inside tRFC, or inside tRFCsb with +same_bank=1
+  task test_alert_refresh();
+    prac_on(1);
+    env.cfg.alert_in_refresh = 1;
+    wait_reset_release();
+    program_registers();
+    full_traffic(250);
+    report_abo({env.cfg.ref_cfg.same_bank ? "refsb_" : "refab_", speed()});
+    if (env.cfg.ref_cfg.same_bank) require_case("Alerts inside tRFCsb", sum_counter("rfcsb"));
+    else require_case("Alerts inside tRFC", sum_counter("rfc"));
+  endtask
+
+  // closed pages, so REF follows the quiet time of RDA and WRA precharges
+  task test_quiet_ref();
+    longint count = 0;
+    env.cfg.page_policy = PAGE_CLOSED;
+    prac_on(1);
+    wait_reset_release();
+    program_registers();
+    full_traffic(300);
+    foreach (env.phys[sc])
+    foreach (env.phys[sc].devices[r]) count += env.phys[sc].devices[r].refreshes_after_auto;
+    report_refresh({"quiet_", speed()});
+    require_case("REF right behind an auto-precharge quiet time", count);
+  endtask
+
+  // Cadence RFMab and REF times from the cycle the mode was entered, under heavy traffic and
+  // then, after a reset, under a light trickle. Both lists must match exactly.
+  task test_timing_safe();
+    longint heavy[$];
+    longint light[$];
+    int     points = 10;
+    env.cfg.prac_cfg.prac_en      = 1;
+    env.cfg.prac_cfg.ts_en        = 1;
+    env.cfg.prac_cfg.rfm_count    = 1;
+    env.cfg.prac_cfg.ts_period    = 16'(env.cfg.tim.t_refi / 8);
+    env.cfg.prac_cfg.ts_lead      = 12'(env.cfg.prac_cfg.ts_period / 8);
+    env.cfg.prac_cfg.ts_ref_every = 1;
+    env.cfg.random_alert          = 0;
+    env.cfg.alert_threshold       = 0;
+    timing_safe_run(1, points, heavy);
+    env.start_reset(4);
+    wait_cycles(2);
+    wait_reset_release();
+    foreach (env.phys[sc]) env.phys[sc].clear_figures();
+    timing_safe_run(0, points, light);
+    tmc_tb_log::info($sformatf("timing-safe: %0d RFMab and REF under heavy traffic, %0d under light",
+                               heavy.size(), light.size()));
+    if (heavy.size() < points)
+      tmc_tb_log::fail($sformatf("only %0d cadence commands in %0d points", heavy.size(), points));
+    if (heavy.size() != light.size())
+      tmc_tb_log::fail($sformatf("%0d cadence commands under heavy traffic, %0d under light",
+                                 heavy.size(), light.size()));
+    foreach (heavy[i])
+    if (heavy[i] != light[i])
+      tmc_tb_log::fail($sformatf("cadence command %0d at CK %0d under heavy traffic, %0d under light",
+                                 i, heavy[i], light[i]));
+    $display("METRIC timing_safe_commands_%s %0d mismatches 0", speed(), heavy.size());
+  endtask
+
+  // Every RFMab and REF of both subchannels, as {subchannel, CK from the mode entry}.
+  task timing_safe_run(bit heavy, int points, ref longint times[$]);
+    longint origin;
+    longint window;
+    wait_reset_release();
+    program_registers();
+    origin = 8 * prac_written;
+    window = 8 * longint'(points) * env.cfg.prac_cfg.ts_period;
+    if (heavy) begin
+      backpressure(100, 100);
+      random_traffic(points * 60, 66, 0, 0);
+    end else begin
+      for (int i = 0; i < points * 4; i++)
+      send(i % NUM_PORTS, make(0, i % NUM_PORTS, random_line() << 6, 1, 5, AXI_BURST_INCR));
+    end
+    while (8 * env.cycle < origin + window + 8) begin
+      @(env.tick);
+      if (!heavy && env.cycle % 200 == 0)
+        send(0, make(0, 0, random_line() << 6, 1, 5, AXI_BURST_INCR));
+    end
+    times.delete();
+    foreach (env.phys[sc]) begin
+      foreach (env.phys[sc].rfm_times[i])
+      if (env.phys[sc].rfm_times[i] >= origin && env.phys[sc].rfm_times[i] < origin + window)
+        times.push_back(longint'(sc) << 40 | (env.phys[sc].rfm_times[i] - origin));
+      foreach (env.phys[sc].ref_times[i])
+      if (env.phys[sc].ref_times[i] >= origin && env.phys[sc].ref_times[i] < origin + window)
+        times.push_back(longint'(sc) << 40 | longint'(1) << 39 | (env.phys[sc].ref_times[i] - origin));
+    end
+    times.sort();
+    wait_idle();
+  endtask
+
+  // Port 0 alternates two rows of one bank so that every read is an ACT and the device
+  // alerts often. The other ports' throughput is measured with throttling off and then on.
+  task test_throttle();
+    longint  hammer[2];
+    longint  phase = 30000;
+    longint  others[2];
+    longint  alerts[2];
+    longint  acts_in_window = 0;
+    longint  worst_window = 0;
+    bit      engaged = 0;
+    bit [31:0] status;
+    prac_on(1);
+    env.cfg.random_alert          = 0;
+    env.cfg.alert_threshold       = 8;
+    env.cfg.prac_cfg.thr_interval = 20'd4000;
+    env.cfg.prac_cfg.thr_alerts   = 8'd1;
+    env.cfg.prac_cfg.thr_budget   = 12'd8;
+    hammer_pair(hammer);
+    wait_reset_release();
+    program_registers();
+    backpressure(100, 100);
+    for (int i = 0; i < 4000; i++)
+      send(0, make(0, 0, hammer[i % 2] << 6, 1, 5, AXI_BURST_INCR, 0, 0));
+    for (int n = 0; n < 2; n++) begin
+      longint start_lines = 0;
+      longint start_alerts = env.phys[0].alerts_seen + env.phys[1].alerts_seen;
+      if (n == 1) begin
+        env.cfg.prac_cfg.thr_en = 1;
+        write_prac_ctrl();
+        foreach (env.phys[sc]) env.phys[sc].act_log_on = 1;
+      end
+      for (int p = 1; p < NUM_PORTS; p++) start_lines += env.scoreboard.lines_by_port[p];
+      for (int p = 1; p < NUM_PORTS; p++)
+        for (int i = 0; i < 900; i++)
+          send(p, make(0, p, random_line() << 6, 1, 5, AXI_BURST_INCR));
+      for (longint c = 0; c < phase; c += 500) begin
+        wait_cycles(500);
+        if (n == 1) begin
+          apb_read(PRAC_STATUS_OFFSET, status);
+          if (status[PRAC_STATUS_THROTTLED_LSB+:PRAC_STATUS_THROTTLED_W] != 0) engaged = 1;
+        end
+      end
+      others[n] = -start_lines;
+      for (int p = 1; p < NUM_PORTS; p++) others[n] += env.scoreboard.lines_by_port[p];
+      alerts[n] = env.phys[0].alerts_seen + env.phys[1].alerts_seen - start_alerts;
+      for (int p = 1; p < NUM_PORTS; p++) env.masters[p].read_queue.delete();
+      wait_idle_ports(1);
+    end
+    foreach (env.phys[sc])
+    foreach (env.phys[sc].act_log[i]) begin
+      dram_loc_t target = env.cfg.decode(hammer[0]);
+      int        count = 0;
+      if (sc != target.sc) continue;
+      foreach (env.phys[sc].act_log[j])
+      if (env.phys[sc].act_log[j] >= env.phys[sc].act_log[i] &&
+          env.phys[sc].act_log[j] < env.phys[sc].act_log[i] + 8 * 4000 &&
+          is_hammer_row(env.phys[sc].act_log_row[j], hammer))
+        count++;
+      if (count > worst_window) worst_window = count;
+    end
+    foreach (env.masters[p]) env.masters[p].read_queue.delete();
+    $display("METRIC throttle_others_off %0.3f lines_per_cycle alerts %0d", real'(others[0]) / phase,
+             alerts[0]);
+    $display("METRIC throttle_others_on %0.3f lines_per_cycle alerts %0d hammer_acts_per_interval %0d budget %0d",
+             real'(others[1]) / phase, alerts[1], worst_window, env.cfg.prac_cfg.thr_budget);
+    if (!engaged) tmc_tb_log::fail("throttling never engaged");
+    if (alerts[0] == 0) tmc_tb_log::fail("the hammering port raised no Alert");
+    if (worst_window > 2 * env.cfg.prac_cfg.thr_budget)
+      tmc_tb_log::fail($sformatf("hammering port made %0d ACTs in one interval, budget %0d",
+                                 worst_window, env.cfg.prac_cfg.thr_budget));
+  endtask
+
+  // two lines in different rows of one bank
+  function void hammer_pair(ref longint lines[2]);
+    dram_loc_t first;
+    lines[0] = random_line();
+    first    = env.cfg.decode(lines[0]);
+    forever begin
+      dram_loc_t other;
+      lines[1] = random_line();
+      other    = env.cfg.decode(lines[1]);
+      if (other.sc == first.sc && other.addr.rank == first.addr.rank &&
+          other.addr.bg == first.addr.bg && other.addr.ba == first.addr.ba &&
+          other.addr.row != first.addr.row)
+        break;
+    end
+  endfunction
+
+  function bit is_hammer_row(dram_key_t key, longint lines[2]);
+    foreach (lines[i]) begin
+      dram_loc_t  loc = env.cfg.decode(lines[i]);
+      tmc_daddr_t addr = loc.addr;
+      addr.col = '0;
+      if (key == tmc_tb_config::key_of(addr)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // wait until every port but the hammering ones has drained
+  task wait_idle_ports(int first);
+    longint start = env.cycle;
+    for (int p = first; p < NUM_PORTS; p++)
+    while (env.masters[p].pending() > 0) begin
+      @(env.tick);
+      if (env.cycle - start > 200000) tmc_tb_log::fail("ports did not drain");
+    end
+  endtask
+
+  // RAA mode with PRAC off on a small hot set: RFMab from the rolling counts and no bank
+  // above the maximum threshold
+  task test_raa_mode();
+    longint rfms = 0;
+    int     worst = 0;
+    env.cfg.prac_cfg.raa_en      = 1;
+    env.cfg.prac_cfg.raa_imt     = 11'd16;
+    env.cfg.prac_cfg.raa_mmt     = 11'd24;
+    env.cfg.prac_cfg.raa_rfm_dec = 11'd16;
+    env.cfg.prac_cfg.raa_ref_dec = 11'd8;
+    env.cfg.page_policy          = PAGE_CLOSED;
+    if (pool.size() == 0) void'(pool_line());
+    wait_reset_release();
+    program_registers();
+    backpressure(100, 100);
+    for (int n = 0; n < 300; n++)
+      for (int p = 0; p < NUM_PORTS; p++)
+        send(p, make($urandom_range(0, 2) == 0, p, pool[$urandom_range(0, 7)] << 6, 1, 5,
+                     AXI_BURST_INCR));
+    wait_idle();
+    foreach (env.phys[sc])
+    foreach (env.phys[sc].devices[r]) begin
+      rfms += env.phys[sc].devices[r].rfms;
+      if (env.phys[sc].devices[r].raa_worst > worst) worst = env.phys[sc].devices[r].raa_worst;
+    end
+    $display("METRIC raa_worst_count_%s %0d bound %0d rfm %0d", speed(), worst,
+             env.cfg.prac_cfg.raa_mmt, rfms);
+    require_case("RFMab from the rolling counts", rfms);
+  endtask
+
+  // REF count over equal windows with the temperature flag low and then high
+  task test_temp_double();
+    longint refs[2];
+    longint window = 16 * longint'(env.cfg.tim.t_refi) / 8;
+    env.cfg.ref_cfg.pullin_max = 0;
+    wait_reset_release();
+    program_registers();
+    for (int n = 0; n < 2; n++) begin
+      longint earlier = 0;
+      foreach (env.cfg.temp_high[sc]) env.cfg.temp_high[sc] = n == 1;
+      wait_cycles(int'(env.cfg.tim.t_refi / 8));
+      foreach (env.phys[sc]) earlier += env.phys[sc].ref_times.size();
+      for (longint c = 0; c < window; c += 100) begin
+        wait_cycles(100);
+        if (c % 400 == 0)
+          send(int'(c / 100) % NUM_PORTS,
+               make(1, int'(c / 100) % NUM_PORTS, random_line() << 6, 1, 5, AXI_BURST_INCR));
+      end
+      refs[n] = -earlier;
+      foreach (env.phys[sc]) refs[n] += env.phys[sc].ref_times.size();
+    end
+    foreach (env.cfg.temp_high[sc]) env.cfg.temp_high[sc] = 0;
+    $display("METRIC refresh_rate_hot_over_cold %0.2f refs_cold %0d refs_hot %0d",
+             real'(refs[1]) / (refs[0] > 0 ? refs[0] : 1), refs[0], refs[1]);
+    if (refs[1] - 2 * refs[0] > 2 * (env.cfg.ref_cfg.postpone_max + 2) ||
+        2 * refs[0] - refs[1] > 2 * (env.cfg.ref_cfg.postpone_max + 2))
+      tmc_tb_log::fail($sformatf("%0d REF with the flag low and %0d with it high", refs[0], refs[1]));
+    report_refresh({"temp_", speed()});
+  endtask
+
+  // With nothing to do, every rank is refreshed ahead down to the pull-in limit.
+  task test_pullin_idle();
+    env.cfg.ref_cfg.pullin_max = 3;
+    wait_reset_release();
+    program_registers();
+    wait_cycles(3 * int'(env.cfg.tim.t_refi / 8));
+    foreach (env.phys[sc])
+    for (int r = 0; r < env.cfg.ranks; r++)
+    if (env.phys[sc].devices[r].lowest_debt > -int'(env.cfg.ref_cfg.pullin_max))
+      tmc_tb_log::fail($sformatf("rank %0d of subchannel %0d pulled in only to %0d, limit %0d", r,
+                                 sc, env.phys[sc].devices[r].lowest_debt,
+                                 env.cfg.ref_cfg.pullin_max));
+    report_refresh({"pullin_", speed()});
+    send(0, make(1, 0, 64, 1, 5, AXI_BURST_INCR));
+    wait_idle();
+    send(1, make(0, 1, 64, 1, 5, AXI_BURST_INCR));
+  endtask
+endclass
