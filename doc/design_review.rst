@@ -68,8 +68,8 @@ test or run that covers it.
      - The window and the ACT limit are measured at the PHY interface from a fixed reference
        cycle. The registered Alert goes to the ACT gate with no filter, so the count is exact.
        The window belongs to the shadowed timing set.
-     - PRAC-4 random-Alert test at both speed bins with ACT limits 0 to 3, speed-change test
-       with Alert, SymbiYosys ABO proof (all planned, PRAC manager not built)
+     - Top-level prac_random_7600_l0 to _l3 and prac_random_3200_l0 to _l3, alert_sleep
+       (speed-bin change with Alerts). SymbiYosys ABO proof (planned)
    * - 8
      - A scrub read finds a correctable error and checks the queue. In the same cycle port 2
        inserts a full write to the line and gets B. The scrub write-back then merges over it
@@ -86,8 +86,8 @@ test or run that covers it.
      - High
      - The obligation covers awake ranks only, and a rank in power-down gets PDX first.
        Self-refresh entry and the clock-change request wait until no obligation is open.
-     - Alert during self-refresh entry and during a speed-bin change with two ranks, Alert with
-       one rank in power-down (planned, sequencer not built)
+     - Top-level alert_sleep (self-refresh entry and speed-bin change with two ranks) and
+       alert_power_down
    * - 10
      - Read R1 times out. Its late data lands in R2's window, decodes clean, and R2 returns
        R1's line with OKAY. Every later read shifts by one.
@@ -104,8 +104,8 @@ test or run that covers it.
        time ends. No ACT can reach the rank in between. Specification, device model and
        checker use the same rule. (Narrowed to tRFC and tRFM by case 2 of the interface
        review below.)
-     - Second Alert during the RFM sequence and Alert during refresh (planned, PRAC manager not
-       built)
+     - Top-level second_alert, alert_refresh_ab and alert_refresh_sb, with the checker's
+       window rule
    * - 12
      - The planned issue stage (64-to-1 timer select, maximum over six 12-bit counts, phase
        add) takes about 3.5 ns against 2.08 ns, and the loop cannot be pipelined. The row-hit
@@ -176,8 +176,8 @@ architecture, so they were reviewed the same way.
        and the ACT count start at the Alert, in the design, the device model and the checker.
      - Fixed in the specification (Interface, Alert and the ABO window). PRAC manager not
        built
-     - Alert during same-bank refresh under traffic with the checker's window rule, SymbiYosys
-       ABO proof (planned, PRAC manager not built)
+     - Top-level alert_refresh_sb. Checker self-test case for tRFCsb. SymbiYosys ABO proof
+       (planned)
    * - 3
      - The alert quiet time ignored auto-precharge. After an RDA or WRA a rank could start a
        refresh or go to sleep before the Alert caused by its internal precharge arrived.
@@ -186,8 +186,8 @@ architecture, so they were reviewed the same way.
        REF, SRE, PDE and the clock-change request wait for it.
      - Fixed in the specification (Interface, Alert quiet time). Refresh engine and power
        sequencer not built
-     - Timing unit quiet_7600_r2 and quiet_3200_r1. Alert after closed-page traffic followed by
-       refresh and self-refresh entry (planned)
+     - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level quiet_ref, and the device
+       model's quiet-time check on every REF, PDE and SRE
    * - 4
      - In timing-safe mode an opportunistic or urgent REFab just before a cadence point delays
        the RFM by an amount that depends on traffic, which leaks timing to other tenants.
@@ -196,8 +196,7 @@ architecture, so they were reviewed the same way.
        postponement or pull-in, placed so that tRFC always ends before the next RFM drain.
      - Fixed in the specification (Interface, Timing-safe mode). Refresh engine and PRAC
        manager not built
-     - Timing-safe test comparing RFM and REF times under idle and full traffic (planned,
-       refresh engine and PRAC manager not built)
+     - Top-level timing_safe
    * - 5
      - A continuous stream of hits to row A keeps an age-capped miss to row B of the same bank
        waiting forever, because row commands may not close a row with a hit waiting in the

@@ -54,19 +54,33 @@ cycle event, so no test touches a pin.
    * - ``tmc_tb_test``
      - The tests, selected with ``+test=<name>``
 
-The settings of a run (timing set, geometry, PHY latencies, scheduler settings) are held by
-``tmc_tb_config``. A timing set file is loaded with ``+timing=<file>``, and single fields can
+The settings of a run (timing set, geometry, PHY latencies, scheduler and maintenance
+settings) are held by ``tmc_tb_config``. A timing set file is loaded with ``+timing=<file>``, and single fields can
 be overridden with plusargs of the same name (for example ``+page_policy=1``). The testbench
 chooses its own address map and programs it. Consecutive lines go to alternate subchannels,
 then over the eight bank groups, the line columns, the banks, the rank and the row, and the
 bank-group, bank and subchannel bits are XORed with row bits.
+
+Every test starts from the same base configuration. With the ports disabled, software
+programs the geometry, the address map, the scheduler and PHY settings and both timing sets,
+releases DRAM reset and loads a short cold-start program: three MRWs, an MPC ZQ calibration
+start, a wait of 480 cycles (tZQCAL), the MPC ZQ latch, a wait of 16 cycles and END. It starts
+the program, polls ``SEQ_STATUS`` until the sequencer is idle with ``init_done`` set, writes
+the PRAC, RAS and power settings, turns refresh on (all-bank, postponement limit 4, pull-in
+limit 2) and enables the ports last. PRAC, RAA, throttling, timing-safe mode, power-down and
+the scrubber stay off unless a test turns them on. ``+maintenance=0`` skips the program and
+the maintenance registers, for a design that has none.
 
 Invariants checked on every run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * No command violates a programmed timing, at CK resolution.
 * Every R beat carries a value that the ordering rules allow, on every byte lane the beat
-  addresses, and the response its line must have.
+  addresses, and the response its line must have. Every line of a read burst is also checked
+  as a whole, so a read that sees part of a write is caught.
+* Each rank sees exactly the cold-start program before any other command, no command reaches
+  a subchannel while its DRAM reset is asserted, and the refresh debt of every rank stays
+  within its programmed limits.
 * No AXI transaction is lost, duplicated or reordered within an ID. R beats must belong to
   the oldest outstanding read of their ID, RLAST must fall on the last beat, and bursts of one
   port are never interleaved. B responses must leave each port in AW order. At the end of a
@@ -136,15 +150,71 @@ arrives, so a later read sees DRAM command order. For a read it returns UI k at
 held back by a number of cycles. Every later read is held back with it, because a PHY returns
 bursts in issue order.
 
-Each rank counts activations per row exactly and raises Alert when a row reaches the
-programmed back-off threshold (``+alert_threshold``, 0 turns it off). Alert reaches
-``i_phy_alert`` after ``+alert_latency`` cycles. Every RFMab resets the highest counter of
-each bank and lowers Alert once no row is at the threshold. The PHY model checks the ABO
-window as the Interface document states it: from ``S = 8R``, or from the end of tRFC or tRFM
-if the rank is inside one at that CK, at most the programmed number of ACTs before the first
-RFMab, the first RFMab by ``S + tABO``, and the programmed number of RFMab with no ACT between
-them. While the PRAC manager is not built, the tests leave the threshold at 0, so no Alert is
-raised and the check stays idle.
+PRAC and the ABO window
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rank counts activations per row exactly. When a row reaches the back-off threshold
+(``+alert_threshold``, 0 turns it off) the rank asserts Alert, and the pin reaches
+``i_phy_alert`` ``+alert_latency`` cycles later. The rank releases Alert at its next RFMab,
+which also resets the highest counter of every bank. A row still at the threshold asserts
+Alert again at the rank's next ACT, so every episode gives the controller a new rising edge.
+The PHY model can add Alert pulses of 2 to 8 cycles at random (``+random_alert``, pulses per
+million cycles), during an RFMab sequence (``+alert_in_sequence``) or inside tRFC and tRFCsb
+(``+alert_in_refresh``).
+
+The PHY model checks the window rule of the Interface document for every Alert edge and every
+rank that is not in self-refresh at CK ``8R``. The window starts at ``S = 8R``, or where tRFC or
+tRFM ends if the rank is inside one at that CK, including a REFab or RFMab on CK ``8R``
+itself. tRFCsb never moves it. From then on the checker requires:
+
+* at most ``act_limit`` ACTs to the rank at CK ``S`` or later before its first RFMab;
+* the first RFMab no later than ``S + tABO``;
+* ``N`` RFMab (``rfm_count``, with values other than 1, 2 and 4 taken as 4) and no ACT to the
+  rank between the first and the last of them;
+* no SRE and no clock-change request while an obligation is open, and none open at the end.
+
+A second Alert reloads the obligation of every awake rank with a full new window. The checker
+takes ``tABO`` from the timing set in force, so it follows a speed-bin change.
+
+Refresh
+~~~~~~~
+
+The refresh check of a rank starts when the test writes ``REF_CTRL.enable``. It counts one
+tick per tREFI, or per tREFI/2 while the testbench drives the temperature flag of the
+subchannel, and one refresh per REFab or per complete round of REFsb over every bank index.
+Because the design's tick may sit a little apart from the testbench's, every tick is counted
+``+refresh_slack`` CK (64 by default) late for the upper limit and as early for the lower
+limit, and a change of the temperature flag makes the next tick uncertain by up to one
+period. The checks are:
+
+* the late debt never exceeds ``postpone_max``, and the early debt never goes below
+  ``-pullin_max``;
+* no ACT reaches a rank whose late debt is at ``postpone_max`` before its REF, which covers the
+  REF owed after an Alert sequence on an urgent rank;
+* every bank index gets exactly one REFsb per round, and tRFCsb and tREFSBRD are kept;
+* with RAA mode on, the rolling count of every bank (plus one per ACT, minus the programmed
+  amounts at RFMab and REF, never below zero) stays at or below the maximum threshold. A
+  REFsb lowers only the banks it refreshes.
+
+Self-refresh stops the count, and it starts again from zero at SRX.
+
+Power states and init
+~~~~~~~~~~~~~~~~~~~~~
+
+The rank model allows only PDX in power-down and only SRX in self-refresh, and keeps tXP,
+tXS, tCPDED, tMRW, tMRD, tMRR, tRDPDEN and tWRPDEN, and the alert quiet time before REFab,
+REFsb, RFMab, PDE and SRE. The PHY model follows the loaded cold-start program: each rank must
+receive its MRW, MRR and MPC commands in program order with their mode register fields, at
+least the programmed waits apart (one cycle of tolerance), and nothing else until the waits
+after its last one have passed. Before a program is loaded no command may reach a rank.
+
+The PHY model answers the clock-change request after ``+clk_ack_delay`` cycles (24) and holds
+the acknowledge until the request falls. The request must find every rank in self-refresh,
+with no obligation open and the alert quiet time over, and no command may be issued while it
+is high. In the cycle the acknowledge is driven the checkers take the shadow timing set. For
+a shadow apply without a clock change the checkers use the smaller of the two values of every
+constraint until the sequencer reports the copy done, because the copy point is inside the
+design.
 
 Storage is sparse and holds whole 640-bit bursts keyed by rank, bank group, bank, row and
 line column. A location never written reads as zero, which is a valid codeword. Each
@@ -179,9 +249,15 @@ cycle 90 and its B in cycle 130. A read with its AR in cycle 120 may return A or
 read with its AR in cycle 140 may also return either, because the two writes overlapped and
 their order is free. Had B's AW come in cycle 105, only B would be allowed at cycle 140.
 
-The check is made per byte, which is weaker than the line atomicity that the Interface
-document promises (a read sees each write whole or not at all). It never accepts a value that
-no allowed order could produce for that byte.
+This check alone is made per byte and would accept a line torn between two writes. Each
+line of a read burst is therefore also checked whole when the burst ends. A byte is a
+witness of write W when its value is one that only W can give among the allowed values. Once
+a line has a witness of W, every other byte that W wrote and the read returned must show W's
+value or the value of a write that may come after W, that is one that is not ordered before
+it. Anything else, such as the value W replaced, means the line was torn. For example, if
+port 0 writes the whole line as 0x11 and gets its B, and port 1 then writes it as 0x22 while a
+read is outstanding, the read may return all 0x11 or all 0x22, but 0x22 in the upper half
+with 0x11 in the lower half fails.
 
 A record is dropped once every byte it wrote is overwritten by a record ordered after it that
 was done before the oldest open read, so the history stays short. A reset loses every queued
@@ -230,8 +306,9 @@ batches of ``B = min(BATCH.max, WQ_WM.high - WQ_WM.low)`` writes:
 * turnaround ``ceil(W / B) * ((tRTW - 8) + (CWL + tWTR_S))`` when the pattern has both reads
   and writes.
 
-The time needed is the largest of the first three plus the turnaround, and the bound is
-``8 * N`` divided by it, at most 1. A and G are taken from the stimulus, not from the design:
+The time needed is the largest of the first three plus the turnaround. With all-bank
+refresh on and one rank it is divided by ``1 - tRFC / tREFI``, because the data bus has no use
+during tRFC. The bound is ``8 * N`` divided by the time needed, at most 1. A and G are taken from the stimulus, not from the design:
 an activation is counted for every line whose bank last served another row in stimulus order,
 or for every line under the closed page policy. For sequential 64-byte reads at DDR5-3200 the
 bound is 1.0, and for a random 2:1 mix at DDR5-7600 with one rank it is set by tFAW (51 CK per
@@ -340,6 +417,41 @@ The measurements print one line each, for example::
 The utilization target is a fraction of the bound, and the latency target is the programmed
 latency plus 10 cycles. A missed target fails its test.
 
+The PRAC and refresh tests print their worst case over both subchannels, for example::
+
+   METRIC abo_acts_7600_l2 2 bound 2 alerts 131 obligations 244
+   METRIC abo_first_rfm_ck_7600_l2 402 bound 684 from_reference 402
+   METRIC refresh_debt_7600_l2 3 bound 4 lowest -2 pullin 2
+
+.. list-table:: Maintenance metrics
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Metric
+     - Meaning
+   * - ``abo_acts_<bin>_l<L>``
+     - Most ACTs to one rank at CK ``S`` or later before its first RFMab, against ``L``, with
+       the numbers of Alert edges and met obligations
+   * - ``abo_first_rfm_ck_<bin>_l<L>``
+     - Most CK from the window start ``S`` to the first RFMab, against tABO, and the same from
+       the reference CK ``8R``
+   * - ``refresh_debt_<tag>``
+     - Highest debt of any rank against the postponement limit, and the lowest
+   * - ``throttle_others_off``, ``throttle_others_on``
+     - Lines per cycle of the three ports that do not hammer, with the Alert count and, with
+       throttling on, the hammering port's most ACTs in one interval
+   * - ``timing_safe_commands_<bin>``
+     - Cadence RFMab and REF compared between the two runs
+   * - ``raa_worst_count_<bin>``
+     - Highest rolling count of any bank against the maximum threshold
+   * - ``refresh_rate_hot_over_cold``
+     - REF count with the temperature flag high over the count with it low
+   * - ``scrub_ue_logged``
+     - UEs logged by demand reads and the scrubber on one bad line
+
+A maintenance test whose corner case never happened (no Alert, no Alert inside tRFCsb, no REF
+after an auto-precharge) fails, because then nothing was checked.
+
 
 Test plan
 ---------
@@ -352,8 +464,8 @@ Test plan
      - What it covers
    * - checker_selftest
      - Feeds hand-made command sequences to fresh rank and PHY models and requires each
-       violation to be caught (28 cases, one per rule, the ABO limit and deadline included),
-       then one write and read through the design
+       violation to be caught (61 cases, one per rule, listed in `Checker self-test`_), then
+       one write and read through the design
    * - bringup
      - APB read of ID and an AXI read in the first cycle after reset, readies low while the
        ports are disabled, reset values, PSLVERR on reserved, read-only and locked timing
@@ -406,13 +518,112 @@ Test plan
        the bound
    * - latency_7600, latency_3200
      - Idle page-hit latency from AR handshake to the first R beat, at most the programmed
-       latency plus 10 cycles
+       latency plus 10 cycles. A sample with a maintenance command within tRFC of it is taken
+       again
    * - random_mix_seed31, id_order_seed32, merge_race_seed33
      - The same tests on further seeds and timing sets
+   * - line_atomic
+     - Full-line writes from two ports race reads of the same twelve lines, read as two
+       32-byte beats and as eight 8-byte beats, so a torn line fails the line check
+   * - prac_random_7600_l0 to _l3, prac_random_3200_l0 to _l3
+     - Design review case 7: full traffic on a hot set with PRAC-4, the device threshold at 24
+       and random Alerts, ACT limits 0 to 3 at both speed bins. Prints the worst ACT count,
+       the worst CK to the first RFMab and the worst refresh debt
+   * - alert_postponed
+     - Alerts while the refresh debt is at its limit (postponement limit 1, so every tick
+       makes the rank urgent). Requires such Alerts to occur
+   * - second_alert
+     - Design review case 11: Alerts raised during PRAC-4 RFMab sequences, two ranks
+   * - alert_refresh_ab, alert_refresh_sb
+     - Design review case 11 and interface review case 2: Alerts inside tRFC, and inside
+       tRFCsb with same-bank refresh and a window long enough that REFsb is kept
+   * - quiet_ref
+     - Interface review case 3: closed pages under traffic with refresh, so REF follows the
+       quiet time of RDA and WRA precharges. Requires such REFs to occur
+   * - timing_safe
+     - Interface review case 4: timing-safe mode run under heavy traffic and, after a reset,
+       under a trickle. The CK of every cadence RFMab and REF from the mode entry must match
+       between the runs
+   * - throttle
+     - Port 0 alternates two rows of one bank while three ports read at random. Measures the
+       other ports' throughput with throttling off and on, and requires the throttle to engage
+       and the hammering port to keep within twice its budget in any interval
+   * - raa_mode
+     - RAA mode with PRAC off on a hot set. Requires RAA RFMab, and no bank above the maximum
+       threshold
+   * - temp_double
+     - REF count over 16 tREFI with the temperature flag low and then high, the second about
+       twice the first
+   * - pullin_idle
+     - With no traffic every rank is refreshed ahead down to the pull-in limit
+   * - mrr_capture
+     - Cold-start program with MRW, MRR and MPC. ``SEQ_MRR`` must hold the device's value
+   * - power_down
+     - Bursts of traffic with idle gaps, power-down on after 48 idle cycles, two ranks
+   * - self_refresh
+     - Traffic, self-refresh of every rank for three tREFI, exit and read-back
+   * - speed_change
+     - DDR5-7600 to DDR5-3200 and back with traffic queued throughout. The checkers change
+       timing sets at the clock-change acknowledge
+   * - shadow_apply
+     - tRP, tRAS, tRC, tFAW, tRFC, tRFM, tREFI and tABO changed through the shadow set under
+       traffic
+   * - alert_sleep
+     - Design review case 9: frequent Alerts with two ranks during self-refresh entry and
+       exit and during a speed-bin change and back
+   * - alert_power_down
+     - Design review case 9: traffic to rank 0 only, so rank 1 sits in power-down while
+       Alerts arrive
+   * - scrub_ue_pending
+     - An uncorrectable line is scrubbed every 40 cycles while demand reads of it are pending.
+       Reads return SLVERR, UEs are logged with their interrupt, and nothing is written back
+   * - scrub_race
+     - Design review case 8: correctable lines scrubbed every 8 cycles while hosts write and
+       read them. The host data must survive every write-back
+   * - ras_log_x4, ras_log_x8
+     - CE and UE reads one at a time. Exact counts per subchannel, first and last records,
+       the CE-over and UE interrupts
+   * - reset_sequencer
+     - Reset in mid-traffic with the scrubber running, then again while the cold-start program
+       runs, each followed by an APB read and an AR in the first cycle after reset
 
-Not yet covered: the PRAC random-Alert tests, refresh postponement, self-refresh, the
-speed-bin change and the scrubber, whose units are not built. The device model's Alert and
-ABO check are ready for them.
+Checker self-test
+~~~~~~~~~~~~~~~~~
+
+``checker_selftest`` breaks every rule once and requires the checker to report it. The cases
+are run on fresh models, so a configuration can be made wrong on purpose, for example a window
+shorter than the design's or a postponement limit of 0.
+
+.. list-table:: Checker self-test cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Cases
+   * - Bank and rank timing
+     - tRCD, tRAS, ACT to an open bank, RD to a closed bank, tRP, tRC, tRRD_S, tFAW, tCCD_S,
+       tCCD_L_WR, tWTR_L, tWTR_S, tRTP, tWR, RDA precharge, REFab with a bank open, tRFC,
+       tRFM, alert quiet time before REFab
+   * - Bus
+     - Phase 7 spill, overlapping slots, slot rule, unused fields, rank switch, tRTW, missing
+       write data
+   * - ABO window
+     - ACT limit 3 and 0, no RFMab in the window, a window shorter than the design's, N of 2
+       with an ACT after the first RFMab, a second Alert reloading N, an RFM count of 3 taken
+       as 4, tRFCsb not postponing the window, a late RFMab after a postponed window, SRE with
+       an obligation open
+   * - Refresh
+     - Postponement limit 0, pull-in limit 0, the temperature flag doubling the tick, ACT at
+       the postponement limit, REFsb twice in one round, tRFCsb, tREFSBRD, RAA above the
+       maximum threshold
+   * - Power and mode registers
+     - SRE and PDE inside the alert quiet time, tRDPDEN, a command in power-down, tCPDED, tXP,
+       a command in self-refresh, tXS, tMRW, tMRD, tMRR
+   * - Init, reset and clock
+     - ACT before the init program, a wrong program command, a program wait too short, a
+       command with DRAM reset asserted, a clock-change request with a rank awake
+   * - Reference model
+     - A line torn between two writes, and a whole line that must pass
 
 
 Coverage

@@ -219,7 +219,12 @@ class tmc_tb_ref_model;
     result = bus;
     if (group > result) result = group;
     if (act > result) result = act;
-    return result + turnaround;
+    result += turnaround;
+
+    // One rank has no data-bus use during tRFC of every tREFI.
+    if (cfg.maintenance && cfg.ref_cfg.enable && !cfg.ref_cfg.same_bank && ranks == 1)
+      result = result / (1.0 - real'(cfg.tim.t_rfc) / cfg.tim.t_refi);
+    return result;
   endfunction
 
   function real bound_utilization(tb_pattern_t pattern);

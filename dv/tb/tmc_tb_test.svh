@@ -972,16 +972,25 @@ class tmc_tb_test;
     env.cfg.page_policy = PAGE_OPEN;
     wait_reset_release();
     program_registers();
-    for (int i = 0; i < 16; i++) begin
+    // A sample near a maintenance command is taken again, because the measurement is
+    // defined with no maintenance pending.
+    for (int i = 0, tries = 0; i < 16; tries++) begin
       longint        line = longint'(i) * 4096 + 1;
       tmc_tb_axi_txn opener = make(0, 0, line << 6, 1, 5, AXI_BURST_INCR);
       tmc_tb_axi_txn hit = make(0, i % NUM_PORTS, (line + 16) << 6, 1, 5, AXI_BURST_INCR);
+      longint        busy = env.cfg.tim.t_rfc / 8 + 8;
+      bit            disturbed = 0;
+      if (tries > 64) tmc_tb_log::fail("no latency sample without maintenance nearby");
       send(0, opener);
       wait_idle();
       wait_cycles(60);
       send(i % NUM_PORTS, hit);
       wait_idle();
+      foreach (env.phys[sc])
+      if (env.phys[sc].last_maintenance_cycle + busy >= hit.t_start) disturbed = 1;
+      if (disturbed) continue;
       if (hit.t_first_beat - hit.t_start > worst) worst = hit.t_first_beat - hit.t_start;
+      i++;
     end
     $display("METRIC idle_hit_latency_%s %0d bound %0d target %0d", speed, worst, programmed,
              programmed + 10);
