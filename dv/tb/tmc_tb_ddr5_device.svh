@@ -72,6 +72,7 @@ class tmc_tb_ddr5_device;
   bit                 hot;
   int                 worst_debt;
   int                 lowest_debt;
+  string              pullin_excess;
 
   function new(int sc, int rank, tmc_tb_config cfg);
     this.sc   = sc;
@@ -182,6 +183,10 @@ class tmc_tb_ddr5_device;
     tmc_cmd_e    kind = cmd.cmd;
     string       name = kind.name();
     row_hit = 0;
+
+    // A REF right before SRE belongs to the self-refresh entry, not to the debt.
+    if (pullin_excess != "" && kind != CMD_SRE) violations.push_back(pullin_excess);
+    pullin_excess = "";
 
     // power state and rank-wide busy times
     if (power == POWER_SELF_REFRESH) rule(kind == CMD_SRX, {name, " in self-refresh"});
@@ -404,6 +409,7 @@ class tmc_tb_ddr5_device;
     refreshed   = 0;
     worst_debt  = 0;
     lowest_debt = 0;
+    pullin_excess = "";
     foreach (round_done[i]) round_done[i] = 0;
   endfunction
 
@@ -454,12 +460,12 @@ class tmc_tb_ddr5_device;
     refreshed++;
     if (ticks - refreshed < lowest_debt) lowest_debt = int'(ticks - refreshed);
     if (ticks_early - refreshed < -int'(cfg.ref_cfg.pullin_max))
-      violations.push_back($sformatf(
-                           "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
-                           t,
-                           refreshed - ticks_early,
-                           cfg.ref_cfg.pullin_max
-                           ));
+      pullin_excess = $sformatf(
+        "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
+        t,
+        refreshed - ticks_early,
+        cfg.ref_cfg.pullin_max
+      );
   endfunction
 
   // a rank at its postponement limit, as every tick count sees it

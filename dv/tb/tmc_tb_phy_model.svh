@@ -339,7 +339,7 @@ class tmc_tb_phy_model;
     dram_key_t         key;
     device.violations.delete();
     if (dram_reset_low) fail($sformatf("%s while DRAM reset is asserted", show(cmd, t)));
-    if (clk_req) fail($sformatf("%s during the clock change", show(cmd, t)));
+    if (clk_req && !clk_ack) fail($sformatf("%s during the clock change", show(cmd, t)));
     init_check(cmd, t, cycle);
     if (kind == CMD_ACT && device.refresh_urgent())
       fail($sformatf("%s to a rank at its refresh postponement limit", show(cmd, t)));

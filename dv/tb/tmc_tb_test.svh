@@ -247,15 +247,20 @@ class tmc_tb_test;
     apb_write(PRAC_THR_BUDGET_OFFSET, 32'(cfg.prac_cfg.thr_budget));
     write_prac_ctrl();
 
-    apb_write(RAS_CE_THR_OFFSET, 32'(cfg.ras_cfg.ce_threshold));
-    apb_write(SCRUB_INTERVAL_OFFSET, 32'(cfg.ras_cfg.scrub_interval));
-    apb_write(SCRUB_START_LO_OFFSET, cfg.ras_cfg.scrub_start[31:0]);
-    apb_write(SCRUB_START_HI_OFFSET, 32'(cfg.ras_cfg.scrub_start[33:32]));
-    apb_write(SCRUB_END_LO_OFFSET, cfg.ras_cfg.scrub_end[31:0]);
-    apb_write(SCRUB_END_HI_OFFSET, 32'(cfg.ras_cfg.scrub_end[33:32]));
-    apb_write(SCRUB_CTRL_OFFSET, 32'(cfg.ras_cfg.scrub_en));
+    write_ras();
     write_power();
     write_refresh();
+  endtask
+
+  task write_ras();
+    tmc_ras_cfg_t ras = env.cfg.ras_cfg;
+    apb_write(RAS_CE_THR_OFFSET, 32'(ras.ce_threshold));
+    apb_write(SCRUB_INTERVAL_OFFSET, 32'(ras.scrub_interval));
+    apb_write(SCRUB_START_LO_OFFSET, ras.scrub_start[31:0]);
+    apb_write(SCRUB_START_HI_OFFSET, 32'(ras.scrub_start[33:32]));
+    apb_write(SCRUB_END_LO_OFFSET, ras.scrub_end[31:0]);
+    apb_write(SCRUB_END_HI_OFFSET, 32'(ras.scrub_end[33:32]));
+    apb_write(SCRUB_CTRL_OFFSET, 32'(ras.scrub_en));
   endtask
 
   task write_prac_ctrl();
@@ -280,7 +285,7 @@ class tmc_tb_test;
     apb_write(SEQ_POWER_OFFSET, word);
   endtask
 
-  // The debt check of every rank starts from the cycle the enable is written.
+  // The debt check of every rank starts from the cycle the enable is first written.
   task write_refresh();
     tmc_ref_cfg_t refresh = env.cfg.ref_cfg;
     bit    [31:0] word = '0;
@@ -291,8 +296,9 @@ class tmc_tb_test;
     apb_write(REF_CTRL_OFFSET, word);
     foreach (env.phys[sc])
     foreach (env.phys[sc].devices[r]) begin
-      if (refresh.enable) env.phys[sc].devices[r].start_refresh(8 * env.cycle);
-      else env.phys[sc].devices[r].refresh_on = 0;
+      if (!refresh.enable) env.phys[sc].devices[r].refresh_on = 0;
+      else if (!env.phys[sc].devices[r].refresh_on)
+        env.phys[sc].devices[r].start_refresh(8 * env.cycle);
     end
   endtask
 
@@ -1182,6 +1188,7 @@ class tmc_tb_test;
     device.start_refresh(0);
     device.advance_refresh(8, 0);
     void'(device.command(command(CMD_REFAB, 0, 0, 0, 0, 0), 800, hit_unused));
+    void'(device.command(command(CMD_ACT, 0, 0, 0, 0, 1), 900 + cfg.tim.t_rfc, hit_unused));
     foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
     expect_caught("pull-in limit of 0", "pull-in limit", cases);
     cfg.ref_cfg.pullin_max = refresh.pullin_max;

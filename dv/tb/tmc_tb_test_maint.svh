@@ -252,6 +252,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
     wait_reset_release();
     program_registers();
     backpressure(100, 100);
+    env.masters[0].max_reads = 1;
     for (int i = 0; i < 4000; i++)
       send(0, make(0, 0, hammer[i % 2] << 6, 1, 5, AXI_BURST_INCR, 0, 0));
     for (int n = 0; n < 2; n++) begin

@@ -201,7 +201,6 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     env.cfg.tim = second;
     random_traffic(150, 66, 0, 1);
     wait_idle();
-    foreach (env.phys[sc]) env.phys[sc].pending_reference.delete();
   endtask
 
   // Two ranks with frequent Alerts: self-refresh entry and exit, then a speed-bin change.
@@ -210,7 +209,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     tmc_timing_t second = env.cfg.shadow_tim;
     if (env.cfg.ranks != 2) tmc_tb_log::fail("alert_sleep needs two ranks");
     prac_on(2);
-    if (!$test$plusargs("random_alert")) env.cfg.random_alert = 4000;
+    if (!$test$plusargs("random_alert")) env.cfg.random_alert = 1000;
     wait_reset_release();
     program_registers();
     load_speed_program();
@@ -319,14 +318,14 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     program_registers();
     damaged_lines(4, 1, lines);
     scrub_range(lines[0], lines[0], 40);
-    write_maintenance();
+    write_ras();
     for (int n = 0; n < 60; n++) begin
       send(n % NUM_PORTS, make(0, n % NUM_PORTS, lines[0] << 6, 1, 5, AXI_BURST_INCR));
       wait_cycles($urandom_range(5, 40));
     end
     wait_idle();
     env.cfg.ras_cfg.scrub_en = 0;
-    write_maintenance();
+    write_ras();
     for (int sc = 0; sc < NUM_SC; sc++) begin
       ras_counts(sc, ce, ue);
       total += ue;
@@ -347,7 +346,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     damaged_lines(16, 0, lines);
     lines.sort();
     scrub_range(lines[0], lines[lines.size()-1], 8);
-    write_maintenance();
+    write_ras();
     backpressure(90, 90);
     for (int n = 0; n < 400; n++) begin
       longint line = lines[$urandom_range(0, lines.size() - 1)];
@@ -359,7 +358,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     end
     wait_idle();
     env.cfg.ras_cfg.scrub_en = 0;
-    write_maintenance();
+    write_ras();
     foreach (lines[i]) send(i % NUM_PORTS, make(0, i % NUM_PORTS, lines[i] << 6, 1, 5,
                                                  AXI_BURST_INCR));
   endtask
