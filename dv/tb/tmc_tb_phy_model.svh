@@ -65,6 +65,7 @@ class tmc_tb_phy_model;
   longint            pending_reference      [        $];
   obligation_t       obligation             [MAX_RANKS];
   bit                random_alert_on;
+  bit                prac_armed;
   longint            random_alert_until;
 
   // init program, power and clock change
@@ -139,6 +140,7 @@ class tmc_tb_phy_model;
       init_tail[r]    = 0;
     end
     init_armed             = cfg.maintenance;
+    prac_armed             = 0;
     random_alert_on        = 0;
     random_alert_until     = 0;
     clk_req                = 0;
@@ -620,7 +622,7 @@ class tmc_tb_phy_model;
     if (asleep) alerts_all_asleep++;
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
-      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !cfg.prac_cfg.prac_en) continue;
+      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_armed) continue;
       obligation[r].open       = 1;
       obligation[r].reference  = 8 * reference_cycle;
       obligation[r].start      = device.window_start(8 * reference_cycle);

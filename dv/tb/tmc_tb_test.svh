@@ -201,6 +201,8 @@ class tmc_tb_test;
   // The cold-start program must run before the sequencer lets anything else reach the DRAM.
   task cold_start();
     bit [31:0] word = '0;
+    foreach (env.cfg.cold_program[i])
+      env.cfg.cold_program[i].rank_mask &= env.cfg.ranks == 2 ? 2'b11 : 2'b01;
     load_program(env.cfg.cold_program, 0);
     word[SEQ_ENTRY_COLD_LSB+:SEQ_ENTRY_COLD_W]   = '0;
     word[SEQ_ENTRY_SPEED_LSB+:SEQ_ENTRY_SPEED_W] = 6'(env.cfg.seq_cfg.speed_entry);
@@ -274,6 +276,7 @@ class tmc_tb_test;
     word[PRAC_CTRL_ACT_LIMIT_LSB+:PRAC_CTRL_ACT_LIMIT_W] = prac.act_limit;
     apb_write(PRAC_CTRL_OFFSET, word);
     prac_written = env.cycle;
+    foreach (env.phys[sc]) env.phys[sc].prac_armed = prac.prac_en;
   endtask
 
   task write_power();
@@ -1055,6 +1058,7 @@ class tmc_tb_test;
   function tmc_tb_phy_model fresh_phy();
     tmc_tb_phy_model phy = new(0, env.cfg, env.ecc, env.scoreboard, null);
     phy.init_armed = 0;
+    phy.prac_armed = env.cfg.prac_cfg.prac_en;
     foreach (phy.init_free_at[r]) phy.init_free_at[r] = LONG_AGO;
     return phy;
   endfunction

@@ -136,6 +136,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     steps.push_back(tmc_tb_config::instruction(SEQ_WAIT, 8'd0, 8'd0, 480));
     steps.push_back(tmc_tb_config::instruction(SEQ_MPC, 8'd0, 8'h04));
     steps.push_back(tmc_tb_config::instruction(SEQ_END, 8'd0, 8'd0));
+    foreach (steps[i]) steps[i].rank_mask &= env.cfg.ranks == 2 ? 2'b11 : 2'b01;
     load_program(steps, 16);
   endtask
 
