@@ -182,10 +182,10 @@ Refresh
 The refresh check of a rank starts when the test writes ``REF_CTRL.enable``. It counts one
 tick per tREFI, or per tREFI/2 while the testbench drives the temperature flag of the
 subchannel, and one refresh per REFab or per complete round of REFsb over every bank index.
-Because the design's tick may sit a little apart from the testbench's, every tick is counted
-``+refresh_slack`` CK (64 by default) late for the upper limit and as early for the lower
-limit, and a change of the temperature flag makes the next tick uncertain by up to one
-period. The checks are:
+The design's first tick may come anywhere in the first tREFI, so the lower limit allows one
+more tick than the upper one. Every tick is also counted ``+refresh_slack`` CK (64 by default)
+late for the upper limit and as early for the lower limit, and a change of the temperature
+flag makes the next tick uncertain by up to one period. The checks are:
 
 * the late debt never exceeds ``postpone_max``, and the early debt never goes below
   ``-pullin_max``;

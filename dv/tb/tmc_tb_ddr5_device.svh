@@ -350,7 +350,7 @@ class tmc_tb_ddr5_device;
         need(t, last_pde + cfg.tim.t_cpded, "SRX tCPDED");
         power    = POWER_ACTIVE;
         last_srx = t;
-        restart_debt(t);
+        if (refresh_on) start_refresh(t);
       end
       default: rule(0, $sformatf("command code %0d", kind));
     endcase
@@ -417,9 +417,12 @@ class tmc_tb_ddr5_device;
     return hot ? cfg.tim.t_refi / 2.0 : real'(cfg.tim.t_refi);
   endfunction
 
+  // The design's first tick may come anywhere in the first period, so the early count
+  // starts with one tick.
   function void start_refresh(longint t);
     restart_debt(t);
-    refresh_on = 1;
+    ticks_early = 1;
+    refresh_on  = 1;
   endfunction
 
   // The design's tick may differ from ours by the slack, and by up to one period when the
