@@ -391,14 +391,16 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     damaged_lines(6, 0, good);
     damaged_lines(3, 1, bad);
     foreach (good[i]) begin
+      dram_loc_t loc = env.cfg.decode(good[i]);
       send(0, make(0, 0, good[i] << 6, 1, 5, AXI_BURST_INCR));
       wait_idle();
-      want_ce[env.cfg.decode(good[i]).sc]++;
+      want_ce[loc.sc] += 1;
     end
     foreach (bad[i]) begin
+      dram_loc_t loc = env.cfg.decode(bad[i]);
       send(1, make(0, 1, bad[i] << 6, 1, 5, AXI_BURST_INCR));
       wait_idle();
-      want_ue[env.cfg.decode(bad[i]).sc]++;
+      want_ue[loc.sc] += 1;
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       ras_counts(sc, ce[sc], ue[sc]);
