@@ -238,7 +238,6 @@ class tmc_tb_maint_test extends tmc_tb_test;
     longint  phase = 30000;
     longint  others[2];
     longint  alerts[2];
-    longint  acts_in_window = 0;
     longint  worst_window = 0;
     bit      engaged = 0;
     bit [31:0] status;
@@ -280,17 +279,17 @@ class tmc_tb_maint_test extends tmc_tb_test;
       for (int p = 1; p < NUM_PORTS; p++) env.masters[p].read_queue.delete();
       wait_idle_ports(1);
     end
-    foreach (env.phys[sc])
-    foreach (env.phys[sc].act_log[i]) begin
+    begin
       dram_loc_t target = env.cfg.decode(hammer[0]);
-      int        count = 0;
-      if (sc != target.sc) continue;
-      foreach (env.phys[sc].act_log[j])
-      if (env.phys[sc].act_log[j] >= env.phys[sc].act_log[i] &&
-          env.phys[sc].act_log[j] < env.phys[sc].act_log[i] + 8 * 4000 &&
-          is_hammer_row(env.phys[sc].act_log_row[j], hammer))
-        count++;
-      if (count > worst_window) worst_window = count;
+      longint    times[$];
+      int        first = 0;
+      foreach (env.phys[target.sc].act_log[i])
+      if (is_hammer_row(env.phys[target.sc].act_log_row[i], hammer))
+        times.push_back(env.phys[target.sc].act_log[i]);
+      foreach (times[i]) begin
+        while (times[i] - times[first] >= 8 * longint'(env.cfg.prac_cfg.thr_interval)) first++;
+        if (i - first + 1 > worst_window) worst_window = i - first + 1;
+      end
     end
     foreach (env.masters[p]) env.masters[p].read_queue.delete();
     $display("METRIC throttle_others_off %0.3f lines_per_cycle alerts %0d", real'(others[0]) / phase,
