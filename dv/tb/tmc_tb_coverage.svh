@@ -68,7 +68,29 @@ class tmc_tb_coverage;
     kind_resp_cx: cross write_cp, resp_cp;
   endgroup
 
+  // where each Alert edge found a rank, and the debt at every refresh
+  covergroup alert_cg with function sample (int acts, bit in_sequence, bit in_rfc, bit in_rfcsb,
+                                            bit at_limit, int power);
+    acts_cp: coverpoint acts {bins acts[] = {[0 : 3]};}
+    sequence_cp: coverpoint in_sequence;
+    rfc_cp: coverpoint in_rfc;
+    rfcsb_cp: coverpoint in_rfcsb;
+    limit_cp: coverpoint at_limit;
+    power_cp: coverpoint power {bins awake = {0}; bins power_down = {1}; bins self_refresh = {2};}
+  endgroup
+
+  covergroup refresh_cg with function sample (int debt, bit same_bank, bit hot);
+    debt_cp: coverpoint debt {
+      bins pulled_in = {[-8 : -1]}; bins even = {0}; bins owed = {[1 : 3]}; bins limit = {[4 : 8]};
+    }
+    mode_cp: coverpoint same_bank;
+    hot_cp: coverpoint hot;
+    debt_mode_cx: cross debt_cp, mode_cp;
+  endgroup
+
   function new();
+    alert_cg     = new();
+    refresh_cg   = new();
     command_cg   = new();
     bank_cg      = new();
     occupancy_cg = new();
@@ -82,6 +104,15 @@ class tmc_tb_coverage;
     command_cg.sample(int'(kind), phase, slot);
     if (kind inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA, CMD_PREPB})
       bank_cg.sample(rank, group, bank, row_hit, is_column(kind));
+  endfunction
+
+  function void sample_alert(int acts, bit in_sequence, bit in_rfc, bit in_rfcsb, bit at_limit,
+                            int power);
+    alert_cg.sample(acts, in_sequence, in_rfc, in_rfcsb, at_limit, power);
+  endfunction
+
+  function void sample_refresh(int debt, bit same_bank, bit hot);
+    refresh_cg.sample(debt, same_bank, hot);
   endfunction
 
   function void sample_occupancy(int port, int reads, int writes);

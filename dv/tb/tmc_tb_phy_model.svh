@@ -413,6 +413,9 @@ class tmc_tb_phy_model;
       CMD_REFSB: ref_times.push_back(t);
       default:   ;
     endcase
+    if (coverage != null && kind inside {CMD_REFAB, CMD_REFSB} && device.refresh_on)
+      coverage.sample_refresh(int'(device.ticks - device.refreshed), kind == CMD_REFSB,
+                              device.hot);
   endfunction
 
   // data bursts never overlap, and bursts of different ranks keep tRTRS apart
@@ -618,6 +621,12 @@ class tmc_tb_phy_model;
       if (reference_ck >= device.busy_start && reference_ck < device.busy_until && device.busy_name == "tRFC")
         alerts_in_rfc++;
       if (device.in_refsb(reference_ck)) alerts_in_rfcsb++;
+      if (coverage != null)
+        coverage.sample_alert(obligation[r].open ? obligation[r].acts : 0,
+                              obligation[r].open && obligation[r].first_done,
+                              reference_ck >= device.busy_start && reference_ck < device.busy_until
+                              && device.busy_name == "tRFC", device.in_refsb(reference_ck),
+                              device.refresh_urgent(), int'(device.power));
     end
     if (asleep) alerts_all_asleep++;
     for (int r = 0; r < cfg.ranks; r++) begin
