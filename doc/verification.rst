@@ -631,7 +631,10 @@ Coverage
 
 The covergroups sample commands by type, phase and slot, ranks, bank groups and banks, row
 hits and misses, the outstanding reads and writes of each port, forwards, merges and
-read-modify-writes, AXI burst types, sizes and lengths, and responses. Forwards, merges and
+read-modify-writes, AXI burst types, sizes and lengths, and responses. For every Alert edge and
+rank they also sample the ACT count of an open obligation, whether the rank was inside an RFMab
+sequence, tRFC or tRFCsb, at its postponement limit or asleep, and for every refresh the debt it
+found, in REFab and REFsb mode. Forwards, merges and
 read-modify-writes are recognized from the DRAM commands: a read that completes with no DRAM
 read of its line was forwarded, a WR after two or more writes to its line merged them, and a
 DRAM read of a line with a partial write pending is a read-modify-write.
