@@ -362,6 +362,9 @@ The 32-bank sets model 16 Gb devices and the 16-bank sets 8 Gb devices.
    * - tXP, tCPDED, tREFI, tABO, tALERT_QUIET
      - 12, 8, 6240, 288, 96
      - 29, 19, 14820, 684, 228
+   * - tRDPDEN, tWRPDEN (CL + 9, CWL + 9 + tWR)
+     - 35, 81
+     - 71, 183
    * - PHY_RD_LAT, PHY_WR_OFF, RD_WINDOW
      - 8, 2, 8
      - 12, 2, 8
