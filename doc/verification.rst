@@ -187,8 +187,10 @@ more tick than the upper one. Every tick is also counted ``+refresh_slack`` CK (
 late for the upper limit and as early for the lower limit, and a change of the temperature
 flag makes the next tick uncertain by up to one period. The checks are:
 
-* the late debt never exceeds ``postpone_max``, and the early debt never goes below
-  ``-pullin_max``;
+* the late debt never exceeds ``postpone_max`` (0 read as 1, values above 8 as 8);
+* a REF that would take the early debt below ``-pullin_max`` is not counted, as in the design,
+  and fails the test unless it comes right before an SRE or in timing-safe mode, where another
+  unit issued it;
 * no ACT reaches a rank whose late debt is at ``postpone_max`` before its REF, which covers the
   REF owed after an Alert sequence on an urgent rank;
 * every bank index gets exactly one REFsb per round, and tRFCsb and tREFSBRD are kept;
@@ -196,7 +198,8 @@ flag makes the next tick uncertain by up to one period. The checks are:
   amounts at RFMab and REF, never below zero) stays at or below the maximum threshold. A
   REFsb lowers only the banks it refreshes.
 
-Self-refresh stops the count, and it starts again from zero at SRX.
+Self-refresh keeps the debt and holds the tick, so the next tick comes a whole tREFI after
+SRX.
 
 Power states and init
 ~~~~~~~~~~~~~~~~~~~~~
@@ -616,7 +619,8 @@ shorter than the design's or a postponement limit of 0.
        as 4, tRFCsb not postponing the window, a late RFMab after a postponed window, SRE with
        an obligation open
    * - Refresh
-     - Postponement limit 0, pull-in limit 0, the temperature flag doubling the tick, ACT at
+     - Postponement limit 1 with two ticks owed, pull-in limit 0, the temperature flag
+       doubling the tick, ACT at
        the postponement limit, REFsb twice in one round, tRFCsb, tREFSBRD, RAA above the
        maximum threshold
    * - Power and mode registers

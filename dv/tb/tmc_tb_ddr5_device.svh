@@ -350,7 +350,7 @@ class tmc_tb_ddr5_device;
         need(t, last_pde + cfg.tim.t_cpded, "SRX tCPDED");
         power    = POWER_ACTIVE;
         last_srx = t;
-        if (refresh_on) start_refresh(t);
+        resume_refresh(t);
       end
       default: rule(0, $sformatf("command code %0d", kind));
     endcase
@@ -417,6 +417,13 @@ class tmc_tb_ddr5_device;
     return hot ? cfg.tim.t_refi / 2.0 : real'(cfg.tim.t_refi);
   endfunction
 
+  // Self-refresh keeps the debt and holds the tick, so the next tick is a whole period after
+  // SRX. Ticks counted early before SRE may never have happened in the design.
+  function void resume_refresh(longint t);
+    tick_queue.delete();
+    next_tick = real'(t) + refresh_period();
+  endfunction
+
   // The design's first tick may come anywhere in the first period, so the early count
   // starts with one tick.
   function void start_refresh(longint t);
@@ -445,11 +452,11 @@ class tmc_tb_ddr5_device;
     while (tick_queue.size() > 0 && tick_queue[0] + slack <= now) begin
       void'(tick_queue.pop_front());
       ticks_late++;
-      if (ticks_late - refreshed > cfg.ref_cfg.postpone_max)
+      if (ticks_late - refreshed > postpone_limit())
         violations.push_back($sformatf(
                              "refresh debt %0d above the postponement limit %0d at CK %0d",
                              ticks_late - refreshed,
-                             cfg.ref_cfg.postpone_max,
+                             postpone_limit(),
                              now
                              ));
     end
@@ -458,22 +465,37 @@ class tmc_tb_ddr5_device;
     if (ticks - refreshed > worst_debt) worst_debt = int'(ticks - refreshed);
   endfunction
 
+  // A REF below the pull-in limit is carried out but not counted. Only the sequencer (before
+  // SRE) and the timing-safe cadence may issue one.
   function void refresh_counted(longint t);
     if (!refresh_on) return;
+    if (ticks_early - refreshed - 1 < -pullin_limit()) begin
+      if (!cfg.prac_cfg.ts_en)
+        pullin_excess = $sformatf(
+          "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
+          t,
+          refreshed + 1 - ticks_early,
+          pullin_limit()
+        );
+      return;
+    end
     refreshed++;
     if (ticks - refreshed < lowest_debt) lowest_debt = int'(ticks - refreshed);
-    if (ticks_early - refreshed < -int'(cfg.ref_cfg.pullin_max))
-      pullin_excess = $sformatf(
-        "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
-        t,
-        refreshed - ticks_early,
-        cfg.ref_cfg.pullin_max
-      );
+  endfunction
+
+  // the limits as the refresh engine reads its fields
+  function int postpone_limit();
+    if (cfg.ref_cfg.postpone_max == 0) return 1;
+    return cfg.ref_cfg.postpone_max > 8 ? 8 : int'(cfg.ref_cfg.postpone_max);
+  endfunction
+
+  function int pullin_limit();
+    return cfg.ref_cfg.pullin_max > 8 ? 8 : int'(cfg.ref_cfg.pullin_max);
   endfunction
 
   // a rank at its postponement limit, as every tick count sees it
   function bit refresh_urgent();
-    return refresh_on && ticks_late - refreshed >= cfg.ref_cfg.postpone_max;
+    return refresh_on && ticks_late - refreshed >= postpone_limit();
   endfunction
 
   // CK at which a window that would open at s really opens for this rank

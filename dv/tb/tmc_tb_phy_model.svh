@@ -615,7 +615,7 @@ class tmc_tb_phy_model;
       if (device.power != tmc_tb_ddr5_device::POWER_SELF_REFRESH) asleep = 0;
       else alerts_some_asleep++;
       if (device.power == tmc_tb_ddr5_device::POWER_DOWN) alerts_in_power_down++;
-      if (device.refresh_on && device.ticks - device.refreshed >= cfg.ref_cfg.postpone_max)
+      if (device.refresh_on && device.ticks - device.refreshed >= device.postpone_limit())
         alerts_at_limit++;
       if (obligation[r].open && obligation[r].first_done) alerts_in_sequence++;
       if (reference_ck >= device.busy_start && reference_ck < device.busy_until && device.busy_name == "tRFC")

@@ -1181,11 +1181,11 @@ class tmc_tb_test;
 
     // refresh debt, rounds and urgency
     device = new(0, 0, cfg);
-    cfg.ref_cfg.postpone_max = 0;
+    cfg.ref_cfg.postpone_max = 1;
     device.start_refresh(0);
-    device.advance_refresh(refi + cfg.refresh_slack + 8, 0);
+    for (longint t = 8; t < 2 * refi + cfg.refresh_slack + 16; t += 8) device.advance_refresh(t, 0);
     foreach (device.violations[j]) tmc_tb_log::captured.push_back(device.violations[j]);
-    expect_caught("debt limit of 0", "postponement limit", cases);
+    expect_caught("postponement limit 1 with two ticks owed", "postponement limit", cases);
     cfg.ref_cfg.postpone_max = refresh.postpone_max;
     device = new(0, 0, cfg);
     cfg.ref_cfg.pullin_max = 0;
