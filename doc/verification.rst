@@ -205,11 +205,11 @@ Power states and init
 ~~~~~~~~~~~~~~~~~~~~~
 
 The rank model allows only PDX in power-down and only SRX in self-refresh, and keeps tXP,
-tXS, tCPDED, tMRW, tMRD, tMRR, tRDPDEN and tWRPDEN, and the alert quiet time before REFab,
-REFsb, RFMab, PDE and SRE. The PHY model follows the loaded cold-start program: each rank must
+tXS, tCPDED, tMRW, tMRR, tMRD (after MRW or MPC, before MRW, MRR or MPC), tRDPDEN and tWRPDEN
+before PDE and SRE, and the alert quiet time before REFab, REFsb, RFMab, PDE and SRE. The PHY model follows the loaded cold-start program: each rank must
 receive its MRW, MRR and MPC commands in program order with their mode register fields, at
-least the programmed waits apart (one cycle of tolerance), and nothing else until the waits
-after its last one have passed. Before a program is loaded no command may reach a rank.
+least the programmed waits apart, and nothing else until the waits after its last one have
+passed. Before a program is loaded no command may reach a rank.
 
 The PHY model answers the clock-change request after ``+clk_ack_delay`` cycles (24) and holds
 the acknowledge until the request falls. The request must find every rank in self-refresh,

@@ -41,6 +41,7 @@ class tmc_tb_ddr5_device;
   longint             last_refsb;
   longint             last_mrw;
   longint             last_mrr;
+  longint             last_mpc;
   longint             last_pde;
   longint             last_pdx;
   longint             last_srx;
@@ -108,6 +109,7 @@ class tmc_tb_ddr5_device;
     last_refsb = LONG_AGO;
     last_mrw   = LONG_AGO;
     last_mrr   = LONG_AGO;
+    last_mpc   = LONG_AGO;
     last_pde   = LONG_AGO;
     last_pdx   = LONG_AGO;
     last_srx   = LONG_AGO;
@@ -319,19 +321,26 @@ class tmc_tb_ddr5_device;
       end
       CMD_MRW: begin
         need(t, last_mrw + cfg.tim.t_mrd, "MRW tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MRW tMRD after MPC");
         mode_register[cmd.mra] = cmd.mrd;
         last_mrw               = t;
       end
       CMD_MRR: begin
         need(t, last_mrw + cfg.tim.t_mrd, "MRR tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MRR tMRD after MPC");
         burst              = new('0, 1);
         burst.data[0][7:0] = mode_register[cmd.mra];
         last_mrr           = t;
       end
-      CMD_MPC: ;
+      CMD_MPC: begin
+        need(t, last_mrw + cfg.tim.t_mrd, "MPC tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MPC tMRD after MPC");
+        last_mpc = t;
+      end
       CMD_PDE: begin
         need(t, quiet_load + cfg.tim.t_alert_quiet, "PDE alert quiet time");
         need(t, last_rd + cfg.tim.t_rdpden, "PDE tRDPDEN");
+        need(t, last_mrr + cfg.tim.t_rdpden, "PDE tRDPDEN after MRR");
         need(t, last_wr + cfg.tim.t_wrpden, "PDE tWRPDEN");
         power    = POWER_DOWN;
         last_pde = t;
@@ -343,6 +352,9 @@ class tmc_tb_ddr5_device;
       CMD_SRE: begin
         all_closed(t, "SRE");
         need(t, quiet_load + cfg.tim.t_alert_quiet, "SRE alert quiet time");
+        need(t, last_rd + cfg.tim.t_rdpden, "SRE tRDPDEN");
+        need(t, last_mrr + cfg.tim.t_rdpden, "SRE tRDPDEN after MRR");
+        need(t, last_wr + cfg.tim.t_wrpden, "SRE tWRPDEN");
         power    = POWER_SELF_REFRESH;
         last_pde = t;
       end

@@ -206,7 +206,6 @@ class tmc_tb_phy_model;
     return init_steps[rank].size() == 0 && init_free_at[rank] != NEVER;
   endfunction
 
-  // A wait may be counted from the cycle after the command, so one cycle is given.
   function void init_check(tmc_phy_cmd_t cmd, longint t, longint cycle);
     int         r = int'(cmd.rank);
     init_step_t step;
@@ -226,7 +225,7 @@ class tmc_tb_phy_model;
            step.mra,
            step.mrd
            ));
-    if (init_last[r] != LONG_AGO && cycle < init_last[r] + step.gap - 1)
+    if (init_last[r] != LONG_AGO && cycle < init_last[r] + step.gap)
       fail($sformatf(
            "%s only %0d cycles after the previous program command, wait %0d",
            show(cmd, t),
@@ -235,7 +234,7 @@ class tmc_tb_phy_model;
            ));
     void'(init_steps[r].pop_front());
     init_last[r] = cycle;
-    if (init_steps[r].size() == 0) init_free_at[r] = cycle + init_tail[r] - 1;
+    if (init_steps[r].size() == 0) init_free_at[r] = cycle + init_tail[r];
   endfunction
 
 
