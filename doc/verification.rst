@@ -173,8 +173,10 @@ itself. tRFCsb never moves it. From then on the checker requires:
   rank between the first and the last of them;
 * no SRE and no clock-change request while an obligation is open, and none open at the end.
 
-A second Alert reloads the obligation of every awake rank with a full new window. The checker
-takes ``tABO`` from the timing set in force, so it follows a speed-bin change.
+A second Alert reloads the obligation of every awake rank with a full new window, and a rank
+that had already received the first RFMab of its sequence gets no ACT until the reloaded count
+is served. An RFMab before cycle R still belongs to the earlier obligation. The checker takes
+``tABO`` from the timing set in force, so it follows a speed-bin change.
 
 Refresh
 ~~~~~~~
@@ -549,7 +551,7 @@ Test plan
    * - timing_safe
      - Interface review case 4: timing-safe mode run under heavy traffic and, after a reset,
        under a trickle. The CK of every cadence RFMab and REF from the mode entry must match
-       between the runs
+       between the runs and the times the Interface document gives for them
    * - throttle
      - Port 0 alternates two rows of one bank while three ports read at random. Measures the
        other ports' throughput with throttling off and on, and requires the throttle to engage

@@ -27,6 +27,7 @@ class tmc_tb_phy_model;
     int     acts;
     int     rfm_left;
     bit     first_done;
+    bit     sequence_started;
   } obligation_t;
 
   // one command of the init program as a rank must see it
@@ -631,6 +632,7 @@ class tmc_tb_phy_model;
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
       if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_armed) continue;
+      obligation[r].sequence_started = obligation[r].open && obligation[r].first_done;
       obligation[r].open       = 1;
       obligation[r].reference  = 8 * reference_cycle;
       obligation[r].start      = device.window_start(8 * reference_cycle);
@@ -658,9 +660,10 @@ class tmc_tb_phy_model;
   endfunction
 
   function void abo_act(int rank, longint t);
-    if (!obligation[rank].open || t < obligation[rank].start) return;
-    if (obligation[rank].first_done)
+    if (!obligation[rank].open) return;
+    if (obligation[rank].first_done || obligation[rank].sequence_started)
       fail($sformatf("rank %0d: ACT at CK %0d between RFMab of one Alert", rank, t));
+    if (t < obligation[rank].start) return;
     obligation[rank].acts++;
     if (obligation[rank].acts > worst_acts) worst_acts = obligation[rank].acts;
     if (obligation[rank].acts > cfg.prac_cfg.act_limit)

@@ -169,6 +169,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
   task test_timing_safe();
     longint heavy[$];
     longint light[$];
+    longint expected[$];
     int     points = 10;
     env.cfg.prac_cfg.prac_en      = 1;
     env.cfg.prac_cfg.ts_en        = 1;
@@ -195,8 +196,40 @@ class tmc_tb_maint_test extends tmc_tb_test;
     if (heavy[i] != light[i])
       tmc_tb_log::fail($sformatf("cadence command %0d at CK %0d under heavy traffic, %0d under light",
                                  i, heavy[i], light[i]));
+    cadence_expected(points, expected);
+    if (expected.size() != heavy.size())
+      tmc_tb_log::fail($sformatf("%0d cadence commands, the specification gives %0d", heavy.size(),
+                                 expected.size()));
+    foreach (expected[i])
+    if (expected[i] != heavy[i])
+      tmc_tb_log::fail($sformatf("cadence command %0d at %0h, the specification gives %0h", i,
+                                 heavy[i], expected[i]));
     $display("METRIC timing_safe_commands_%s %0d mismatches 0", speed(), heavy.size());
   endtask
+
+  // Cadence point k is at cycle P = E + k * period + 2 with E the cycle after the PRAC_CTRL
+  // write. Its RFMab j to rank r is at 8 * (P + j * G + r), and its REFab at 8 * (P + N * G + r),
+  // with G = max(ceil(tRFM / 8), 3). Same encoding as the measured lists.
+  function void cadence_expected(int points, ref longint times[$]);
+    tmc_prac_cfg_t prac = env.cfg.prac_cfg;
+    int            count = env.cfg.rfm_needed();
+    int            gap = (env.cfg.tim.t_rfm + 7) / 8 > 3 ? (env.cfg.tim.t_rfm + 7) / 8 : 3;
+    int            every = prac.ts_ref_every == 0 ? 1 : int'(prac.ts_ref_every);
+    longint        window = 8 * longint'(points) * prac.ts_period;
+    times.delete();
+    for (int k = 1; k <= points; k++) begin
+      longint point = 1 + longint'(k) * prac.ts_period + 2;
+      for (int sc = 0; sc < NUM_SC; sc++)
+        for (int r = 0; r < env.cfg.ranks; r++) begin
+          for (int j = 0; j < count; j++)
+            if (8 * (point + j * gap + r) < window)
+              times.push_back(longint'(sc) << 40 | 8 * (point + j * gap + r));
+          if (k % every == 0 && 8 * (point + count * gap + r) < window)
+            times.push_back(longint'(sc) << 40 | longint'(1) << 39 | 8 * (point + count * gap + r));
+        end
+    end
+    times.sort();
+  endfunction
 
   // Every RFMab and REF of both subchannels, as {subchannel, CK from the mode entry}.
   task timing_safe_run(bit heavy, int points, ref longint times[$]);
