@@ -448,6 +448,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     random_traffic(150, 66, 0, 1);
     wait_cycles(1500 + $urandom_range(0, 500));
     reset_with_access();
+    apb_write(DRAM_RESET_OFFSET, 32'h3);
     load_program(env.cfg.cold_program, 0);
     foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0);
     apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
