@@ -132,7 +132,8 @@ bank group and rank, and checks each command against the timing set as programme
    * - PREpb, PREab, and the precharge of RDA (``T + tRTP``) and WRA (``T + CWL + 8 + tWR``)
      - tRAS, tRTP, tWR (CWL + 8 + tWR after the WR)
    * - REFab, RFMab, REFsb, SRE
-     - Banks closed with tRP done, the alert quiet time after the last ACT or precharge
+     - Banks closed with tRP done, and except for RFMab the alert quiet time after the last
+       ACT or precharge
    * - Every command
      - Not inside tRFC, tRFM, tXP after PDX, tXS after SRX, tMRW after MRW, tMRR after MRR,
        only PDX in power-down and only SRX in self-refresh. MRW and MRR keep tMRD after MRW,

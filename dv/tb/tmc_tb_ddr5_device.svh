@@ -285,7 +285,7 @@ class tmc_tb_ddr5_device;
       CMD_REFAB, CMD_RFMAB: begin
         all_closed(t, name);
         if (kind == CMD_REFAB) note_refresh_quiet(t);
-        need(t, quiet_load + cfg.tim.t_alert_quiet, {name, " alert quiet time"});
+        if (kind == CMD_REFAB) need(t, quiet_load + cfg.tim.t_alert_quiet, "REFAB alert quiet time");
         busy_start = t;
         busy_until = t + (kind == CMD_REFAB ? cfg.tim.t_rfc : cfg.tim.t_rfm);
         busy_name  = kind == CMD_REFAB ? "tRFC" : "tRFM";
