@@ -457,6 +457,8 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     program_registers();
     random_traffic(150, 66, 0, 1);
     wait_idle();
+    env.cfg.ras_cfg.scrub_en = 0;
+    write_ras();
     for (int i = 0; i < pool.size(); i++)
       send(i % NUM_PORTS, make(0, i % NUM_PORTS, pool[i] << 6, 1, 5, AXI_BURST_INCR));
   endtask
