@@ -571,7 +571,7 @@ class tmc_tb_phy_model;
   function bit corner_alert(longint cycle);
     for (int r = 0; r < cfg.ranks; r++) begin
       if (cfg.alert_in_sequence > 0 && obligation[r].open && obligation[r].first_done &&
-          $urandom_range(0, 99) < cfg.alert_in_sequence)
+          !obligation[r].sequence_started && $urandom_range(0, 99) < cfg.alert_in_sequence)
         return 1;
       if (cfg.alert_in_refresh && $urandom_range(0, 15) == 0 &&
           ((devices[r].busy_name == "tRFC" && 8 * cycle + 40 < devices[r].busy_until &&
