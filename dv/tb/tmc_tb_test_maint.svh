@@ -30,7 +30,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
     tmc_tb_config cfg = env.cfg;
     cfg.prac_cfg.prac_en = 1;
     if (!$test$plusargs("rfm_count")) cfg.prac_cfg.rfm_count = 3'(count);
-    if (!$test$plusargs("random_alert")) cfg.random_alert = 400;
+    if (!$test$plusargs("random_alert")) cfg.random_alert = 2000;
     if (!$test$plusargs("alert_threshold")) cfg.alert_threshold = 24;
   endfunction
 
