@@ -41,19 +41,39 @@ class tmc_tb_ddr5_device;
   longint             last_refsb;
   longint             last_mrw;
   longint             last_mrr;
+  longint             last_mpc;
   longint             last_pde;
   longint             last_pdx;
   longint             last_srx;
   longint             quiet_load;
+  bit                 quiet_from_auto;
+  longint             refreshes_after_auto;
   power_e             power;
   bit           [7:0] mode_register[       256];
 
-  // PRAC
+  // PRAC and RAA
   int unsigned        row_count    [     BANKS][int];
+  int                 rows_over;
   bit                 alert;
+  int                 raa          [     BANKS];
+  int                 raa_worst;
   longint             activates;
   longint             refreshes;
   longint             rfms;
+
+  // refresh debt, counted in REFab units against the tREFI ticks
+  bit                 refresh_on;
+  real                next_tick;
+  real                tick_queue   [         $];
+  longint             ticks;
+  longint             ticks_early;
+  longint             ticks_late;
+  longint             refreshed;
+  bit                 round_done   [         4];
+  bit                 hot;
+  int                 worst_debt;
+  int                 lowest_debt;
+  string              pullin_excess;
 
   function new(int sc, int rank, tmc_tb_config cfg);
     this.sc   = sc;
@@ -89,11 +109,18 @@ class tmc_tb_ddr5_device;
     last_refsb = LONG_AGO;
     last_mrw   = LONG_AGO;
     last_mrr   = LONG_AGO;
+    last_mpc   = LONG_AGO;
     last_pde   = LONG_AGO;
     last_pdx   = LONG_AGO;
     last_srx   = LONG_AGO;
     quiet_load = LONG_AGO;
+    quiet_from_auto = 0;
     power      = POWER_ACTIVE;
+    foreach (raa[b]) raa[b] = 0;
+    raa_worst  = 0;
+    refresh_on = 0;
+    hot        = 0;
+    restart_debt(0);
   endfunction
 
   function void need(longint t, longint earliest, string name);
@@ -127,7 +154,20 @@ class tmc_tb_ddr5_device;
     need(t, bank_wr[b] + cfg.tim.cwl + 8 + cfg.tim.t_wr, {name, " tWR"});
     open[b]     = 0;
     bank_pre[b] = t;
-    if (t > quiet_load) quiet_load = t;
+    if (t > quiet_load) begin
+      quiet_load      = t;
+      quiet_from_auto = name != "PREpb" && name != "PREab";
+    end
+  endfunction
+
+  // a REF right behind the quiet time of an RDA or WRA precharge
+  function void note_refresh_quiet(longint t);
+    if (quiet_from_auto && t < quiet_load + cfg.tim.t_alert_quiet + 64) refreshes_after_auto++;
+  endfunction
+
+  function bit in_refsb(longint t);
+    foreach (refsb_end[i]) if (t < refsb_end[i] && t >= refsb_end[i] - cfg.tim.t_rfcsb) return 1;
+    return 0;
   endfunction
 
   function void all_closed(longint t, string name);
@@ -145,6 +185,10 @@ class tmc_tb_ddr5_device;
     tmc_cmd_e    kind = cmd.cmd;
     string       name = kind.name();
     row_hit = 0;
+
+    // A REF right before SRE belongs to the self-refresh entry, not to the debt.
+    if (pullin_excess != "" && kind != CMD_SRE) violations.push_back(pullin_excess);
+    pullin_excess = "";
 
     // power state and rank-wide busy times
     if (power == POWER_SELF_REFRESH) rule(kind == CMD_SRX, {name, " in self-refresh"});
@@ -181,10 +225,22 @@ class tmc_tb_ddr5_device;
         group_act[g]   = t;
         last_act       = t;
         quiet_load     = t;
+        quiet_from_auto = 0;
         act_history.push_back(t);
         if (act_history.size() > 4) void'(act_history.pop_front());
         activates++;
         count_row(b, int'(cmd.row));
+        if (rows_over > 0) alert = 1;
+        if (cfg.prac_cfg.raa_en) begin
+          raa[b]++;
+          if (raa[b] > raa_worst) raa_worst = raa[b];
+          rule(raa[b] <= int'(cfg.prac_cfg.raa_mmt), $sformatf(
+               "ACT RAA count of bank %0d is %0d, above the maximum threshold %0d",
+               b,
+               raa[b],
+               cfg.prac_cfg.raa_mmt
+               ));
+        end
       end
       CMD_RD, CMD_RDA: begin
         rule(open[b], $sformatf("%s to closed bank %0d", name, b));
@@ -228,14 +284,20 @@ class tmc_tb_ddr5_device;
       end
       CMD_REFAB, CMD_RFMAB: begin
         all_closed(t, name);
-        need(t, quiet_load + cfg.tim.t_alert_quiet, {name, " alert quiet time"});
+        if (kind == CMD_REFAB) note_refresh_quiet(t);
+        if (kind == CMD_REFAB) need(t, quiet_load + cfg.tim.t_alert_quiet, "REFAB alert quiet time");
         busy_start = t;
         busy_until = t + (kind == CMD_REFAB ? cfg.tim.t_rfc : cfg.tim.t_rfm);
         busy_name  = kind == CMD_REFAB ? "tRFC" : "tRFM";
         if (kind == CMD_RFMAB) begin
           mitigate();
           rfms++;
-        end else refreshes++;
+          raa_lower(-1, int'(cfg.prac_cfg.raa_rfm_dec));
+        end else begin
+          refreshes++;
+          refresh_counted(t);
+          raa_lower(-1, int'(cfg.prac_cfg.raa_ref_dec));
+        end
       end
       CMD_REFSB: begin
         for (int group = 0; group < GROUPS; group++) begin
@@ -245,24 +307,41 @@ class tmc_tb_ddr5_device;
         end
         need(t, refsb_end[cmd.ba], "REFsb tRFCsb");
         need(t, quiet_load + cfg.tim.t_alert_quiet, "REFsb alert quiet time");
+        note_refresh_quiet(t);
         refsb_end[cmd.ba] = t + cfg.tim.t_rfcsb;
         last_refsb        = t;
         refreshes++;
+        raa_lower(int'(cmd.ba), int'(cfg.prac_cfg.raa_ref_dec));
+        rule(!round_done[cmd.ba], $sformatf("REFsb of bank %0d twice in one round", cmd.ba));
+        round_done[cmd.ba] = 1;
+        if (round_complete()) begin
+          foreach (round_done[i]) round_done[i] = 0;
+          refresh_counted(t);
+        end
       end
       CMD_MRW: begin
         need(t, last_mrw + cfg.tim.t_mrd, "MRW tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MRW tMRD after MPC");
         mode_register[cmd.mra] = cmd.mrd;
         last_mrw               = t;
       end
       CMD_MRR: begin
         need(t, last_mrw + cfg.tim.t_mrd, "MRR tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MRR tMRD after MPC");
         burst              = new('0, 1);
         burst.data[0][7:0] = mode_register[cmd.mra];
         last_mrr           = t;
       end
-      CMD_MPC: ;
+      CMD_MPC: begin
+        need(t, last_mrw + cfg.tim.t_mrd, "MPC tMRD");
+        need(t, last_mpc + cfg.tim.t_mrd, "MPC tMRD after MPC");
+        last_mpc = t;
+      end
       CMD_PDE: begin
         need(t, quiet_load + cfg.tim.t_alert_quiet, "PDE alert quiet time");
+        need(t, last_rd + cfg.tim.t_rdpden, "PDE tRDPDEN");
+        need(t, last_mrr + cfg.tim.t_rdpden, "PDE tRDPDEN after MRR");
+        need(t, last_wr + cfg.tim.t_wrpden, "PDE tWRPDEN");
         power    = POWER_DOWN;
         last_pde = t;
       end
@@ -273,6 +352,9 @@ class tmc_tb_ddr5_device;
       CMD_SRE: begin
         all_closed(t, "SRE");
         need(t, quiet_load + cfg.tim.t_alert_quiet, "SRE alert quiet time");
+        need(t, last_rd + cfg.tim.t_rdpden, "SRE tRDPDEN");
+        need(t, last_mrr + cfg.tim.t_rdpden, "SRE tRDPDEN after MRR");
+        need(t, last_wr + cfg.tim.t_wrpden, "SRE tWRPDEN");
         power    = POWER_SELF_REFRESH;
         last_pde = t;
       end
@@ -280,6 +362,7 @@ class tmc_tb_ddr5_device;
         need(t, last_pde + cfg.tim.t_cpded, "SRX tCPDED");
         power    = POWER_ACTIVE;
         last_srx = t;
+        resume_refresh(t);
       end
       default: rule(0, $sformatf("command code %0d", kind));
     endcase
@@ -294,10 +377,11 @@ class tmc_tb_ddr5_device;
   function void count_row(int b, int row);
     if (!row_count[b].exists(row)) row_count[b][row] = 0;
     row_count[b][row]++;
-    if (cfg.alert_threshold > 0 && row_count[b][row] >= cfg.alert_threshold) alert = 1;
+    if (cfg.alert_threshold > 0 && row_count[b][row] == cfg.alert_threshold) rows_over++;
   endfunction
 
-  // every RFMab resets the highest counter of each bank
+  // Every RFMab resets the highest counter of each bank and releases Alert. A row still at
+  // the threshold raises Alert again at the rank's next ACT, so each episode is a new edge.
   function void mitigate();
     alert = 0;
     for (int b = 0; b < BANKS; b++) begin
@@ -308,10 +392,122 @@ class tmc_tb_ddr5_device;
         top     = row_count[b][row];
         top_row = row;
       end
-      if (top_row >= 0) row_count[b][top_row] = 0;
-      foreach (row_count[b][row])
-      if (cfg.alert_threshold > 0 && row_count[b][row] >= cfg.alert_threshold) alert = 1;
+      if (top_row < 0) continue;
+      if (cfg.alert_threshold > 0 && top >= cfg.alert_threshold) rows_over--;
+      row_count[b][top_row] = 0;
     end
+  endfunction
+
+  // rolling activation counts, bank -1 for every bank
+  function void raa_lower(int bank_index, int amount);
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_index >= 0 && b % 4 != bank_index) continue;
+      raa[b] = raa[b] > amount ? raa[b] - amount : 0;
+    end
+  endfunction
+
+  function bit round_complete();
+    for (int i = 0; i < (cfg.banks == 32 ? 4 : 2); i++) if (!round_done[i]) return 0;
+    return 1;
+  endfunction
+
+  // refresh debt
+  function void restart_debt(longint t);
+    tick_queue.delete();
+    next_tick   = real'(t) + refresh_period();
+    ticks       = 0;
+    ticks_early = 0;
+    ticks_late  = 0;
+    refreshed   = 0;
+    worst_debt  = 0;
+    lowest_debt = 0;
+    pullin_excess = "";
+    foreach (round_done[i]) round_done[i] = 0;
+  endfunction
+
+  function real refresh_period();
+    return hot ? cfg.tim.t_refi / 2.0 : real'(cfg.tim.t_refi);
+  endfunction
+
+  // Self-refresh keeps the debt and holds the tick, so the next tick is a whole period after
+  // SRX. Ticks counted early before SRE may never have happened in the design.
+  function void resume_refresh(longint t);
+    tick_queue.delete();
+    next_tick = real'(t) + refresh_period();
+  endfunction
+
+  // The design's first tick may come anywhere in the first period, so the early count
+  // starts with one tick.
+  function void start_refresh(longint t);
+    restart_debt(t);
+    ticks_early = 1;
+    refresh_on  = 1;
+  endfunction
+
+  // The design's tick may differ from ours by the slack, and by up to one period when the
+  // temperature flag changes, so the limits are checked against late and early tick counts.
+  function void advance_refresh(longint now, bit temp_high);
+    int slack = cfg.refresh_slack;
+    if (!refresh_on || power == POWER_SELF_REFRESH) return;
+    if (temp_high != hot) begin
+      real remaining = next_tick - now;
+      hot = temp_high;
+      ticks_early++;
+      tick_queue.push_back(now + (remaining > refresh_period() ? remaining : refresh_period()));
+      next_tick = now + 2 * refresh_period();
+    end
+    while (next_tick - slack <= now) begin
+      ticks_early++;
+      tick_queue.push_back(next_tick);
+      next_tick += refresh_period();
+    end
+    while (tick_queue.size() > 0 && tick_queue[0] + slack <= now) begin
+      void'(tick_queue.pop_front());
+      ticks_late++;
+      if (ticks_late - refreshed > postpone_limit())
+        violations.push_back($sformatf(
+                             "refresh debt %0d above the postponement limit %0d at CK %0d",
+                             ticks_late - refreshed,
+                             postpone_limit(),
+                             now
+                             ));
+    end
+    ticks = ticks_late;
+    foreach (tick_queue[i]) if (tick_queue[i] <= now) ticks++;
+    if (ticks - refreshed > worst_debt) worst_debt = int'(ticks - refreshed);
+  endfunction
+
+  // A REF below the pull-in limit is carried out but not counted. Only the sequencer (before
+  // SRE) and the timing-safe cadence may issue one.
+  function void refresh_counted(longint t);
+    if (!refresh_on) return;
+    if (ticks_early - refreshed - 1 < -pullin_limit()) begin
+      if (!cfg.prac_cfg.ts_en)
+        pullin_excess = $sformatf(
+          "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
+          t,
+          refreshed + 1 - ticks_early,
+          pullin_limit()
+        );
+      return;
+    end
+    refreshed++;
+    if (ticks - refreshed < lowest_debt) lowest_debt = int'(ticks - refreshed);
+  endfunction
+
+  // the limits as the refresh engine reads its fields
+  function int postpone_limit();
+    if (cfg.ref_cfg.postpone_max == 0) return 1;
+    return cfg.ref_cfg.postpone_max > 8 ? 8 : int'(cfg.ref_cfg.postpone_max);
+  endfunction
+
+  function int pullin_limit();
+    return cfg.ref_cfg.pullin_max > 8 ? 8 : int'(cfg.ref_cfg.pullin_max);
+  endfunction
+
+  // a rank at its postponement limit, as every tick count sees it
+  function bit refresh_urgent();
+    return refresh_on && ticks_late - refreshed >= postpone_limit();
   endfunction
 
   // CK at which a window that would open at s really opens for this rank
