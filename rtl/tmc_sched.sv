@@ -22,10 +22,19 @@ module tmc_sched
   input  tmc_req_t                                         i_wr_ins,
   input  logic           [    MASK_W-1:0]                  i_wr_ins_mask,
   output logic                                             o_wr_ins_ready,
+  // scrub read and write-back
+  input  logic                                             i_scrub_rd_valid,
+  input  tmc_req_t                                         i_scrub_rd,
+  output logic                                             o_scrub_rd_ready,
+  input  logic                                             i_scrub_wr_valid,
+  input  tmc_req_t                                         i_scrub_wr,
+  output logic                                             o_scrub_wr_ready,
+  output logic                                             o_scrub_wr_drop,
   // write buffer control
   output logic                                             o_wbuf_ins_valid,
   output logic           [  WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
   output logic                                             o_wbuf_ins_merge,
+  output logic                                             o_wbuf_ins_scrub,
   input  logic           [  WQ_DEPTH-1:0]                  i_wbuf_full,
   output logic                                             o_wbuf_rd_valid,
   output logic           [  WQ_IDX_W-1:0]                  o_wbuf_rd_idx,
@@ -49,6 +58,9 @@ module tmc_sched
   input  logic           [ NUM_BANKS-1:0]                  i_pre_soon,
   // issue
   output tmc_issue_t     [ NUM_SLOTS-1:0]                  o_issue,
+  output logic           [    PORT_W-1:0]                  o_act_port,
+  output logic           [ MAX_RANKS-1:0]                  o_rank_pending,
+  output logic                                             o_idle,
   // RMW fill result
   input  logic                                             i_fill_valid,
   input  logic           [  WQ_IDX_W-1:0]                  i_fill_idx,
@@ -65,126 +77,170 @@ module tmc_sched
   // maintenance
   input  tmc_maint_req_t                                   i_maint,
   output logic                                             o_maint_ack,
-  input  logic           [ MAX_RANKS-1:0]                  i_act_block
+  input  tmc_act_gate_t                                    i_gate
 );
 
-  logic                                              rd_ins;
-  logic                                              wr_ins;
-  logic                                              wins_valid;
-  logic             [  WQ_IDX_W-1:0]                 wins_idx;
-  logic                                              wq_discard;
-  logic             [  WQ_DEPTH-1:0]                 wq_fwd_ok;
-  logic             [  WQ_DEPTH-1:0]                 wq_pending;
+  logic                                               rd_ins;
+  logic                                               wr_ins;
+  logic                                               scrub_rd_ins;
+  logic                                               rq_ins_valid;
+  tmc_rd_ins_t                                        rq_ins;
+  tmc_req_t                                           scrub_rd_req;
+  tmc_req_t                                           scrub_wr_req;
+  logic             [LINE_ADDR_W-1:0]                 wins_line;
+  logic                                               rq_ready;
+  logic             [  MAX_RANKS-1:0]                 rq_rank_busy;
+  logic             [  MAX_RANKS-1:0]                 wq_rank_busy;
+  logic                                               wq_empty;
+  logic                                               credits_home;
+  logic                                               wins_valid;
+  logic             [   WQ_IDX_W-1:0]                 wins_idx;
+  logic                                               wq_discard;
+  logic             [   WQ_DEPTH-1:0]                 wq_fwd_ok;
+  logic             [   WQ_DEPTH-1:0]                 wq_pending;
 
-  tmc_sched_event_t [ NUM_SLOTS-1:0]                 sched_event;
-  logic             [ NUM_BANKS-1:0]                 miss_ok;
-  logic                                              credit_ok;
-  logic                                              close_valid;
-  logic             [BANK_IDX_W-1:0]                 close_bank;
-  logic                                              drain_valid;
-  logic             [    RANK_W-1:0]                 drain_rank;
+  tmc_sched_event_t [  NUM_SLOTS-1:0]                 sched_event;
+  logic             [  NUM_BANKS-1:0]                 miss_ok;
+  logic                                               credit_ok;
+  logic                                               close_valid;
+  logic             [ BANK_IDX_W-1:0]                 close_bank;
+  logic                                               drain_valid;
+  logic             [     RANK_W-1:0]                 drain_rank;
 
-  tmc_col_cand_t                                     rq_col;
-  tmc_row_cand_t                                     rq_row;
-  tmc_col_cand_t                                     rq_bypass;
-  tmc_col_cand_t                                     wq_col;
-  tmc_row_cand_t                                     wq_row;
-  tmc_col_cand_t                                     col_nxt;
-  tmc_row_cand_t                                     row_nxt;
+  tmc_col_cand_t                                      rq_col;
+  tmc_row_cand_t                                      rq_row;
+  tmc_col_cand_t                                      rq_bypass;
+  tmc_col_cand_t                                      wq_col;
+  tmc_row_cand_t                                      wq_row;
+  tmc_col_cand_t                                      col_nxt;
+  tmc_row_cand_t                                      row_nxt;
   // only the bank and index fields of the stage 3 candidates feed the queue checks
   /* verilator lint_off UNUSEDSIGNAL */
-  tmc_col_cand_t                                     col_cur;
-  tmc_row_cand_t                                     row_cur;
+  tmc_col_cand_t                                      col_cur;
+  tmc_row_cand_t                                      row_cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              rq_col_take;
-  logic                                              wq_col_take;
-  logic                                              bypass_take;
-  logic                                              rq_row_take;
-  logic                                              wq_row_take;
-  logic                                              avoid_valid;
+  logic                                               rq_col_take;
+  logic                                               wq_col_take;
+  logic                                               bypass_take;
+  logic                                               rq_row_take;
+  logic                                               wq_row_take;
+  logic                                               avoid_valid;
 
-  tmc_col_done_t                                     col_done;
-  logic                                              block_valid;
-  logic                                              block_wq;
-  logic             [  RQ_IDX_W-1:0]                 block_idx;
-  logic             [           1:0][BANK_IDX_W-1:0] chk_bank;
-  logic             [           1:0]                 rq_chk_self;
-  logic             [           1:0]                 wq_chk_self;
-  logic             [           1:0][  RQ_IDX_W-1:0] rq_chk_idx;
-  logic             [           1:0][  WQ_IDX_W-1:0] wq_chk_idx;
-  logic             [           1:0]                 rq_chk_hit;
-  logic             [           1:0]                 wq_chk_hit;
-  logic                                              rq_aged_hit;
-  logic                                              wq_aged_hit;
+  tmc_col_done_t                                      col_done;
+  logic                                               block_valid;
+  logic                                               block_wq;
+  logic             [   RQ_IDX_W-1:0]                 block_idx;
+  logic             [            1:0][BANK_IDX_W-1:0] chk_bank;
+  logic             [            1:0]                 rq_chk_self;
+  logic             [            1:0]                 wq_chk_self;
+  logic             [            1:0][  RQ_IDX_W-1:0] rq_chk_idx;
+  logic             [            1:0][  WQ_IDX_W-1:0] wq_chk_idx;
+  logic             [            1:0]                 rq_chk_hit;
+  logic             [            1:0]                 wq_chk_hit;
+  logic                                               rq_aged_hit;
+  logic                                               wq_aged_hit;
 
-  logic             [  RQ_CNT_W-1:0]                 rq_count;
-  logic             [  WQ_CNT_W-1:0]                 wq_count;
-  logic                                              rq_aged;
-  logic                                              wq_aged;
+  logic             [   RQ_CNT_W-1:0]                 rq_count;
+  logic             [   WQ_CNT_W-1:0]                 wq_count;
+  logic                                               rq_aged;
+  logic                                               wq_aged;
 
   // write batch state
-  logic                                              write_mode_r;
-  logic             [   BATCH_W-1:0]                 batch_count_r;
-  logic             [   BATCH_W-1:0]                 read_count_r;
-  logic                                              batch_start;
-  logic                                              batch_end;
-  logic                                              wr_issued;
-  logic                                              rd_issued;
-  logic                                              discard_seen_r;
+  logic                                               write_mode_r;
+  logic             [    BATCH_W-1:0]                 batch_count_r;
+  logic             [    BATCH_W-1:0]                 read_count_r;
+  logic                                               batch_start;
+  logic                                               batch_end;
+  logic                                               wr_issued;
+  logic                                               rd_issued;
+  logic                                               discard_seen_r;
 
   // The write bytes go to the write buffer and are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              unused_inputs;
+  logic                                               unused_inputs;
   assign unused_inputs = ^i_wr_ins_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_ins        = i_rd_ins_valid && o_rq_ready;
   assign wr_ins        = i_wr_ins_valid && o_wr_ins_ready;
 
+  // Scrub requests carry no lookup, so their row hit comes from the live bank table.
+  always_comb begin
+    scrub_rd_req = i_scrub_rd;
+    scrub_rd_req.wq_hit = 1'b0;
+    scrub_rd_req.row_hit = o_bank_open[bank_index(i_scrub_rd.addr)] &&
+      o_bank_row[bank_index(i_scrub_rd.addr)] == i_scrub_rd.addr.row;
+    scrub_wr_req = i_scrub_wr;
+    scrub_wr_req.wq_hit = 1'b0;
+    scrub_wr_req.row_hit = o_bank_open[bank_index(i_scrub_wr.addr)] &&
+      o_bank_row[bank_index(i_scrub_wr.addr)] == i_scrub_wr.addr.row;
+  end
+
+  // read insert: a host read goes first
+  assign o_rq_ready       = rq_ready;
+  assign o_scrub_rd_ready = rq_ready && !i_rd_ins_valid;
+  assign scrub_rd_ins     = i_scrub_rd_valid && o_scrub_rd_ready;
+  assign rq_ins_valid     = rd_ins || scrub_rd_ins;
+
+  always_comb begin
+    if (rd_ins) begin
+      rq_ins = i_rd_ins;
+    end else begin
+      rq_ins     = '0;
+      rq_ins.req = scrub_rd_req;
+    end
+  end
+
+  assign wins_line = o_wbuf_ins_scrub ? i_scrub_wr.line : i_wr_ins.line;
+
   tmc_sched_rq u_rq (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .i_age_cap     (i_cfg.age_cap),
-    .i_ins_valid   (rd_ins),
-    .i_ins         (i_rd_ins),
-    .o_ready       (o_rq_ready),
-    .i_wq_pending  (wq_pending),
-    .i_wq_line     (o_wq_line),
-    .i_wins_valid  (wins_valid),
-    .i_wins_idx    (wins_idx),
-    .i_wins_line   (i_wr_ins.line),
-    .i_fwd_ok      (wq_fwd_ok),
-    .i_event       (sched_event),
-    .i_rd_soon     (i_rd_soon),
-    .i_miss_ok     (miss_ok),
-    .i_credit_ok   (credit_ok),
-    .i_fence       (i_fence),
-    .i_close_valid (close_valid),
-    .i_close_bank  (close_bank),
-    .i_drain_valid (drain_valid),
-    .i_drain_rank  (drain_rank),
-    .i_avoid_valid (avoid_valid),
-    .i_avoid_rank  (col_cur.addr.rank),
-    .i_avoid_bg    (col_cur.addr.bg),
-    .o_col         (rq_col),
-    .o_row         (rq_row),
-    .o_bypass      (rq_bypass),
-    .i_col_take    (rq_col_take),
-    .i_row_take    (rq_row_take),
-    .i_bypass_take (bypass_take),
-    .i_col_done    (col_done),
-    .i_block_valid (block_valid && !block_wq),
-    .i_block_idx   (block_idx),
-    .i_chk_bank    (chk_bank),
-    .i_chk_self    (rq_chk_self),
-    .i_chk_idx     (rq_chk_idx),
-    .o_chk_hit     (rq_chk_hit),
-    .o_chk_aged_hit(rq_aged_hit),
-    .o_count       (rq_count),
-    .o_aged_any    (rq_aged),
-    .o_err_valid   (o_err_valid),
-    .o_err_slot    (o_err_slot),
-    .i_err_ready   (i_err_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_age_cap       (i_cfg.age_cap),
+    .i_ins_valid     (rq_ins_valid),
+    .i_ins           (rq_ins),
+    .i_ins_scrub     (!rd_ins),
+    .o_ready         (rq_ready),
+    .i_wq_pending    (wq_pending),
+    .i_wq_line       (o_wq_line),
+    .i_wins_valid    (wins_valid),
+    .i_wins_idx      (wins_idx),
+    .i_wins_line     (wins_line),
+    .i_fwd_ok        (wq_fwd_ok),
+    .i_event         (sched_event),
+    .i_rd_soon       (i_rd_soon),
+    .i_miss_ok       (miss_ok),
+    .i_credit_ok     (credit_ok),
+    .i_fence         (i_fence),
+    .i_close_valid   (close_valid),
+    .i_close_bank    (close_bank),
+    .i_drain_valid   (drain_valid),
+    .i_drain_rank    (drain_rank),
+    .i_rd_block      (i_gate.rd_block),
+    .i_port_act_block(i_gate.port_act_block),
+    .i_avoid_valid   (avoid_valid),
+    .i_avoid_rank    (col_cur.addr.rank),
+    .i_avoid_bg      (col_cur.addr.bg),
+    .o_col           (rq_col),
+    .o_row           (rq_row),
+    .o_bypass        (rq_bypass),
+    .i_col_take      (rq_col_take),
+    .i_row_take      (rq_row_take),
+    .i_bypass_take   (bypass_take),
+    .i_col_done      (col_done),
+    .i_block_valid   (block_valid && !block_wq),
+    .i_block_idx     (block_idx),
+    .i_chk_bank      (chk_bank),
+    .i_chk_self      (rq_chk_self),
+    .i_chk_idx       (rq_chk_idx),
+    .o_chk_hit       (rq_chk_hit),
+    .o_chk_aged_hit  (rq_aged_hit),
+    .o_count         (rq_count),
+    .o_aged_any      (rq_aged),
+    .o_rank_busy     (rq_rank_busy),
+    .o_err_valid     (o_err_valid),
+    .o_err_slot      (o_err_slot),
+    .i_err_ready     (i_err_ready)
   );
 
   tmc_sched_wq u_wq (
@@ -193,10 +249,15 @@ module tmc_sched
     .i_age_cap       (i_cfg.age_cap),
     .i_ins_valid     (wr_ins),
     .i_ins           (i_wr_ins),
+    .i_scrub_valid   (i_scrub_wr_valid),
+    .i_scrub         (scrub_wr_req),
     .o_ready         (o_wr_ins_ready),
+    .o_scrub_ready   (o_scrub_wr_ready),
+    .o_scrub_drop    (o_scrub_wr_drop),
     .o_wbuf_ins_valid(o_wbuf_ins_valid),
     .o_wbuf_ins_idx  (o_wbuf_ins_idx),
     .o_wbuf_ins_merge(o_wbuf_ins_merge),
+    .o_wbuf_ins_scrub(o_wbuf_ins_scrub),
     .o_wins_valid    (wins_valid),
     .o_wins_idx      (wins_idx),
     .o_discard       (wq_discard),
@@ -216,6 +277,9 @@ module tmc_sched
     .i_close_bank    (close_bank),
     .i_drain_valid   (drain_valid),
     .i_drain_rank    (drain_rank),
+    .i_rd_block      (i_gate.rd_block),
+    .i_wr_block      (i_gate.wr_block),
+    .i_port_act_block(i_gate.port_act_block),
     .i_write_mode    (write_mode_r),
     .i_avoid_valid   (avoid_valid),
     .i_avoid_rank    (col_cur.addr.rank),
@@ -233,7 +297,9 @@ module tmc_sched
     .o_chk_hit       (wq_chk_hit),
     .o_chk_aged_hit  (wq_aged_hit),
     .o_count         (wq_count),
-    .o_aged_any      (wq_aged)
+    .o_aged_any      (wq_aged),
+    .o_rank_busy     (wq_rank_busy),
+    .o_empty         (wq_empty)
   );
 
   assign o_wq_pending = wq_pending;
@@ -298,9 +364,11 @@ module tmc_sched
     .i_fence        (i_fence),
     .i_fwd_credit   (i_fwd_credit),
     .o_credit_ok    (credit_ok),
+    .o_credits_home (credits_home),
     .i_maint        (i_maint),
     .o_maint_ack    (o_maint_ack),
-    .i_act_block    (i_act_block),
+    .i_gate         (i_gate),
+    .o_act_port     (o_act_port),
     .o_drain_valid  (drain_valid),
     .o_drain_rank   (drain_rank),
     .o_issue        (o_issue),
@@ -369,7 +437,11 @@ module tmc_sched
     end
   end
 
-  assign o_wq_discard = wq_discard && !discard_seen_r;
+  assign o_wq_discard   = wq_discard && !discard_seen_r;
+
+  // status for the maintenance and power units
+  assign o_rank_pending = rq_rank_busy | wq_rank_busy;
+  assign o_idle         = rq_count == '0 && wq_empty && credits_home && !o_err_valid;
 
 `ifndef SYNTHESIS
   a_fill_fenced :

@@ -43,10 +43,12 @@ module tmc_sched_issue
   // forward credits
   input  logic                                              i_fwd_credit,
   output logic                                              o_credit_ok,
-  // maintenance and ACT gate
+  output logic                                              o_credits_home,
+  // maintenance and command gates
   input  tmc_maint_req_t                                    i_maint,
   output logic                                              o_maint_ack,
-  input  logic             [ MAX_RANKS-1:0]                 i_act_block,
+  input  tmc_act_gate_t                                     i_gate,
+  output logic             [    PORT_W-1:0]                 o_act_port,
   output logic                                              o_drain_valid,
   output logic             [    RANK_W-1:0]                 o_drain_rank,
   // results
@@ -91,6 +93,8 @@ module tmc_sched_issue
 
   logic             [ MAX_RANKS-1:0]             act_gate;
   logic             [ NUM_BANKS-1:0]             col_sel;
+  logic                                          col_gated;
+  logic                                          row_act_gated;
 
   // column slot
   logic             [NUM_PHASES-1:0]             col_mask;
@@ -177,11 +181,12 @@ module tmc_sched_issue
   // ACT gate
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      act_gate[r] = i_act_block[r] || (i_maint.valid && (i_maint.block_act || i_maint.drain) &&
+      act_gate[r] = i_gate.act_block[r] || (i_maint.valid && (i_maint.block_act || i_maint.drain) &&
         i_maint.rank == RANK_W'(r));
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_miss_ok[b] = open_r[b] ? i_pre_soon[b] : (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK]);
+      o_miss_ok[b] = open_r[b] ? i_pre_soon[b] :
+        (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK] && !i_gate.bank_act_block[b]);
     end
   end
 
@@ -203,11 +208,16 @@ module tmc_sched_issue
   end
 
   always_comb begin
+    unique case (col_r.kind)
+      COL_WR:  col_gated = i_gate.wr_block[col_r.addr.rank];
+      COL_FWD: col_gated = 1'b0;
+      default: col_gated = i_gate.rd_block[col_r.addr.rank];
+    endcase
     col_live = 1'b0;
     if (col_r.kind == COL_FWD) begin
       col_live = i_wq_pending[col_r.tie] && credit_r != '0;
     end else begin
-      col_live = col_open && col_bank_row == col_r.addr.row &&
+      col_live = col_open && col_bank_row == col_r.addr.row && !col_gated &&
         !(o_drain_valid && col_r.addr.rank == o_drain_rank);
     end
   end
@@ -302,11 +312,15 @@ module tmc_sched_issue
   end
 
   assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
-  assign row_hit_wait  = i_write_mode ? i_wq_chk_hit[1] : i_rq_chk_hit[1];
-  assign row_need_act  = !row_open && !act_gate[row_r.addr.rank];
-  assign row_need_pre  = row_open && row_bank_row != row_r.addr.row;
+  assign row_hit_wait = i_write_mode ? i_wq_chk_hit[1] : i_rq_chk_hit[1];
+  assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & i_gate.bank_act_block) ||
+    i_gate.port_act_block[row_r.port];
+  assign row_need_act = !row_open && !row_act_gated;
+  // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
+  assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
+    !i_gate.port_act_block[row_r.port];
   // An aged entry may close a row that hits still wait for, unless one of them is aged too.
-  assign row_blocked   = row_need_pre && (row_r.prio == CLASS_AGED ? i_aged_hit : row_hit_wait);
+  assign row_blocked = row_need_pre && (row_r.prio == CLASS_AGED ? i_aged_hit : row_hit_wait);
 
   always_comb begin
     if (row_need_act) begin
@@ -342,7 +356,7 @@ module tmc_sched_issue
       unique case (col_r.kind)
         COL_RMW: issue[0].tag = '{kind: RD_RMW, idx: ROB_IDX_W'(col_r.idx)};
         COL_WR:  issue[0].tag = '{kind: RD_HOST, idx: ROB_IDX_W'(col_r.idx)};
-        default: issue[0].tag = '{kind: RD_HOST, idx: col_r.slot};
+        default: issue[0].tag = '{kind: col_r.scrub ? RD_SCRUB : RD_HOST, idx: col_r.slot};
       endcase
     end
 
@@ -378,6 +392,7 @@ module tmc_sched_issue
   end
 
   assign o_issue         = issue;
+  assign o_act_port      = row_r.port;
 
   // write buffer read and queue results
   assign o_wbuf_rd_valid = col_go && col_r.kind inside {COL_WR, COL_FWD};
@@ -484,7 +499,8 @@ module tmc_sched_issue
     end
   end
 
-  assign o_credit_ok = credit_r != '0;
+  assign o_credit_ok    = credit_r != '0;
+  assign o_credits_home = credit_r == FWD_CNT_W'(FWD_DEPTH);
 
   // Past the age cap a PRE may close a row that hits still wait for. Column commands to that
   // row stop from here, so tRTP or tWR runs out and the PRE can issue.
@@ -595,8 +611,18 @@ module tmc_sched_issue
 
   a_act_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank])
+    issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank] &&
+      !i_gate.bank_act_block[{
+    issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
+  }] && !i_gate.port_act_block[o_act_port])
   else $error("ACT through a closed gate");
+
+  a_col_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue[0].cmd.valid |-> !(issue[0].cmd.cmd inside {CMD_RD, CMD_RDA} &&
+      i_gate.rd_block[issue[0].cmd.rank]) && !(issue[0].cmd.cmd inside {CMD_WR, CMD_WRA} &&
+      i_gate.wr_block[issue[0].cmd.rank]))
+  else $error("column command through a closed gate");
 `endif
 
 endmodule

@@ -33,6 +33,7 @@ package tmc_sched_pkg;
     logic [ROB_IDX_W-1:0] slot;
     logic [WQ_IDX_W-1:0]  tie;
     logic                 aged;
+    logic                 scrub;
   } tmc_col_cand_t;
 
   // row candidate: ACT or PRE, chosen at issue from the live bank state
@@ -41,6 +42,7 @@ package tmc_sched_pkg;
     logic                wq;
     logic [RQ_IDX_W-1:0] idx;
     tmc_daddr_t          addr;
+    logic [PORT_W-1:0]   port;
     tmc_class_e          prio;
   } tmc_row_cand_t;
 

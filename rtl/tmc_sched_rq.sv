@@ -15,6 +15,7 @@ module tmc_sched_rq
   // insert, already accepted
   input  logic                                                i_ins_valid,
   input  tmc_rd_ins_t                                         i_ins,
+  input  logic                                                i_ins_scrub,
   output logic                                                o_ready,
   // write queue view for the tie
   input  logic             [   WQ_DEPTH-1:0]                  i_wq_pending,
@@ -33,6 +34,8 @@ module tmc_sched_rq
   input  logic             [ BANK_IDX_W-1:0]                  i_close_bank,
   input  logic                                                i_drain_valid,
   input  logic             [     RANK_W-1:0]                  i_drain_rank,
+  input  logic             [  MAX_RANKS-1:0]                  i_rd_block,
+  input  logic             [  NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
   input  logic                                                i_avoid_valid,
   input  logic             [     RANK_W-1:0]                  i_avoid_rank,
@@ -58,6 +61,7 @@ module tmc_sched_rq
   // status
   output logic             [   RQ_CNT_W-1:0]                  o_count,
   output logic                                                o_aged_any,
+  output logic             [  MAX_RANKS-1:0]                  o_rank_busy,
   // error completion after the fence
   output logic                                                o_err_valid,
   output logic             [  ROB_IDX_W-1:0]                  o_err_slot,
@@ -68,6 +72,8 @@ module tmc_sched_rq
   logic       [   RQ_DEPTH-1:0]                valid_r;
   tmc_daddr_t [   RQ_DEPTH-1:0]                addr_r;
   logic       [   RQ_DEPTH-1:0]                qos_high_r;
+  logic       [   RQ_DEPTH-1:0][   PORT_W-1:0] port_r;
+  logic       [   RQ_DEPTH-1:0]                scrub_r;
   logic       [   RQ_DEPTH-1:0][ROB_IDX_W-1:0] slot_r;
   logic       [   RQ_DEPTH-1:0]                tied_r;
   logic       [   RQ_DEPTH-1:0][ WQ_IDX_W-1:0] tie_r;
@@ -100,6 +106,7 @@ module tmc_sched_rq
   logic       [   WQ_IDX_W-1:0]                ins_tie;
 
   logic       [   RQ_DEPTH-1:0]                done;
+  logic       [   RQ_DEPTH-1:0]                host;
   logic       [   RQ_DEPTH-1:0]                err_oh;
   logic                                        err_load;
   logic       [   RQ_DEPTH-1:0]                col_rdy_nxt;
@@ -134,7 +141,8 @@ module tmc_sched_rq
     i_wq_line[i_ins.req.wq_idx] == i_ins.req.line;
   assign tie_now = i_wins_valid && i_wins_line == i_ins.req.line;
   assign tie_prev = wins_prev_valid_r && wins_prev_line_r == i_ins.req.line;
-  assign ins_tied = lookup_ok || tie_now || tie_prev;
+  // A scrub read has no reorder slot to forward into, so it always reads DRAM.
+  assign ins_tied = !i_ins_scrub && (lookup_ok || tie_now || tie_prev);
 
   always_comb begin
     if (lookup_ok) begin
@@ -154,7 +162,8 @@ module tmc_sched_rq
   // bypass towards stage 3
   always_comb begin
     o_bypass = '0;
-    o_bypass.valid = i_ins_valid && !ins_tied && ins_hit && !i_fence &&
+    o_bypass.valid = i_ins_valid && !i_ins_scrub && !ins_tied && ins_hit && !i_fence &&
+      !i_rd_block[i_ins.req.addr.rank] &&
       !(i_close_valid && bank_index(i_ins.req.addr) == i_close_bank) &&
       !(i_drain_valid && i_ins.req.addr.rank == i_drain_rank);
     o_bypass.kind = COL_RD;
@@ -164,9 +173,14 @@ module tmc_sched_rq
     o_bypass.aged = i_age_cap == '0;
   end
 
-  // completions
+  // completions; scrub reads are dropped at the fence without an error completion
+  assign host = valid_r & ~scrub_r;
+
   always_comb begin
     done = err_load ? err_oh : '0;
+    if (i_fence) begin
+      done |= valid_r & scrub_r;
+    end
     if (i_col_done.valid && !i_col_done.wq) begin
       done[i_col_done.idx] = 1'b1;
     end
@@ -176,14 +190,14 @@ module tmc_sched_rq
   always_comb begin
     err_oh = '0;
     for (int e = RQ_DEPTH - 1; e >= 0; e--) begin
-      if (valid_r[e]) begin
+      if (host[e]) begin
         err_oh    = '0;
         err_oh[e] = 1'b1;
       end
     end
   end
 
-  assign err_load = i_fence && (!err_valid_r || i_err_ready) && |valid_r;
+  assign err_load = i_fence && (!err_valid_r || i_err_ready) && |host;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,6 +220,7 @@ module tmc_sched_rq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_r           <= '0;
+      scrub_r           <= '0;
       inflight_r        <= '0;
       tied_r            <= '0;
       blocked_r         <= '0;
@@ -223,6 +238,7 @@ module tmc_sched_rq
       col_rdy_r <= col_rdy_nxt;
       row_rdy_r <= row_rdy_nxt;
       count_r <= count_r + RQ_CNT_W'(i_ins_valid) - RQ_CNT_W'($countones(done));
+      scrub_r <= (scrub_r & ~done) | (i_ins_scrub ? alloc : '0);
       ready_r <= |(~valid_r & ~alloc);
       wins_prev_valid_r <= i_wins_valid;
       for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -258,6 +274,7 @@ module tmc_sched_rq
       if (alloc[e]) begin
         addr_r[e]     <= i_ins.req.addr;
         qos_high_r[e] <= i_ins.req.qos == QOS_W'(NUM_QOS - 1);
+        port_r[e]     <= i_ins.req.port;
         slot_r[e]     <= i_ins.slot;
         tie_r[e]      <= ins_tie;
         age_r[e]      <= i_age_cap;
@@ -281,12 +298,12 @@ module tmc_sched_rq
       logic                  col_blocked;
       bank = bank_index(addr_r[e]);
       col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
-        (i_drain_valid && addr_r[e].rank == i_drain_rank);
+        (i_drain_valid && addr_r[e].rank == i_drain_rank) || i_rd_block[addr_r[e].rank];
       col_rdy_nxt[e] = valid_r[e] && !inflight_r[e] && !i_fence &&
         (tied_r[e] ? (i_fwd_ok[tie_r[e]] && i_credit_ok) :
                      (hit_r[e] && i_rd_soon[bank] && !col_blocked));
       row_rdy_nxt[e] = valid_r[e] && !inflight_r[e] && !i_fence && !tied_r[e] && !hit_r[e] &&
-        i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]);
+        i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]];
     end
   end
 
@@ -343,12 +360,14 @@ module tmc_sched_rq
     logic       [ROB_IDX_W-1:0] slot;
     logic       [ WQ_IDX_W-1:0] tie;
     logic                       aged;
-    tied = 1'b0;
-    idx  = '0;
-    addr = '0;
-    slot = '0;
-    tie  = '0;
-    aged = 1'b0;
+    logic                       scrub;
+    tied  = 1'b0;
+    idx   = '0;
+    addr  = '0;
+    slot  = '0;
+    tie   = '0;
+    aged  = 1'b0;
+    scrub = 1'b0;
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (pick_oh[0][e]) begin
         tied |= tied_r[e];
@@ -357,6 +376,7 @@ module tmc_sched_rq
         slot |= slot_r[e];
         tie |= tie_r[e];
         aged |= aged_r[e];
+        scrub |= scrub_r[e];
       end
     end
     o_col       = '0;
@@ -367,23 +387,28 @@ module tmc_sched_rq
     o_col.slot  = slot;
     o_col.tie   = tie;
     o_col.aged  = aged;
+    o_col.scrub = scrub;
   end
 
   always_comb begin
     logic       [RQ_IDX_W-1:0] idx;
     tmc_daddr_t                addr;
+    logic       [  PORT_W-1:0] port;
     idx  = '0;
     addr = '0;
+    port = '0;
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (pick_oh[1][e]) begin
         idx |= RQ_IDX_W'(e);
         addr |= addr_r[e];
+        port |= port_r[e];
       end
     end
     o_row       = '0;
     o_row.valid = |pick_oh[1];
     o_row.idx   = idx;
     o_row.addr  = addr;
+    o_row.port  = port;
     o_row.prio  = row_prio;
   end
 
@@ -415,6 +440,15 @@ module tmc_sched_rq
 
   assign o_count    = count_r;
   assign o_aged_any = |(valid_r & aged_r);
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_rank_busy[r] = 1'b0;
+      for (int e = 0; e < RQ_DEPTH; e++) begin
+        o_rank_busy[r] |= valid_r[e] && addr_r[e].rank == RANK_W'(r);
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   a_insert_ready :

@@ -13,14 +13,19 @@ module tmc_sched_wq
   input  logic             [     AGE_W-1:0]                  i_age_cap,
   // insert
   input  logic                                               i_ins_valid,
-  // the source port is not used by the write queue
+  // the lookup fields of a host write are checked here, a scrub write has none
   /* verilator lint_off UNUSEDSIGNAL */
   input  tmc_req_t                                           i_ins,
+  input  logic                                               i_scrub_valid,
+  input  tmc_req_t                                           i_scrub,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                                               o_ready,
+  output logic                                               o_scrub_ready,
+  output logic                                               o_scrub_drop,
   output logic                                               o_wbuf_ins_valid,
   output logic             [  WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
   output logic                                               o_wbuf_ins_merge,
+  output logic                                               o_wbuf_ins_scrub,
   output logic                                               o_wins_valid,
   output logic             [  WQ_IDX_W-1:0]                  o_wins_idx,
   output logic                                               o_discard,
@@ -43,6 +48,9 @@ module tmc_sched_wq
   input  logic             [BANK_IDX_W-1:0]                  i_close_bank,
   input  logic                                               i_drain_valid,
   input  logic             [    RANK_W-1:0]                  i_drain_rank,
+  input  logic             [ MAX_RANKS-1:0]                  i_rd_block,
+  input  logic             [ MAX_RANKS-1:0]                  i_wr_block,
+  input  logic             [ NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
   input  logic                                               i_write_mode,
   input  logic                                               i_avoid_valid,
@@ -63,7 +71,9 @@ module tmc_sched_wq
   output logic                                               o_chk_aged_hit,
   // status
   output logic             [  WQ_CNT_W-1:0]                  o_count,
-  output logic                                               o_aged_any
+  output logic                                               o_aged_any,
+  output logic             [ MAX_RANKS-1:0]                  o_rank_busy,
+  output logic                                               o_empty
 );
 
   // entry state
@@ -75,6 +85,7 @@ module tmc_sched_wq
   logic       [   WQ_DEPTH-1:0][LINE_ADDR_W-1:0] line_r;
   tmc_daddr_t [   WQ_DEPTH-1:0]                  addr_r;
   logic       [   WQ_DEPTH-1:0]                  qos_high_r;
+  logic       [   WQ_DEPTH-1:0][     PORT_W-1:0] port_r;
   logic       [   WQ_DEPTH-1:0]                  hit_r;
   logic       [   WQ_DEPTH-1:0]                  blocked_r;
   logic       [   WQ_DEPTH-1:0][      AGE_W-1:0] age_r;
@@ -99,6 +110,13 @@ module tmc_sched_wq
   logic       [   WQ_IDX_W-1:0]                  merge_idx;
   logic                                          do_merge;
   logic                                          do_alloc;
+  logic                                          host_alloc;
+  logic                                          scrub_match;
+  logic                                          scrub_alloc;
+  // the lookup fields are not needed once the insert is decided
+  /* verilator lint_off UNUSEDSIGNAL */
+  tmc_req_t                                      alloc_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                          ins_hit;
 
   logic       [   WQ_DEPTH-1:0]                  wr_done;
@@ -141,17 +159,34 @@ module tmc_sched_wq
   assign o_ready = rst_n && (i_fence || (merge_hit ? !inflight_r[merge_idx] : free_r));
 
   assign do_merge = i_ins_valid && !i_fence && merge_hit;
-  assign do_alloc = i_ins_valid && !i_fence && !merge_hit;
+  assign host_alloc = i_ins_valid && !i_fence && !merge_hit;
+
+  // Scrub write-back: taken only when no host write is, never merged, and dropped when any
+  // entry (issued or not) still holds the line, because that write is newer than the scrub read.
+  always_comb begin
+    scrub_match = 1'b0;
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      scrub_match |= valid_r[e] && line_r[e] == i_scrub.line;
+    end
+  end
+
+  assign o_scrub_ready = rst_n && !i_ins_valid && (i_fence || scrub_match || free_r);
+  assign o_scrub_drop = o_scrub_ready && (i_fence || scrub_match);
+  assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
+
+  assign do_alloc = host_alloc || scrub_alloc;
   assign alloc = do_alloc ? alloc_oh : '0;
+  assign alloc_req = scrub_alloc ? i_scrub : i_ins;
 
   assign o_wbuf_ins_valid = do_merge || do_alloc;
   assign o_wbuf_ins_idx = do_merge ? merge_idx : alloc_idx;
   assign o_wbuf_ins_merge = do_merge;
+  assign o_wbuf_ins_scrub = scrub_alloc;
   assign o_wins_valid = do_merge || do_alloc;
   assign o_wins_idx = o_wbuf_ins_idx;
 
   assign ins_hit = event_hit(
-    i_event[1], i_ins.addr, event_hit(i_event[0], i_ins.addr, i_ins.row_hit)
+    i_event[1], alloc_req.addr, event_hit(i_event[0], alloc_req.addr, alloc_req.row_hit)
   );
 
   // stage 3 results
@@ -211,7 +246,7 @@ module tmc_sched_wq
           blocked_r[e]  <= 1'b0;
           hit_r[e]      <= ins_hit;
           aged_r[e]     <= i_age_cap == '0;
-          qos_high_r[e] <= i_ins.qos == QOS_W'(NUM_QOS - 1);
+          qos_high_r[e] <= alloc_req.qos == QOS_W'(NUM_QOS - 1);
         end else begin
           if (i_block_valid && i_block_idx == WQ_IDX_W'(e)) begin
             blocked_r[e] <= 1'b1;
@@ -236,8 +271,9 @@ module tmc_sched_wq
   always_ff @(posedge clk) begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
       if (alloc[e]) begin
-        line_r[e] <= i_ins.line;
-        addr_r[e] <= i_ins.addr;
+        line_r[e] <= alloc_req.line;
+        addr_r[e] <= alloc_req.addr;
+        port_r[e] <= alloc_req.port;
         age_r[e]  <= i_age_cap;
       end else if (age_r[e] != '0) begin
         age_r[e] <= age_r[e] - 1'b1;
@@ -248,7 +284,7 @@ module tmc_sched_wq
   always_ff @(posedge clk) begin
     if (do_merge || do_alloc) begin
       wins_prev_idx_r  <= o_wbuf_ins_idx;
-      wins_prev_line_r <= i_ins.line;
+      wins_prev_line_r <= alloc_req.line;
     end
   end
 
@@ -266,11 +302,13 @@ module tmc_sched_wq
       logic                  open;
       bank = bank_index(addr_r[e]);
       col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
-        (i_drain_valid && addr_r[e].rank == i_drain_rank);
+        (i_drain_valid && addr_r[e].rank == i_drain_rank) ||
+        (i_full[e] ? i_wr_block[addr_r[e].rank] : i_rd_block[addr_r[e].rank]);
       open = valid_r[e] && pending_r[e] && !inflight_r[e] && !fill_wait_r[e] && !i_fence;
       col_rdy_nxt[e] = open && hit_r[e] && !col_blocked &&
         (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
-      row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]);
+      row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) &&
+        !i_port_act_block[port_r[e]];
     end
   end
 
@@ -350,12 +388,15 @@ module tmc_sched_wq
   always_comb begin
     logic       [WQ_IDX_W-1:0] idx;
     tmc_daddr_t                addr;
+    logic       [  PORT_W-1:0] port;
     idx  = '0;
     addr = '0;
+    port = '0;
     for (int e = 0; e < WQ_DEPTH; e++) begin
       if (pick_oh[1][e]) begin
         idx |= WQ_IDX_W'(e);
         addr |= addr_r[e];
+        port |= port_r[e];
       end
     end
     o_row       = '0;
@@ -363,6 +404,7 @@ module tmc_sched_wq
     o_row.wq    = 1'b1;
     o_row.idx   = RQ_IDX_W'(idx);
     o_row.addr  = addr;
+    o_row.port  = port;
     o_row.prio  = row_prio;
   end
 
@@ -394,6 +436,16 @@ module tmc_sched_wq
 
   assign o_count    = count_r;
   assign o_aged_any = |(valid_r & pending_r & aged_r);
+  assign o_empty    = valid_r == '0;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_rank_busy[r] = 1'b0;
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        o_rank_busy[r] |= valid_r[e] && pending_r[e] && addr_r[e].rank == RANK_W'(r);
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // one unissued entry per line
@@ -414,6 +466,10 @@ module tmc_sched_wq
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_alloc |-> free_r && !valid_r[alloc_idx])
   else $error("write insert without a free entry");
+
+  a_scrub_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_alloc && (do_merge || host_alloc)))
+  else $error("scrub write taken beside a host write");
 
   a_wr_full :
   assert property (@(posedge clk) disable iff (!rst_n)
