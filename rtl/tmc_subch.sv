@@ -101,10 +101,20 @@ module tmc_subch
   // maintenance sources not built yet
   tmc_maint_req_t                                   maint;
   logic                                             maint_ack;
-  logic            [ MAX_RANKS-1:0]                 act_block;
+  tmc_act_gate_t                                    gate;
+  // scheduler outputs for the maintenance, RAS and power units
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [    PORT_W-1:0]                 act_port;
+  logic            [ MAX_RANKS-1:0]                 rank_pending;
+  logic                                             sched_idle;
+  logic                                             scrub_rd_ready;
+  logic                                             scrub_wr_ready;
+  logic                                             scrub_wr_drop;
+  logic                                             wbuf_ins_scrub;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign maint     = '0;
-  assign act_block = '0;
+  assign maint = '0;
+  assign gate  = '0;
 
   tmc_sched u_sched (
     .clk             (clk),
@@ -118,9 +128,17 @@ module tmc_subch
     .i_wr_ins        (i_wr_ins),
     .i_wr_ins_mask   (i_wr_ins_mask),
     .o_wr_ins_ready  (o_wr_ins_ready),
+    .i_scrub_rd_valid(1'b0),
+    .i_scrub_rd      ('0),
+    .o_scrub_rd_ready(scrub_rd_ready),
+    .i_scrub_wr_valid(1'b0),
+    .i_scrub_wr      ('0),
+    .o_scrub_wr_ready(scrub_wr_ready),
+    .o_scrub_wr_drop (scrub_wr_drop),
     .o_wbuf_ins_valid(wbuf_ins_valid),
     .o_wbuf_ins_idx  (wbuf_ins_idx),
     .o_wbuf_ins_merge(wbuf_ins_merge),
+    .o_wbuf_ins_scrub(wbuf_ins_scrub),
     .i_wbuf_full     (wbuf_full),
     .o_wbuf_rd_valid (wbuf_rd_valid),
     .o_wbuf_rd_idx   (wbuf_rd_idx),
@@ -141,6 +159,9 @@ module tmc_subch
     .i_wr_soon       (wr_soon),
     .i_pre_soon      (pre_soon),
     .o_issue         (issue),
+    .o_act_port      (act_port),
+    .o_rank_pending  (rank_pending),
+    .o_idle          (sched_idle),
     .i_fill_valid    (fill_valid),
     .i_fill_idx      (dec_tag.idx[WQ_IDX_W-1:0]),
     .i_fill_ue       (dec_status inside {ECC_UE, ECC_POISON}),
@@ -153,7 +174,7 @@ module tmc_subch
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_act_block     (act_block)
+    .i_gate          (gate)
   );
 
   tmc_wbuf u_wbuf (
