@@ -10,6 +10,7 @@ module tb_sched;
   typedef struct {
     logic [LINE_ADDR_W-1:0] line;
     logic [QOS_W-1:0]       qos;
+    logic [PORT_W-1:0]      port;
   } rd_op_t;
 
   typedef struct {
@@ -17,10 +18,12 @@ module tb_sched;
     logic [QOS_W-1:0]       qos;
     line_data_t             data;
     logic [MASK_W-1:0]      mask;
+    logic [PORT_W-1:0]      port;
   } wr_op_t;
 
   typedef struct {
     longint        due;
+    logic          scrub;
     logic          rmw;
     int            idx;
     line_data_t    data;
@@ -100,7 +103,19 @@ module tb_sched;
   logic                                 wq_discard;
   tmc_maint_req_t                       maint;
   logic                                 maint_ack;
-  logic [MAX_RANKS-1:0]                 act_block;
+  tmc_act_gate_t                        gate;
+  logic [PORT_W-1:0]                    act_port;
+  logic [MAX_RANKS-1:0]                 rank_pending;
+  logic                                 sched_idle;
+  logic                                 scrub_rd_valid;
+  tmc_req_t                             scrub_rd;
+  logic                                 scrub_rd_ready;
+  logic                                 scrub_wr_valid;
+  tmc_req_t                             scrub_wr;
+  line_data_t                           scrub_wr_data;
+  logic                                 scrub_wr_ready;
+  logic                                 scrub_wr_drop;
+  logic                                 wbuf_ins_scrub;
 
   tmc_sched u_sched (
     .clk             (clk),
@@ -114,9 +129,17 @@ module tb_sched;
     .i_wr_ins        (wr_ins),
     .i_wr_ins_mask   (wr_ins_mask),
     .o_wr_ins_ready  (wr_ins_ready),
+    .i_scrub_rd_valid(scrub_rd_valid),
+    .i_scrub_rd      (scrub_rd),
+    .o_scrub_rd_ready(scrub_rd_ready),
+    .i_scrub_wr_valid(scrub_wr_valid),
+    .i_scrub_wr      (scrub_wr),
+    .o_scrub_wr_ready(scrub_wr_ready),
+    .o_scrub_wr_drop (scrub_wr_drop),
     .o_wbuf_ins_valid(wbuf_ins_valid),
     .o_wbuf_ins_idx  (wbuf_ins_idx),
     .o_wbuf_ins_merge(wbuf_ins_merge),
+    .o_wbuf_ins_scrub(wbuf_ins_scrub),
     .i_wbuf_full     (wbuf_full),
     .o_wbuf_rd_valid (wbuf_rd_valid),
     .o_wbuf_rd_idx   (wbuf_rd_idx),
@@ -137,6 +160,9 @@ module tb_sched;
     .i_wr_soon       (wr_soon),
     .i_pre_soon      (pre_soon),
     .o_issue         (issue),
+    .o_act_port      (act_port),
+    .o_rank_pending  (rank_pending),
+    .o_idle          (sched_idle),
     .i_fill_valid    (fill_valid),
     .i_fill_idx      (fill_idx),
     .i_fill_ue       (fill_ue),
@@ -149,7 +175,7 @@ module tb_sched;
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_act_block     (act_block)
+    .i_gate          (gate)
   );
 
   tmc_wbuf u_wbuf (
@@ -158,8 +184,8 @@ module tb_sched;
     .i_ins_valid  (wbuf_ins_valid),
     .i_ins_idx    (wbuf_ins_idx),
     .i_ins_merge  (wbuf_ins_merge),
-    .i_ins_data   (wr_ins_data),
-    .i_ins_mask   (wr_ins_mask),
+    .i_ins_data   (wbuf_ins_scrub ? scrub_wr_data : wr_ins_data),
+    .i_ins_mask   (wbuf_ins_scrub ? '1 : wr_ins_mask),
     .i_fill_valid (fill_valid),
     .i_fill_idx   (fill_idx),
     .i_fill_data  (fill_data),
@@ -260,6 +286,7 @@ module tb_sched;
   int     gap_pct;
   int     maint_pct;
   int     block_pct;
+  int     gate_pct;
   int     ue_pct;
   bit     no_final_check;
 
@@ -276,6 +303,7 @@ module tb_sched;
   int                     slot_minver[ROB_DEPTH];
   longint                 slot_ins_cycle[ROB_DEPTH];
   bit                     slot_issued[ROB_DEPTH];
+  logic [PORT_W-1:0]      slot_port[ROB_DEPTH];
   longint                 slot_seq[ROB_DEPTH];
   longint                 seq_latency[longint];
   int                     seq_path[longint];
@@ -285,6 +313,20 @@ module tb_sched;
   logic [LINE_ADDR_W-1:0] sh_line[WQ_DEPTH];
   bit                     sh_poison[WQ_DEPTH];
   bit                     sh_fill_wait[WQ_DEPTH];
+  logic [PORT_W-1:0]      sh_port[WQ_DEPTH];
+  bit                     sh_alloc[WQ_DEPTH];
+  bit                     sh_wr_issued[WQ_DEPTH];
+  longint                 sh_free_at[WQ_DEPTH];
+
+  // scrub requests: waiting to be offered, and taken but not issued
+  logic [LINE_ADDR_W-1:0] scrub_rd_q[$];
+  logic [LINE_ADDR_W-1:0] scrub_wr_q[$];
+  logic [LINE_ADDR_W-1:0] scrub_pend[$];
+  int                     scrub_pct;
+  longint                 n_scrub_rd;
+  longint                 n_scrub_wr;
+  longint                 n_scrub_drop;
+  longint                 rd_pushed;
 
   bit                     tb_open[NUM_BANKS];
   logic [ROW_W-1:0]       tb_row[NUM_BANKS];
@@ -463,6 +505,54 @@ module tb_sched;
     endcase
   endfunction
 
+  // some queued request of the port needs the row
+  function automatic bit act_port_queued(int b, logic [ROW_W-1:0] row, logic [PORT_W-1:0] port);
+    for (int k = 0; k < ROB_DEPTH; k++) begin
+      tmc_daddr_t a;
+      a = decode(slot_line[k]);
+      if (slot_busy[k] && !slot_issued[k] && slot_port[k] == port && int'(bank_index(a)) == b &&
+          a.row == row) begin
+        return 1'b1;
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      tmc_daddr_t a;
+      a = decode(sh_line[e]);
+      if (sh_alloc[e] && !sh_wr_issued[e] && sh_port[e] == port && int'(bank_index(a)) == b &&
+          a.row == row) begin
+        return 1'b1;
+      end
+    end
+    foreach (scrub_pend[i]) begin
+      tmc_daddr_t a;
+      a = decode(scrub_pend[i]);
+      if (port == '0 && int'(bank_index(a)) == b && a.row == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // some write entry still holds the line, issued or not
+  function automatic bit wq_holds(logic [LINE_ADDR_W-1:0] line);
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (sh_alloc[e] && cycle < sh_free_at[e] && sh_line[e] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ranks with a queued request, and whether anything is queued at all
+  function automatic logic [MAX_RANKS-1:0] ranks_queued();
+    logic [MAX_RANKS-1:0] r;
+    r = '0;
+    for (int k = 0; k < ROB_DEPTH; k++) begin
+      if (slot_busy[k] && !slot_issued[k]) r[decode(slot_line[k]).rank] = 1'b1;
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (sh_alloc[e] && !sh_wr_issued[e]) r[decode(sh_line[e]).rank] = 1'b1;
+    end
+    foreach (scrub_pend[i]) r[decode(scrub_pend[i]).rank] = 1'b1;
+    return r;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // command checker: masks, CA bus, bank state, addresses and the data model
   task automatic check_issue();
@@ -510,7 +600,13 @@ module tb_sched;
       case (c.cmd)
         CMD_ACT: begin
           if (tb_open[b]) fail($sformatf("ACT to open bank %0d", b));
-          if (act_block[c.rank]) fail("ACT while the ACT gate is closed");
+          if (gate.act_block[c.rank]) fail("ACT while the ACT gate is closed");
+          if (gate.bank_act_block[b]) fail($sformatf("ACT to bank %0d through its bank gate", b));
+          if (gate.port_act_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
+          if (!act_port_queued(b, c.row, act_port)) begin
+            fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there", b,
+                           c.row, act_port));
+          end
           if (maint.valid && (maint.block_act || maint.drain) && maint.rank == c.rank) begin
             fail("ACT to a rank held by a maintenance request");
           end
@@ -538,13 +634,40 @@ module tb_sched;
           logic [LINE_ADDR_W-1:0] line;
           tmc_daddr_t a;
           if (fence) fail("column command after the fence");
-          if (c.cmd inside {CMD_RD, CMD_RDA} && issue[s].tag.kind == RD_HOST) begin
+          if (c.cmd inside {CMD_RD, CMD_RDA} && gate.rd_block[c.rank]) begin
+            fail($sformatf("%s to rank %0d through the read gate", c.cmd.name(), c.rank));
+          end
+          if (c.cmd inside {CMD_WR, CMD_WRA} && gate.wr_block[c.rank]) begin
+            fail($sformatf("%s to rank %0d through the write gate", c.cmd.name(), c.rank));
+          end
+          if (c.cmd inside {CMD_RD, CMD_RDA} && issue[s].tag.kind == RD_SCRUB) begin
+            int k;
+            k = -1;
+            foreach (scrub_pend[i]) begin
+              tmc_daddr_t sa;
+              sa = decode(scrub_pend[i]);
+              if (k < 0 && {sa.rank, sa.bg, sa.ba} == {c.rank, c.bg, c.ba} &&
+                  {sa.col, 4'b0} == c.col && tb_row[b] == sa.row) begin
+                k = i;
+              end
+            end
+            if (k < 0) begin
+              fail($sformatf("scrub %s to bank %0d matches no queued scrub read", c.cmd.name(), b));
+              line = '0;
+            end else begin
+              line = scrub_pend[k];
+              scrub_pend.delete(k);
+            end
+            ret_q.push_back('{due: cycle + rd_lat, scrub: 1'b1, rmw: 1'b0, idx: 0,
+                              data: dram[longint'(line)], poison: dram_poison[longint'(line)]});
+            n_scrub_rd++;
+          end else if (c.cmd inside {CMD_RD, CMD_RDA} && issue[s].tag.kind == RD_HOST) begin
             int slot;
             slot = int'(issue[s].tag.idx);
             if (!slot_busy[slot] || slot_issued[slot]) fail($sformatf("RD for slot %0d not queued", slot));
             slot_issued[slot] = 1'b1;
             line = slot_line[slot];
-            ret_q.push_back('{due: cycle + rd_lat, rmw: 1'b0, idx: slot,
+            ret_q.push_back('{due: cycle + rd_lat, scrub: 1'b0, rmw: 1'b0, idx: slot,
                               data: dram[longint'(line)], poison: dram_poison[longint'(line)]});
             n_rd_cmd++;
             last_rd_issue_cycle = cycle;
@@ -556,7 +679,7 @@ module tb_sched;
             line = sh_line[idx];
             if (sh_fill_wait[idx]) fail($sformatf("second RMW read for entry %0d", idx));
             sh_fill_wait[idx] = 1'b1;
-            ret_q.push_back('{due: cycle + rd_lat, rmw: 1'b1, idx: idx,
+            ret_q.push_back('{due: cycle + rd_lat, scrub: 1'b0, rmw: 1'b1, idx: idx,
                               data: dram[longint'(line)], poison: dram_poison[longint'(line)]});
             n_rmw++;
           end else begin
@@ -569,6 +692,8 @@ module tb_sched;
             dram_poison[longint'(line)] = sh_poison[idx];
             wexp_q.push_back('{due: cycle + 2, fwd: 1'b0, slot: 0, idx: idx, data: sh_data[idx],
                                poison: sh_poison[idx]});
+            sh_wr_issued[idx] = 1'b1;
+            sh_free_at[idx] = cycle + 2;
             n_wr_cmd++;
           end
           // write recovery: an RDA precharges at T + tRTP, which must not come before
@@ -690,9 +815,9 @@ module tb_sched;
     if (!rst_n) begin
       // No insert is taken in reset. Whatever was queued is gone, so DRAM holds the truth.
       cycle <= cycle + 1;
-      if (cycle > 1 && (rq_ready || wr_ins_ready)) fail("insert ready while in reset");
-      rd_ins_valid    <= rd_cur_valid;
-      wr_ins_valid    <= wr_cur_valid;
+      if (cycle > 1 && (rq_ready || wr_ins_ready || scrub_rd_ready || scrub_wr_ready)) begin
+        fail("insert ready while in reset");
+      end
       fill_valid      <= 1'b0;
       fwd_credit      <= 1'b0;
       fill_pend       = 1'b0;
@@ -711,9 +836,57 @@ module tb_sched;
         sh_mask[e] = '0;
         sh_fill_wait[e] = 1'b0;
         sh_poison[e] = 1'b0;
+        sh_alloc[e] = 1'b0;
+      end
+      scrub_pend.delete();
+      scrub_rd_valid <= 1'b0;
+      scrub_wr_valid <= 1'b0;
+
+      // The next read and write are offered from the first cycle after reset.
+      if (!rd_cur_valid && rd_q.size() != 0) begin
+        rd_cur       = rd_q.pop_front();
+        rd_cur_slot  = 0;
+        rd_cur_valid = 1'b1;
+      end
+      if (!wr_cur_valid && wr_q.size() != 0) begin
+        wr_cur       = wr_q.pop_front();
+        wr_cur_valid = 1'b1;
+      end
+      rd_ins_valid <= rd_cur_valid;
+      wr_ins_valid <= wr_cur_valid;
+      if (rd_cur_valid) begin
+        tmc_rd_ins_t r;
+        r          = '0;
+        r.slot     = ROB_IDX_W'(rd_cur_slot);
+        r.req.qos  = rd_cur.qos;
+        r.req.port = rd_cur.port;
+        r.req.line = rd_cur.line;
+        r.req.addr = decode(rd_cur.line);
+        rd_ins <= r;
+      end
+      if (wr_cur_valid) begin
+        tmc_req_t w;
+        w      = '0;
+        w.qos  = wr_cur.qos;
+        w.port = wr_cur.port;
+        w.line = wr_cur.line;
+        w.addr = decode(wr_cur.line);
+        wr_ins      <= w;
+        wr_ins_data <= wr_cur.data;
+        wr_ins_mask <= wr_cur.mask;
       end
     end else begin
       cycle <= cycle + 1;
+
+      // status outputs against the requests the testbench knows are queued
+      if (!fence) begin
+        logic [MAX_RANKS-1:0] queued;
+        queued = ranks_queued();
+        if (rank_pending != queued) begin
+          fail($sformatf("rank pending %b, queued requests on ranks %b", rank_pending, queued));
+        end
+        if (sched_idle && (queued != '0 || fwd_outstanding != 0)) fail("idle with requests queued");
+      end
 
       // fill of the cycle that ended, before the insert of that cycle
       if (fill_valid) begin
@@ -734,6 +907,7 @@ module tb_sched;
         touch(rd_cur.line);
         slot_busy[rd_cur_slot]      = 1'b1;
         slot_issued[rd_cur_slot]    = 1'b0;
+        slot_port[rd_cur_slot]      = rd_cur.port;
         slot_line[rd_cur_slot]      = rd_cur.line;
         slot_minver[rd_cur_slot]    = versions[longint'(rd_cur.line)].size() - 1;
         slot_ins_cycle[rd_cur_slot] = cycle;
@@ -774,6 +948,10 @@ module tb_sched;
             sh_line[e] = wr_cur.line;
             sh_poison[e] = 1'b0;
             sh_fill_wait[e] = 1'b0;
+            sh_port[e] = wr_cur.port;
+            sh_alloc[e] = 1'b1;
+            sh_wr_issued[e] = 1'b0;
+            sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
             if (wr_ins.wq_hit) n_stale_hit++;
           end
         end else if (!fence) begin
@@ -786,6 +964,51 @@ module tb_sched;
       end
       prev_wr_acc  = wr_ins_valid && wr_ins_ready;
       prev_wr_line = wr_cur.line;
+
+      // scrub read insert, below a host read of the same cycle
+      if (scrub_rd_valid && scrub_rd_ready) begin
+        if (rd_ins_valid) fail("scrub read taken beside a host read");
+        touch(scrub_rd.line);
+        scrub_pend.push_back(scrub_rd.line);
+        void'(scrub_rd_q.pop_front());
+      end
+
+      // scrub write-back: dropped exactly when a write entry holds the line
+      if (wbuf_ins_scrub && !(scrub_wr_valid && scrub_wr_ready && !scrub_wr_drop)) begin
+        fail("write buffer told to take scrub data without a scrub insert");
+      end
+      if (scrub_wr_valid && scrub_wr_ready) begin
+        bit expect_drop;
+        expect_drop = fence || wq_holds(scrub_wr.line);
+        if (wr_ins_valid && wr_ins_ready) fail("scrub write taken beside a host write");
+        if (scrub_wr_drop != expect_drop) begin
+          fail($sformatf("scrub write of line %h %s, expected %s", scrub_wr.line,
+                         scrub_wr_drop ? "dropped" : "taken", expect_drop ? "a drop" : "an insert"));
+        end
+        if (scrub_wr_drop) begin
+          n_scrub_drop++;
+        end else if (!wbuf_ins_valid || wbuf_ins_merge || !wbuf_ins_scrub) begin
+          fail("scrub write taken without a write buffer insert of its own");
+        end else begin
+          int e;
+          longint line;
+          e = int'(wbuf_ins_idx);
+          line = longint'(scrub_wr.line);
+          touch(scrub_wr.line);
+          versions[line].push_back(scrub_wr_data);
+          sh_data[e] = scrub_wr_data;
+          sh_mask[e] = '1;
+          sh_line[e] = scrub_wr.line;
+          sh_poison[e] = 1'b0;
+          sh_fill_wait[e] = 1'b0;
+          sh_port[e] = '0;
+          sh_alloc[e] = 1'b1;
+          sh_wr_issued[e] = 1'b0;
+          sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
+          n_scrub_wr++;
+        end
+        void'(scrub_wr_q.pop_front());
+      end
 
       // commands and write buffer reads of the cycle
       check_issue();
@@ -836,7 +1059,9 @@ module tb_sched;
       if (ret_q.size() != 0 && ret_q[0].due <= cycle) begin
         ret_t r;
         r = ret_q.pop_front();
-        if (!r.rmw) begin
+        if (r.scrub) begin
+          // the scrubber's decode is outside the scheduler
+        end else if (!r.rmw) begin
           if (!fence) begin
             if (!r.poison) check_read(r.idx, r.data, "DRAM read");
             complete_read(r.idx, 0);
@@ -884,6 +1109,7 @@ module tb_sched;
         r = '0;
         r.slot = ROB_IDX_W'(rd_cur_slot);
         r.req.qos  = rd_cur.qos;
+        r.req.port = rd_cur.port;
         r.req.line = rd_cur.line;
         r.req.addr = decode(rd_cur.line);
         for (int k = 0; k < WQ_DEPTH; k++) begin
@@ -907,6 +1133,7 @@ module tb_sched;
         tmc_req_t w;
         w = '0;
         w.qos  = wr_cur.qos;
+        w.port = wr_cur.port;
         w.line = wr_cur.line;
         w.addr = decode(wr_cur.line);
         for (int k = 0; k < WQ_DEPTH; k++) begin
@@ -920,6 +1147,31 @@ module tb_sched;
         wr_ins      <= w;
         wr_ins_data <= wr_cur.data;
         wr_ins_mask <= wr_cur.mask;
+      end
+
+      // Scrub requests carry no lookup. A write-back carries the line as DRAM holds it now, and
+      // none is offered for a poisoned line, as the scrubber writes back only corrected data.
+      scrub_rd_valid <= scrub_rd_q.size() != 0;
+      if (scrub_rd_q.size() != 0) begin
+        tmc_req_t q;
+        q      = '0;
+        q.line = scrub_rd_q[0];
+        q.addr = decode(scrub_rd_q[0]);
+        scrub_rd <= q;
+      end
+      while (scrub_wr_q.size() != 0 && dram_poison.exists(longint'(scrub_wr_q[0])) &&
+             dram_poison[longint'(scrub_wr_q[0])]) begin
+        void'(scrub_wr_q.pop_front());
+      end
+      scrub_wr_valid <= scrub_wr_q.size() != 0;
+      if (scrub_wr_q.size() != 0) begin
+        tmc_req_t q;
+        q      = '0;
+        q.line = scrub_wr_q[0];
+        q.addr = decode(scrub_wr_q[0]);
+        touch(scrub_wr_q[0]);
+        scrub_wr      <= q;
+        scrub_wr_data <= dram[longint'(scrub_wr_q[0])];
       end
 
       err_ready <= $urandom_range(99) < err_ready_pct;
@@ -976,8 +1228,8 @@ module tb_sched;
   // maintenance and ACT gate drivers for the random tests
   always @(posedge clk) begin
     if (!rst_n) begin
-      maint     <= '0;
-      act_block <= '0;
+      maint <= '0;
+      gate  <= '0;
     end else begin
       if (maint_pct > 0 && !maint.valid && !maint_ack && $urandom_range(999) < maint_pct) begin
         tmc_maint_req_t m;
@@ -995,22 +1247,44 @@ module tb_sched;
         maint <= m;
       end
       if (block_pct > 0 && $urandom_range(99) < block_pct) begin
-        act_block <= MAX_RANKS'($urandom);
+        gate.act_block <= MAX_RANKS'($urandom);
       end else if (block_pct > 0 && $urandom_range(99) < 20) begin
-        act_block <= '0;
+        gate.act_block <= '0;
+      end
+      // every other gate at random, each open most of the time
+      if (gate_pct > 0 && $urandom_range(99) < gate_pct) begin
+        case ($urandom_range(3))
+          0: gate.rd_block <= MAX_RANKS'(1 << $urandom_range(MAX_RANKS - 1));
+          1: gate.wr_block <= MAX_RANKS'(1 << $urandom_range(MAX_RANKS - 1));
+          2: gate.bank_act_block <= NUM_BANKS'(1) << $urandom_range(7);
+          default: gate.port_act_block <= NUM_PORTS'(1 << $urandom_range(NUM_PORTS - 1));
+        endcase
+      end else if (gate_pct > 0 && $urandom_range(99) < 25) begin
+        gate.rd_block       <= '0;
+        gate.wr_block       <= '0;
+        gate.bank_act_block <= '0;
+        gate.port_act_block <= '0;
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // stimulus helpers
-  task automatic push_read(logic [LINE_ADDR_W-1:0] line, int qos = 0);
-    rd_q.push_back('{line: line, qos: QOS_W'(qos)});
+  task automatic push_read(logic [LINE_ADDR_W-1:0] line, int qos = 0, int port = 0);
+    rd_q.push_back('{line: line, qos: QOS_W'(qos), port: PORT_W'(port)});
+    rd_pushed++;
   endtask
 
-  task automatic push_write(logic [LINE_ADDR_W-1:0] line, logic [MASK_W-1:0] mask = '1, int qos = 0);
-    wr_q.push_back('{line: line, qos: QOS_W'(qos), data: rand_data(), mask: mask});
+  task automatic push_write(logic [LINE_ADDR_W-1:0] line, logic [MASK_W-1:0] mask = '1, int qos = 0,
+                            int port = 0);
+    wr_q.push_back('{line: line, qos: QOS_W'(qos), data: rand_data(), mask: mask,
+                     port: PORT_W'(port)});
   endtask
+
+  // a pushed read (numbered from 0 in push order) has completed
+  function automatic bit read_done(longint seq);
+    return seq_latency.exists(seq);
+  endfunction
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -1021,7 +1295,8 @@ module tb_sched;
     start = cycle;
     while (rd_q.size() != 0 || wr_q.size() != 0 || rd_cur_valid || wr_cur_valid ||
            reads_busy() != 0 || wq_pending != '0 || ret_q.size() != 0 || wexp_q.size() != 0 ||
-           fill_valid) begin
+           fill_valid || scrub_rd_q.size() != 0 || scrub_wr_q.size() != 0 ||
+           scrub_pend.size() != 0 || scrub_rd_valid || scrub_wr_valid) begin
       @(posedge clk);
       if (cycle - start > limit) begin
         dump_state();
@@ -1030,7 +1305,8 @@ module tb_sched;
         $fatal(1);
       end
     end
-    wait_cycles(4);
+    for (int k = 0; k < credit_delay + 8 && !sched_idle; k++) @(posedge clk);
+    if (!sched_idle && !fence) fail("scheduler not idle with nothing queued");
   endtask
 
   // every written line holds its last version in DRAM
@@ -1092,14 +1368,19 @@ module tb_sched;
     for (int i = 0; i < ops; i++) begin
       logic [LINE_ADDR_W-1:0] line;
       line = pick_line(banks, rows, cols);
-      if ($urandom_range(99) < rd_pct) push_read(line, $urandom_range(3));
-      else push_write(line, rand_mask(partial_pct), $urandom_range(3));
+      if ($urandom_range(99) < rd_pct) push_read(line, $urandom_range(3), $urandom_range(3));
+      else push_write(line, rand_mask(partial_pct), $urandom_range(3), $urandom_range(3));
+      if ($urandom_range(99) < scrub_pct) begin
+        if ($urandom_range(1) == 0) scrub_rd_q.push_back(pick_line(banks, rows, cols));
+        else scrub_wr_q.push_back(pick_line(banks, rows, cols));
+      end
       if (rd_q.size() > 48 || wr_q.size() > 48) wait_cycles($urandom_range(30));
     end
     wait_idle(max_cycles);
     maint_pct = 0;
     block_pct = 0;
-    act_block <= '0;
+    gate_pct  = 0;
+    gate <= '0;
     wait_cycles(50);
     if (n_fwd == 0 || n_rmw == 0) $display("note: forwards %0d, RMW reads %0d", n_fwd, n_rmw);
   endtask
@@ -1216,13 +1497,13 @@ module tb_sched;
     // block-ACT holds ACTs of the rank while the request waits
     maint <= '{valid: 1'b1, cmd: CMD_MRR, rank: 1'b1, ba: '0, mra: 8'h2D, mrd: '0, drain: 1'b0,
                block_act: 1'b1};
-    act_block <= 2'b01;
+    gate.act_block <= 2'b01;
     for (int i = 0; i < 8; i++) push_read(compose(1, i, 2, 5, i));
     for (int i = 0; i < 8; i++) push_read(compose(0, i, 3, 5, i));
     wait_cycles(1);
     while (maint.valid) @(posedge clk);
     wait_cycles(40);
-    act_block <= 2'b00;
+    gate.act_block <= 2'b00;
     wait_idle();
     if (n_maint_ack != 3) fail($sformatf("%0d maintenance acknowledges, expected 3", n_maint_ack));
   endtask
@@ -1271,9 +1552,167 @@ module tb_sched;
       rst_n <= 1'b1;
       wait_cycles(1);
       if (wq_pending != '0 || bank_open != '0) fail("queue or bank state left after reset");
-      if (!rd_ins_valid) fail("no read offered in the first cycle after reset");
+      if (!rd_ins_valid || !wr_ins_valid) fail("no read and write offered in the first cycle after reset");
     end
     wait_idle();
+  endtask
+
+  // wait until every listed read has completed
+  task automatic wait_reads(longint first, int count, int limit, string what);
+    longint start;
+    bit all_done;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      all_done = 1'b1;
+      for (int i = 0; i < count; i++) all_done &= read_done(first + i);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: reads %0d to %0d not done after %0d cycles", what, first,
+                       first + count - 1, limit));
+        return;
+      end
+    end while (!all_done);
+  endtask
+
+  function automatic int reads_done(longint first, int count);
+    int n;
+    n = 0;
+    for (int i = 0; i < count; i++) n += int'(read_done(first + i));
+    return n;
+  endfunction
+
+  // Each gate stops exactly its own commands: the blocked requests wait while the others of the
+  // same kind go on, and all of them finish once the gate opens.
+  task automatic test_gate();
+    longint first;
+    longint wr_before;
+    cfg.idle_timer = 16'd4;
+
+    // read gate of rank 0
+    gate.rd_block <= 2'b01;
+    first = rd_pushed;
+    for (int i = 0; i < 8; i++) push_read(compose(0, i, 1, 3, i));
+    for (int i = 0; i < 8; i++) push_read(compose(1, i, 1, 3, i));
+    wait_reads(first + 8, 8, 2000, "rank 1 reads beside the rank 0 read gate");
+    wait_cycles(50);
+    if (reads_done(first, 8) != 0) fail("a rank 0 read completed through its gate");
+    gate.rd_block <= 2'b00;
+    wait_idle();
+
+    // write gate of rank 1, with a batch started by the empty read queue
+    gate.wr_block <= 2'b10;
+    wr_before = n_wr_cmd;
+    for (int i = 0; i < 8; i++) push_write(compose(1, i, 2, 4, i));
+    for (int i = 0; i < 8; i++) push_write(compose(0, i, 2, 4, i));
+    for (int k = 0; k < 2000 && n_wr_cmd - wr_before < 8; k++) @(posedge clk);
+    wait_cycles(50);
+    if (n_wr_cmd - wr_before != 8) begin
+      fail($sformatf("%0d writes issued beside the rank 1 write gate, expected the 8 of rank 0",
+                     n_wr_cmd - wr_before));
+    end
+    gate.wr_block <= 2'b00;
+    wait_idle();
+
+    // ACT gate of rank 1
+    gate.act_block <= 2'b10;
+    first = rd_pushed;
+    for (int i = 0; i < 8; i++) push_read(compose(1, i, 3, 6, i));
+    for (int i = 0; i < 8; i++) push_read(compose(0, i, 3, 6, i));
+    wait_reads(first + 8, 8, 2000, "rank 0 reads beside the rank 1 ACT gate");
+    wait_cycles(50);
+    if (reads_done(first, 8) != 0) fail("a rank 1 read completed through its ACT gate");
+    gate.act_block <= 2'b00;
+    wait_idle();
+
+    // ACT gate of one bank (rank 0, bank group 2, bank 1)
+    gate.bank_act_block <= NUM_BANKS'(1) << 9;
+    first = rd_pushed;
+    for (int i = 0; i < 4; i++) push_read(compose(0, 2, 1, 7 + i, i));
+    for (int i = 0; i < 4; i++) push_read(compose(0, 2, 2, 7 + i, i));
+    for (int i = 0; i < 4; i++) push_read(compose(1, 2, 1, 7 + i, i));
+    wait_reads(first + 4, 8, 3000, "reads of other banks beside one bank's ACT gate");
+    wait_cycles(50);
+    if (reads_done(first, 4) != 0) fail("a read of the gated bank completed");
+    gate.bank_act_block <= '0;
+    wait_idle();
+    cfg.idle_timer = 16'd64;
+  endtask
+
+  // A throttled port gets no ACT, but its row hits still issue, and other ports go on.
+  task automatic test_port_throttle();
+    longint first;
+    longint wr_before;
+    cfg.idle_timer = 16'd60000;
+    push_read(compose(0, 3, 2, 5, 0), 0, 1);
+    wait_idle();
+    if (!bank_open[14] || bank_row[14] != 5) fail("the row for the hits is not open");
+
+    // reads: hits and misses of port 2, misses of port 1
+    gate.port_act_block <= 4'b0100;
+    first = rd_pushed;
+    for (int i = 0; i < 8; i++) push_read(compose(0, 3, 2, 5, 1 + i), 0, 2);
+    for (int i = 0; i < 4; i++) push_read(compose(0, 5, i, 9, i), 0, 2);
+    for (int i = 0; i < 4; i++) push_read(compose(1, 5, i, 9, i), 0, 1);
+    wait_reads(first, 8, 2000, "row hits of the throttled port");
+    wait_reads(first + 12, 4, 2000, "misses of another port");
+
+    // writes of both ports in a batch
+    cfg.wq_hwm = 2;
+    cfg.wq_lwm = 0;
+    wr_before = n_wr_cmd;
+    for (int i = 0; i < 4; i++) push_write(compose(1, 6, i, 9, i), '1, 0, 2);
+    for (int i = 0; i < 4; i++) push_write(compose(1, 7, i, 9, i), '1, 0, 1);
+    for (int k = 0; k < 2000 && n_wr_cmd - wr_before < 4; k++) @(posedge clk);
+    wait_cycles(200);
+    if (reads_done(first + 8, 4) != 0) fail("a miss of the throttled port completed");
+    if (n_wr_cmd - wr_before != 4) begin
+      fail($sformatf("%0d writes issued beside the throttle, expected the 4 of port 1",
+                     n_wr_cmd - wr_before));
+    end
+    gate.port_act_block <= '0;
+    wait_idle();
+    cfg.idle_timer = 16'd64;
+    cfg.wq_hwm = 24;
+    cfg.wq_lwm = 8;
+  endtask
+
+  // scrub reads go to DRAM with their own tag, and a write-back is dropped exactly when a write
+  // entry holds its line
+  task automatic test_scrub();
+    logic [LINE_ADDR_W-1:0] held;
+    logic [LINE_ADDR_W-1:0] spare;
+    logic [LINE_ADDR_W-1:0] later;
+    held  = compose(0, 4, 1, 2, 3);
+    spare = compose(0, 4, 1, 2, 4);
+    later = compose(1, 1, 3, 8, 5);
+
+    // a write held in the queue by the gates of its rank
+    gate.rd_block <= 2'b01;
+    gate.wr_block <= 2'b01;
+    push_write(held, 64'h0000_0000_0000_FFFF);
+    while (wq_pending == '0) @(posedge clk);
+    scrub_wr_q.push_back(held);
+    while (scrub_wr_q.size() != 0) @(posedge clk);
+    if (n_scrub_drop != 1) fail("scrub write-back over a queued write was not dropped");
+    scrub_wr_q.push_back(spare);
+    while (scrub_wr_q.size() != 0) @(posedge clk);
+    if (n_scrub_wr != 1) fail("scrub write-back of a free line was not taken");
+
+    // a scrub read of the held line still reads DRAM, and waits behind a host read
+    scrub_rd_q.push_back(held);
+    push_read(later);
+    scrub_rd_q.push_back(later);
+    wait_cycles(20);
+    gate.rd_block <= 2'b00;
+    gate.wr_block <= 2'b00;
+    wait_idle();
+    if (n_scrub_rd != 2) fail($sformatf("%0d scrub reads issued, expected 2", n_scrub_rd));
+    if (n_fwd != 0) fail("a scrub read was forwarded");
+
+    // once the held write has gone, the line can be scrubbed again
+    scrub_wr_q.push_back(held);
+    wait_idle();
+    if (n_scrub_drop != 1 || n_scrub_wr != 2) fail("scrub write-back after the write was dropped");
   endtask
 
   // idle page hit: RD in the cycle after the insert
@@ -1406,6 +1845,8 @@ module tb_sched;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("maint_pct=%d", maint_pct)) maint_pct = 0;
     if (!$value$plusargs("block_pct=%d", block_pct)) block_pct = 0;
+    if (!$value$plusargs("gate_pct=%d", gate_pct)) gate_pct = 0;
+    if (!$value$plusargs("scrub_pct=%d", scrub_pct)) scrub_pct = 0;
     if (!$value$plusargs("jitter=%d", jitter_pct)) jitter_pct = 0;
     if (!$value$plusargs("ue_pct=%d", ue_pct)) ue_pct = 0;
     if (!$value$plusargs("ops=%d", ops)) ops = 2000;
@@ -1469,6 +1910,12 @@ module tb_sched;
 
     fence         = 1'b0;
     err_ready     = 1'b0;
+    gate          = '0;
+    scrub_rd      = '0;
+    scrub_wr      = '0;
+    scrub_wr_data = '0;
+    scrub_rd_valid = 1'b0;
+    scrub_wr_valid = 1'b0;
     rd_ins        = '0;
     wr_ins        = '0;
     wr_ins_data   = '0;
@@ -1500,6 +1947,9 @@ module tb_sched;
       "ue_tie":      test_ue_tie();
       "merge_full":  test_merge_full();
       "reset":       test_reset();
+      "gate":        test_gate();
+      "port_throttle": test_port_throttle();
+      "scrub":       test_scrub();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
@@ -1507,9 +1957,9 @@ module tb_sched;
     endcase
 
     if (!no_final_check) final_check();
-    $display("cycles %0d: reads %0d (fwd %0d), writes %0d (WR %0d, merges %0d), RMW %0d, ACT %0d, PRE %0d, auto-pre %0d, maint %0d, errors %0d",
+    $display("cycles %0d: reads %0d (fwd %0d), writes %0d (WR %0d, merges %0d), RMW %0d, ACT %0d, PRE %0d, auto-pre %0d, maint %0d, errors %0d, scrub reads %0d writes %0d drops %0d",
              cycle, n_rd_done, n_fwd, n_wr_acc, n_wr_cmd, n_wr_merge, n_rmw, n_act, n_pre,
-             n_auto_pre, n_maint_ack, n_err_done);
+             n_auto_pre, n_maint_ack, n_err_done, n_scrub_rd, n_scrub_wr, n_scrub_drop);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
