@@ -8,6 +8,7 @@ class tmc_tb_env;
   tmc_tb_axi_master masters         [NUM_PORTS];
   tmc_tb_apb_driver apb;
   tmc_tb_phy_model  phys            [   NUM_SC];
+  tmc_tb_cmd_stats  cmd_stats;
 
   tb_dut_in_t       drive;
   event             tick;
@@ -33,6 +34,7 @@ class tmc_tb_env;
       port_disabled_at[p] = 0;
     end
     for (int sc = 0; sc < NUM_SC; sc++) phys[sc] = new(sc, cfg, ecc, scoreboard, coverage);
+    cmd_stats = new(cfg);
     drive         = '0;
     cycle         = 0;
     in_reset      = 1;
@@ -85,6 +87,7 @@ class tmc_tb_env;
       coverage.sample_occupancy(p, masters[p].reads_outstanding, masters[p].writes_out.size());
     end
     foreach (phys[sc]) phys[sc].observe(o, cycle, deep_reset, in_reset);
+    cmd_stats.observe(o, cycle, in_reset);
     if (deep_reset && (o.irq || o.phy_clk_chg_req != 0 || o.dram_reset_n != 0))
       tmc_tb_log::fail("o_irq, clock-change request or DRAM reset high in reset");
 
