@@ -166,11 +166,25 @@ Only one column command fits per cycle, because two bursts cannot share eight CK
 inserted while stage 2 has no column candidate goes straight to stage 3, so an idle page hit
 reaches the PHY slots two cycles after its insert.
 
-A PRE is held while a row hit of the current batch still waits for the open row, unless the
-entry that needs the PRE is past the age cap (and no waiting hit is). From then on no new
-column command is picked for the old row, so tRTP or tWR runs out and the PRE issues. Without
-this rule a steady stream of hits to row A would hold off a miss to row B of the same bank
-forever.
+A PRE is held while a row hit of either queue still waits for the open row, because a row
+closed under a waiting hit costs a second ACT, and tFAW makes ACTs the scarce resource of a
+random mix. The hit bits lag one ACT by two cycles, so each bank also has a claim bit, set by
+the ACT and cleared by the first column command to the bank. A claimed bank gets no PRE at all
+and no row candidate in stage 1. Stage 1 and stage 2 also keep back the entries of the banks
+that the two stage 3 candidates work on in this cycle, since the bank table they read does
+not show those commands yet. Without this a miss picked right behind an ACT to its bank would
+reach stage 3, find the row just opened and waste the row slot.
+
+The exception is an entry past the age cap (with no aged hit waiting). It may close the row,
+and from then on no new column command is picked for the old row, so tRTP or tWR runs out and
+the PRE issues. Without this rule a steady stream of hits to row A would hold off a miss to
+row B of the same bank forever. We let it fire only once per ``AGE_CAP.cycles / 16`` cycles,
+because under a deep backlog many entries pass the age cap together, and closing rows for
+each of them in turn wastes an ACT per close and makes the backlog worse.
+
+An RMW candidate whose entry took a merge in its pick cycle is dropped in stage 3, and an
+entry merged in the previous cycle is not picked for RMW, because the merge may have
+completed the mask before ``o_full`` shows it.
 
 Batching and page policy
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -179,8 +193,15 @@ Writes are issued in batches. A batch starts when the write queue reaches ``WQ_W
 writes are queued and no reads are, or when a write passes the age cap. It ends at
 ``WQ_WM.low``, when a read passes the age cap, or after ``BATCH.max`` WR commands. After a
 batch the high watermark starts a new one only once ``BATCH.max`` reads have issued, so
-neither queue can starve the other. The page policy is open (a bank is closed after
-``idle_timer`` cycles without a column command), closed (every column command
+neither queue can starve the other. Rows are opened for the batch queue, and for the other
+queue only within eight commands of the next change, with the row slot then alternating
+between the two, so the first column commands of the next batch find their rows open. We keep
+the lead short because a row opened for the other queue stays claimed until its batch runs. A
+batch whose queue has had no candidate in stage 3 for 16 cycles while the other queue waits
+gives way, since its remaining entries may wait for banks that such claims hold. The page policy is open (a bank is closed after
+``idle_timer`` cycles without a column command, checked against waiting hits like any PRE,
+with a blocked bank's timer restarted so the next idle bank gets its turn), closed (every
+column command
 auto-precharges) or adaptive (auto-precharge when no other queued entry hits the row). The
 random mix target needs closed or adaptive, because the row slot carries only one ACT or PRE
 per cycle.

@@ -604,16 +604,24 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 * A write batch starts when the write queue reaches its high watermark, when writes are queued
   and no reads are, or when a write passes the age cap. It ends at the low watermark, when a
   read passes the age cap, or after ``BATCH.max`` WR commands. After a batch has ended, the
-  high watermark starts a new one only once ``BATCH.max`` reads have issued.
+  high watermark starts a new one only once ``BATCH.max`` reads have issued. Either kind of
+  batch also gives way when its queue has offered no command for 16 cycles while the other
+  queue holds requests.
+* A row is not closed by PREpb while a queued read or write hits it, whichever kind of batch is
+  running, and a row opened by an ACT is never closed by PREpb before a column command has
+  reached it. The only exception is the age cap rule below.
 * An entry is past the age cap once ``AGE_CAP.cycles`` cycles have passed since its insertion.
   It then has priority over every other request. If it needs its bank's row closed, it may
   close it even though row hits to that row are waiting, unless one of those hits is past the
   age cap as well, in which case the aged hits issue first. From the cycle it becomes the
   oldest such entry of its bank, no new column command to the bank's open row is issued, so
   tRTP or tWR can run out and the PRE is issued. A stream of row hits therefore cannot hold off
-  an old miss.
+  an old miss. Such a close over waiting hits happens at most once in ``AGE_CAP.cycles / 16``
+  cycles per subchannel (integer division), so each aged miss ahead of another can add that
+  interval to its wait.
 * The page policy is open (a bank is closed after the programmed idle time with no column
-  command to it), closed (every column command is RDA or WRA) or adaptive (auto-precharge when
+  command to it, unless a queued request still hits its row, in which case its idle time
+  starts again), closed (every column command is RDA or WRA) or adaptive (auto-precharge when
   no other queued request hits the row).
 
 

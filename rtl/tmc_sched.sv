@@ -130,15 +130,18 @@ module tmc_sched
   logic                                               block_valid;
   logic                                               block_wq;
   logic             [   RQ_IDX_W-1:0]                 block_idx;
-  logic             [            1:0][BANK_IDX_W-1:0] chk_bank;
-  logic             [            1:0]                 rq_chk_self;
-  logic             [            1:0]                 wq_chk_self;
-  logic             [            1:0][  RQ_IDX_W-1:0] rq_chk_idx;
-  logic             [            1:0][  WQ_IDX_W-1:0] wq_chk_idx;
-  logic             [            1:0]                 rq_chk_hit;
-  logic             [            1:0]                 wq_chk_hit;
+  logic             [    NUM_CHK-1:0][BANK_IDX_W-1:0] chk_bank;
+  logic             [            1:0]                 chk_busy;
+  logic             [    NUM_CHK-1:0]                 rq_chk_self;
+  logic             [    NUM_CHK-1:0]                 wq_chk_self;
+  logic             [    NUM_CHK-1:0][  RQ_IDX_W-1:0] rq_chk_idx;
+  logic             [    NUM_CHK-1:0][  WQ_IDX_W-1:0] wq_chk_idx;
+  logic             [    NUM_CHK-1:0]                 rq_chk_hit;
+  logic             [    NUM_CHK-1:0]                 wq_chk_hit;
   logic                                               rq_aged_hit;
   logic                                               wq_aged_hit;
+  logic                                               rmw_stale;
+  logic             [ BANK_IDX_W-1:0]                 idle_bank;
 
   logic             [   RQ_CNT_W-1:0]                 rq_count;
   logic             [   WQ_CNT_W-1:0]                 wq_count;
@@ -151,6 +154,14 @@ module tmc_sched
   logic             [    BATCH_W-1:0]                 read_count_r;
   logic                                               batch_start;
   logic                                               batch_end;
+  logic                                               write_near;
+  logic                                               alternate_r;
+  logic                                               read_near;
+  logic                                               rq_row_allow;
+  logic                                               wq_row_allow;
+  logic                                               batch_stalled;
+  logic             [    STALL_W-1:0]                 stall_r;
+  logic                                               stall_switch;
   logic                                               wr_issued;
   logic                                               rd_issued;
   logic                                               discard_seen_r;
@@ -216,6 +227,7 @@ module tmc_sched
     .i_close_bank    (close_bank),
     .i_drain_valid   (drain_valid),
     .i_drain_rank    (drain_rank),
+    .i_row_allow     (rq_row_allow),
     .i_rd_block      (i_gate.rd_block),
     .i_port_act_block(i_gate.port_act_block),
     .i_avoid_valid   (avoid_valid),
@@ -231,6 +243,7 @@ module tmc_sched
     .i_block_valid   (block_valid && !block_wq),
     .i_block_idx     (block_idx),
     .i_chk_bank      (chk_bank),
+    .i_chk_busy      (chk_busy),
     .i_chk_self      (rq_chk_self),
     .i_chk_idx       (rq_chk_idx),
     .o_chk_hit       (rq_chk_hit),
@@ -277,6 +290,7 @@ module tmc_sched
     .i_close_bank    (close_bank),
     .i_drain_valid   (drain_valid),
     .i_drain_rank    (drain_rank),
+    .i_row_allow     (wq_row_allow),
     .i_rd_block      (i_gate.rd_block),
     .i_wr_block      (i_gate.wr_block),
     .i_port_act_block(i_gate.port_act_block),
@@ -292,10 +306,12 @@ module tmc_sched
     .i_block_valid   (block_valid && block_wq),
     .i_block_idx     (block_idx[WQ_IDX_W-1:0]),
     .i_chk_bank      (chk_bank),
+    .i_chk_busy      (chk_busy),
     .i_chk_self      (wq_chk_self),
     .i_chk_idx       (wq_chk_idx),
     .o_chk_hit       (wq_chk_hit),
     .o_chk_aged_hit  (wq_aged_hit),
+    .o_rmw_stale     (rmw_stale),
     .o_count         (wq_count),
     .o_aged_any      (wq_aged),
     .o_rank_busy     (wq_rank_busy),
@@ -325,11 +341,13 @@ module tmc_sched
     end
   end
 
-  // stage 2: the row slot goes to the higher class, the batch queue on a tie
+  // stage 2: the row slot goes to the higher class, on a tie to the batch queue, and near a
+  // batch change to the two queues in turn
   always_comb begin
     rq_row_take = 1'b0;
     wq_row_take = 1'b0;
-    if (rq_row.prio > wq_row.prio || (rq_row.prio == wq_row.prio && !write_mode_r)) begin
+    if (rq_row.prio > wq_row.prio || (rq_row.prio == wq_row.prio &&
+        (write_mode_r ? read_near && alternate_r : !(write_near && alternate_r)))) begin
       rq_row_take = rq_row.valid;
       row_nxt     = rq_row;
     end else begin
@@ -359,7 +377,7 @@ module tmc_sched
     .i_rq_chk_hit   (rq_chk_hit),
     .i_wq_chk_hit   (wq_chk_hit),
     .i_aged_hit     (rq_aged_hit || wq_aged_hit),
-    .i_write_mode   (write_mode_r),
+    .i_rmw_stale    (rmw_stale),
     .i_wq_pending   (wq_pending),
     .i_fence        (i_fence),
     .i_fwd_credit   (i_fwd_credit),
@@ -383,27 +401,74 @@ module tmc_sched
     .o_event        (sched_event),
     .o_close_valid  (close_valid),
     .o_close_bank   (close_bank),
+    .o_idle_bank    (idle_bank),
     .o_bank_open    (o_bank_open),
     .o_bank_row     (o_bank_row)
   );
 
   // stage 3 checks run against the registered candidates
   assign avoid_valid = col_cur.valid && col_cur.kind != COL_FWD;
-  assign chk_bank[0] = bank_index(col_cur.addr);
-  assign chk_bank[1] = bank_index(row_cur.addr);
-  assign rq_chk_self = {row_cur.valid && !row_cur.wq, col_cur.valid && !col_cur.wq};
-  assign wq_chk_self = {row_cur.valid && row_cur.wq, col_cur.valid && col_cur.wq};
-  assign rq_chk_idx = {row_cur.idx, col_cur.idx};
-  assign wq_chk_idx = {row_cur.idx[WQ_IDX_W-1:0], col_cur.idx[WQ_IDX_W-1:0]};
+  assign chk_bank[CHK_COL] = bank_index(col_cur.addr);
+  assign chk_bank[CHK_ROW] = bank_index(row_cur.addr);
+  assign chk_bank[CHK_IDLE] = idle_bank;
+  assign chk_busy = {row_cur.valid, avoid_valid};
+  assign rq_chk_self = {1'b0, row_cur.valid && !row_cur.wq, col_cur.valid && !col_cur.wq};
+  assign wq_chk_self = {1'b0, row_cur.valid && row_cur.wq, col_cur.valid && col_cur.wq};
+  assign rq_chk_idx = {RQ_IDX_W'(0), row_cur.idx, col_cur.idx};
+  assign wq_chk_idx = {WQ_IDX_W'(0), row_cur.idx[WQ_IDX_W-1:0], col_cur.idx[WQ_IDX_W-1:0]};
 
   // write batching
   assign wr_issued = col_done.valid && col_done.wq && col_done.kind == COL_WR;
   assign rd_issued = col_done.valid && !col_done.wq;
 
   assign batch_start = !write_mode_r && wq_count != '0 && (rq_count == '0 || wq_aged ||
-    (wq_count >= i_cfg.wq_hwm && read_count_r >= i_cfg.max_batch));
+    stall_switch || (wq_count >= i_cfg.wq_hwm && read_count_r >= i_cfg.max_batch));
   assign batch_end = write_mode_r && (wq_count == '0 || (rq_count != '0 &&
-    (wq_count <= i_cfg.wq_lwm || rq_aged || batch_count_r >= i_cfg.max_batch)));
+    (wq_count <= i_cfg.wq_lwm || rq_aged || stall_switch || batch_count_r >= i_cfg.max_batch)));
+
+  // A row opened for the other queue stays claimed until that queue's batch runs, so rows are
+  // opened for it only within BATCH_LEAD commands of the change.
+  always_comb begin
+    logic [ BATCH_W:0] read_lead;
+    logic [ BATCH_W:0] write_lead;
+    logic [WQ_CNT_W:0] lwm_lead;
+    read_lead = (BATCH_W + 1)'(read_count_r) + (BATCH_W + 1)'(BATCH_LEAD);
+    write_lead = (BATCH_W + 1)'(batch_count_r) + (BATCH_W + 1)'(BATCH_LEAD);
+    lwm_lead = (WQ_CNT_W + 1)'(i_cfg.wq_lwm) + (WQ_CNT_W + 1)'(BATCH_LEAD);
+    write_near = !write_mode_r && wq_count != '0 && (rq_count == '0 || wq_aged ||
+      (wq_count >= i_cfg.wq_hwm && read_lead >= (BATCH_W + 1)'(i_cfg.max_batch)));
+    read_near = write_mode_r && rq_count != '0 && (rq_aged ||
+      (WQ_CNT_W + 1)'(wq_count) <= lwm_lead || write_lead >= (BATCH_W + 1)'(i_cfg.max_batch));
+  end
+
+  assign rq_row_allow = !write_mode_r || read_near;
+  assign wq_row_allow = write_mode_r || write_near;
+
+  // A batch whose queue has offered no candidate for STALL_LIMIT cycles while the other queue
+  // waits gives way, because its remaining entries may wait for banks that rows of the other
+  // queue hold.
+  assign batch_stalled = write_mode_r ?
+    rq_count != '0 && !(col_cur.valid && col_cur.wq) && !(row_cur.valid && row_cur.wq) :
+    wq_count != '0 && !(col_cur.valid && !col_cur.wq) && !(row_cur.valid && !row_cur.wq);
+  assign stall_switch = stall_r == STALL_W'(STALL_LIMIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alternate_r <= 1'b0;
+    end else begin
+      alternate_r <= !alternate_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_r <= '0;
+    end else if (!batch_stalled || batch_start || batch_end) begin
+      stall_r <= '0;
+    end else if (!stall_switch) begin
+      stall_r <= stall_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

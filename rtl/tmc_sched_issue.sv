@@ -34,10 +34,10 @@ module tmc_sched_issue
   input  logic             [ NUM_BANKS-1:0]                 i_pre_soon,
   output logic             [ NUM_BANKS-1:0]                 o_miss_ok,
   // queue checks against the registered candidates
-  input  logic             [           1:0]                 i_rq_chk_hit,
-  input  logic             [           1:0]                 i_wq_chk_hit,
+  input  logic             [   NUM_CHK-1:0]                 i_rq_chk_hit,
+  input  logic             [   NUM_CHK-1:0]                 i_wq_chk_hit,
   input  logic                                              i_aged_hit,
-  input  logic                                              i_write_mode,
+  input  logic                                              i_rmw_stale,
   input  logic             [  WQ_DEPTH-1:0]                 i_wq_pending,
   input  logic                                              i_fence,
   // forward credits
@@ -64,6 +64,7 @@ module tmc_sched_issue
   output tmc_sched_event_t [ NUM_SLOTS-1:0]                 o_event,
   output logic                                              o_close_valid,
   output logic             [BANK_IDX_W-1:0]                 o_close_bank,
+  output logic             [BANK_IDX_W-1:0]                 o_idle_bank,
   output logic             [ NUM_BANKS-1:0]                 o_bank_open,
   output logic             [ NUM_BANKS-1:0][     ROW_W-1:0] o_bank_row
 );
@@ -86,6 +87,9 @@ module tmc_sched_issue
   logic             [ NUM_BANKS-1:0]             idle_sel_r;
   logic                                          close_valid_r;
   logic             [BANK_IDX_W-1:0]             close_bank_r;
+  logic             [ NUM_BANKS-1:0]             claim_r;
+  logic             [ NUM_BANKS-1:0]             claim_nxt;
+  logic             [     AGE_W-1:0]             override_wait_r;
   tmc_sched_event_t [ NUM_SLOTS-1:0]             event_r;
   logic             [     TIM_W+1:0]             recovery_span;
   logic             [     TIM_W-1:0]             recovery_load_r;
@@ -123,6 +127,10 @@ module tmc_sched_issue
   logic             [NUM_PHASES-1:0]             row_phases;
   logic                                          row_go;
   logic                                          row_blocked;
+  logic                                          row_claimed;
+  logic                                          row_protected;
+  logic                                          row_override;
+  logic                                          idle_blocked;
 
   logic                                          maint_rank_open;
   logic                                          maint_ready;
@@ -185,7 +193,7 @@ module tmc_sched_issue
         i_maint.rank == RANK_W'(r));
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_miss_ok[b] = open_r[b] ? i_pre_soon[b] :
+      o_miss_ok[b] = open_r[b] ? (i_pre_soon[b] && !claim_r[b]) :
         (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK] && !i_gate.bank_act_block[b]);
     end
   end
@@ -218,7 +226,8 @@ module tmc_sched_issue
       col_live = i_wq_pending[col_r.tie] && credit_r != '0;
     end else begin
       col_live = col_open && col_bank_row == col_r.addr.row && !col_gated &&
-        !(o_drain_valid && col_r.addr.rank == o_drain_rank);
+        !(o_drain_valid && col_r.addr.rank == o_drain_rank) &&
+        !(col_r.kind == COL_RMW && i_rmw_stale);
     end
   end
 
@@ -301,8 +310,10 @@ module tmc_sched_issue
     pre_sel_mask = '0;
     idle_mask    = '0;
     row_open     = 1'b0;
+    row_claimed  = 1'b0;
     row_bank_row = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
+      row_claimed |= row_sel_r[b] && claim_r[b];
       act_sel_mask |= row_sel_r[b] ? i_act_mask[b] : '0;
       pre_sel_mask |= row_sel_r[b] ? i_pre_mask[b] : '0;
       idle_mask |= idle_sel_r[b] && open_r[b] ? i_pre_mask[b] : '0;
@@ -312,15 +323,21 @@ module tmc_sched_issue
   end
 
   assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
-  assign row_hit_wait = i_write_mode ? i_wq_chk_hit[1] : i_rq_chk_hit[1];
+  assign row_hit_wait = i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW];
   assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & i_gate.bank_act_block) ||
     i_gate.port_act_block[row_r.port];
   assign row_need_act = !row_open && !row_act_gated;
   // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
   assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
     !i_gate.port_act_block[row_r.port];
-  // An aged entry may close a row that hits still wait for, unless one of them is aged too.
-  assign row_blocked = row_need_pre && (row_r.prio == CLASS_AGED ? i_aged_hit : row_hit_wait);
+  // A row is kept open while a queued entry of either queue hits it, or while the entry that
+  // opened it has not issued its column command yet (its hit bit is two cycles late). An aged
+  // entry may still close it, unless an aged entry hits it too, but only once per sixteenth of
+  // the age cap, so a backlog of aged entries cannot close rows back to back.
+  assign row_protected = row_hit_wait || row_claimed;
+  assign row_override = row_r.prio == CLASS_AGED && override_wait_r == '0 && !i_aged_hit &&
+    !row_claimed;
+  assign row_blocked = row_need_pre && row_protected && !row_override;
 
   always_comb begin
     if (row_need_act) begin
@@ -336,7 +353,8 @@ module tmc_sched_issue
 
   // open page: close an idle bank when the row slot is free
   assign idle_phases = fit(idle_mask & i_ca_mask, busy, 1'b0);
-  assign idle_go = idle_valid_r && !maint_go && !row_go && |idle_phases &&
+  assign idle_blocked = i_rq_chk_hit[CHK_IDLE] || i_wq_chk_hit[CHK_IDLE];
+  assign idle_go = idle_valid_r && !idle_blocked && !maint_go && !row_go && |idle_phases &&
     !(col_cmd_go && bank_index(
     col_r.addr
   ) == idle_bank_r);
@@ -450,6 +468,24 @@ module tmc_sched_issue
   assign o_bank_open = open_r;
   assign o_bank_row  = row_of_r;
 
+  // A bank opened for a queued entry stays claimed until a column command reaches it.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      claim_nxt[b] = open_nxt[b] && (claim_r[b] || (issue[1].cmd.valid &&
+        issue[1].cmd.cmd == CMD_ACT && {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} ==
+        BANK_IDX_W'(b))) && !(issue[0].cmd.valid && {issue[0].cmd.rank, issue[0].cmd.bg,
+        issue[0].cmd.ba} == BANK_IDX_W'(b));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_r <= '0;
+    end else begin
+      claim_r <= claim_nxt;
+    end
+  end
+
   // command broadcast
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -512,8 +548,7 @@ module tmc_sched_issue
       if (!open_r[close_bank_r] || i_fence) begin
         close_valid_r <= 1'b0;
       end
-    end else if (row_r.valid && row_r.prio == CLASS_AGED && row_need_pre && !i_aged_hit &&
-                 !row_go) begin
+    end else if (row_r.valid && row_override && row_need_pre && !row_go) begin
       close_valid_r <= 1'b1;
       close_bank_r  <= bank_index(row_r.addr);
     end
@@ -522,12 +557,26 @@ module tmc_sched_issue
   assign o_close_valid = close_valid_r;
   assign o_close_bank  = close_bank_r;
 
-  // open-page idle timers
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      idle_expired[b] = open_r[b] && idle_r[b] == '0 && i_cfg.page_policy == PAGE_OPEN;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      override_wait_r <= '0;
+    end else if (row_go && row_need_pre && row_protected) begin
+      override_wait_r <= i_cfg.age_cap >> 4;
+    end else if (override_wait_r != '0) begin
+      override_wait_r <= override_wait_r - 1'b1;
     end
   end
+
+  // Open-page idle timers. A bank that queued entries still hit is not closed; its timer starts
+  // again, so the next expired bank gets its turn.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      idle_expired[b] = open_r[b] && !claim_r[b] && idle_r[b] == '0 &&
+        i_cfg.page_policy == PAGE_OPEN;
+    end
+  end
+
+  assign o_idle_bank = idle_bank_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -541,7 +590,8 @@ module tmc_sched_issue
             col_r.addr
           ) == BANK_IDX_W'(b)) ||
             (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
-             {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} == BANK_IDX_W'(b))) begin
+             {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} == BANK_IDX_W'(b)) ||
+            (idle_valid_r && idle_blocked && idle_bank_r == BANK_IDX_W'(b))) begin
           idle_r[b] <= i_cfg.idle_timer;
         end else if (idle_r[b] != '0) begin
           idle_r[b] <= idle_r[b] - 1'b1;

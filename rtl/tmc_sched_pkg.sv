@@ -7,6 +7,17 @@ package tmc_sched_pkg;
   localparam int FWD_CNT_W = $clog2(FWD_DEPTH + 1);
   localparam int IDLE_W = 16;
   localparam int BATCH_W = 8;
+  // commands before a batch change from which rows are opened for the next batch
+  localparam int BATCH_LEAD = 8;
+  // cycles without a candidate of the batch queue after which the batch changes
+  localparam int STALL_W = 5;
+  localparam int STALL_LIMIT = 16;
+
+  // bank checks of stage 3: column candidate, row candidate, idle-close bank
+  localparam int NUM_CHK = 3;
+  localparam int CHK_COL = 0;
+  localparam int CHK_ROW = 1;
+  localparam int CHK_IDLE = 2;
 
   // priority classes of stage 2, highest first
   typedef enum logic [1:0] {

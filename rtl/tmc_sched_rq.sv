@@ -34,6 +34,7 @@ module tmc_sched_rq
   input  logic             [ BANK_IDX_W-1:0]                  i_close_bank,
   input  logic                                                i_drain_valid,
   input  logic             [     RANK_W-1:0]                  i_drain_rank,
+  input  logic                                                i_row_allow,
   input  logic             [  MAX_RANKS-1:0]                  i_rd_block,
   input  logic             [  NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
@@ -53,10 +54,11 @@ module tmc_sched_rq
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                                i_block_valid,
   input  logic             [   RQ_IDX_W-1:0]                  i_block_idx,
-  input  logic             [            1:0][ BANK_IDX_W-1:0] i_chk_bank,
-  input  logic             [            1:0]                  i_chk_self,
-  input  logic             [            1:0][   RQ_IDX_W-1:0] i_chk_idx,
-  output logic             [            1:0]                  o_chk_hit,
+  input  logic             [    NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
+  input  logic             [            1:0]                  i_chk_busy,
+  input  logic             [    NUM_CHK-1:0]                  i_chk_self,
+  input  logic             [    NUM_CHK-1:0][   RQ_IDX_W-1:0] i_chk_idx,
+  output logic             [    NUM_CHK-1:0]                  o_chk_hit,
   output logic                                                o_chk_aged_hit,
   // status
   output logic             [   RQ_CNT_W-1:0]                  o_count,
@@ -106,7 +108,7 @@ module tmc_sched_rq
   logic       [   WQ_IDX_W-1:0]                ins_tie;
 
   logic       [   RQ_DEPTH-1:0]                done;
-  logic       [   RQ_DEPTH-1:0]                host;
+  logic                                        err_skip;
   logic       [   RQ_DEPTH-1:0]                err_oh;
   logic                                        err_load;
   logic       [   RQ_DEPTH-1:0]                col_rdy_nxt;
@@ -115,6 +117,9 @@ module tmc_sched_rq
   logic       [   RQ_DEPTH-1:0]                col_base;
   logic       [   RQ_DEPTH-1:0]                row_base;
   logic       [   RQ_DEPTH-1:0]                same_bg;
+  logic       [   RQ_DEPTH-1:0]                row_same_bg;
+  logic       [   RQ_DEPTH-1:0]                row_bank_busy;
+  logic       [   RQ_DEPTH-1:0]                col_bank_busy;
   logic       [            1:0][ RQ_DEPTH-1:0] pick_req;
   logic       [            1:0][ RQ_DEPTH-1:0] pick_oh;
   tmc_class_e                                  row_prio;
@@ -173,14 +178,9 @@ module tmc_sched_rq
     o_bypass.aged = i_age_cap == '0;
   end
 
-  // completions; scrub reads are dropped at the fence without an error completion
-  assign host = valid_r & ~scrub_r;
-
+  // completions
   always_comb begin
     done = err_load ? err_oh : '0;
-    if (i_fence) begin
-      done |= valid_r & scrub_r;
-    end
     if (i_col_done.valid && !i_col_done.wq) begin
       done[i_col_done.idx] = 1'b1;
     end
@@ -190,21 +190,24 @@ module tmc_sched_rq
   always_comb begin
     err_oh = '0;
     for (int e = RQ_DEPTH - 1; e >= 0; e--) begin
-      if (host[e]) begin
+      if (valid_r[e]) begin
         err_oh    = '0;
         err_oh[e] = 1'b1;
       end
     end
   end
 
-  assign err_load = i_fence && (!err_valid_r || i_err_ready) && |host;
+  assign err_load = i_fence && (!err_valid_r || i_err_ready) && |valid_r;
+
+  // A scrub read has no reorder slot, so it leaves the queue the same way but sends nothing.
+  assign err_skip = |(err_oh & scrub_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_r <= 1'b0;
       err_slot_r  <= '0;
     end else if (!err_valid_r || i_err_ready) begin
-      err_valid_r <= err_load;
+      err_valid_r <= err_load && !err_skip;
       for (int e = 0; e < RQ_DEPTH; e++) begin
         if (err_oh[e]) begin
           err_slot_r <= slot_r[e];
@@ -291,6 +294,17 @@ module tmc_sched_rq
     end
   end
 
+  // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
+  // from the row pick, because the bank state that stage 1 and stage 2 see does not show it yet.
+  // An aged entry is not kept back by the column candidate's bank, or a stream of hits to the
+  // open row would hide it from the row pick for good.
+  always_comb begin
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      row_bank_busy[e] = i_chk_busy[CHK_ROW] && bank_index(addr_r[e]) == i_chk_bank[CHK_ROW];
+      col_bank_busy[e] = i_chk_busy[CHK_COL] && bank_index(addr_r[e]) == i_chk_bank[CHK_COL];
+    end
+  end
+
   // stage 1: ready soon
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -303,19 +317,25 @@ module tmc_sched_rq
         (tied_r[e] ? (i_fwd_ok[tie_r[e]] && i_credit_ok) :
                      (hit_r[e] && i_rd_soon[bank] && !col_blocked));
       row_rdy_nxt[e] = valid_r[e] && !inflight_r[e] && !i_fence && !tied_r[e] && !hit_r[e] &&
-        i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]];
+        i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
+        (i_row_allow || aged_r[e]) &&
+        !row_bank_busy[e] &&
+        !(col_bank_busy[e] && !aged_r[e]);
     end
   end
 
-  // stage 2: class select, then the oldest of that class
+  // stage 2: class select, then the oldest of that class; the row pick avoids the bank group
+  // of the ACT in stage 3, which tRRD_L would hold back
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
       same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank && addr_r[e].bg == i_avoid_bg;
+      row_same_bg[e] = i_chk_busy[CHK_ROW] &&
+        bank_index(addr_r[e]) >> BA_W == i_chk_bank[CHK_ROW] >> BA_W;
     end
   end
 
   assign col_base = col_rdy_r & valid_r & ~inflight_r;
-  assign row_base = row_rdy_r & valid_r & ~inflight_r;
+  assign row_base = row_rdy_r & valid_r & ~inflight_r & ~row_bank_busy;
 
   always_comb begin
     if (|(col_base & aged_r)) begin
@@ -334,6 +354,9 @@ module tmc_sched_rq
     end else if (|(row_base & qos_high_r)) begin
       pick_req[1] = row_base & qos_high_r;
       row_prio    = CLASS_QOS;
+    end else if (|(row_base & ~row_same_bg)) begin
+      pick_req[1] = row_base & ~row_same_bg;
+      row_prio    = CLASS_NORM;
     end else begin
       pick_req[1] = row_base;
       row_prio    = |row_base ? CLASS_NORM : CLASS_NONE;
@@ -414,7 +437,7 @@ module tmc_sched_rq
 
   // stage 3 checks: another read waits for the open row of a candidate's bank
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < NUM_CHK; k++) begin
       o_chk_hit[k] = 1'b0;
       for (int e = 0; e < RQ_DEPTH; e++) begin
         if (valid_r[e] && hit_r[e] && !tied_r[e] && bank_index(
@@ -432,7 +455,7 @@ module tmc_sched_rq
     for (int e = 0; e < RQ_DEPTH; e++) begin
       if (valid_r[e] && hit_r[e] && !tied_r[e] && aged_r[e] && bank_index(
           addr_r[e]
-        ) == i_chk_bank[1]) begin
+        ) == i_chk_bank[CHK_ROW]) begin
         o_chk_aged_hit = 1'b1;
       end
     end

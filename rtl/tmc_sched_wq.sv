@@ -48,6 +48,7 @@ module tmc_sched_wq
   input  logic             [BANK_IDX_W-1:0]                  i_close_bank,
   input  logic                                               i_drain_valid,
   input  logic             [    RANK_W-1:0]                  i_drain_rank,
+  input  logic                                               i_row_allow,
   input  logic             [ MAX_RANKS-1:0]                  i_rd_block,
   input  logic             [ MAX_RANKS-1:0]                  i_wr_block,
   input  logic             [ NUM_PORTS-1:0]                  i_port_act_block,
@@ -64,11 +65,13 @@ module tmc_sched_wq
   input  tmc_col_done_t                                      i_col_done,
   input  logic                                               i_block_valid,
   input  logic             [  WQ_IDX_W-1:0]                  i_block_idx,
-  input  logic             [           1:0][ BANK_IDX_W-1:0] i_chk_bank,
-  input  logic             [           1:0]                  i_chk_self,
-  input  logic             [           1:0][   WQ_IDX_W-1:0] i_chk_idx,
-  output logic             [           1:0]                  o_chk_hit,
+  input  logic             [   NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
+  input  logic             [           1:0]                  i_chk_busy,
+  input  logic             [   NUM_CHK-1:0]                  i_chk_self,
+  input  logic             [   NUM_CHK-1:0][   WQ_IDX_W-1:0] i_chk_idx,
+  output logic             [   NUM_CHK-1:0]                  o_chk_hit,
   output logic                                               o_chk_aged_hit,
+  output logic                                               o_rmw_stale,
   // status
   output logic             [  WQ_CNT_W-1:0]                  o_count,
   output logic                                               o_aged_any,
@@ -129,6 +132,10 @@ module tmc_sched_wq
   logic       [   WQ_DEPTH-1:0]                  col_base;
   logic       [   WQ_DEPTH-1:0]                  row_base;
   logic       [   WQ_DEPTH-1:0]                  same_bg;
+  logic       [   WQ_DEPTH-1:0]                  row_same_bg;
+  logic       [   WQ_DEPTH-1:0]                  row_bank_busy;
+  logic       [   WQ_DEPTH-1:0]                  col_bank_busy;
+  logic       [   WQ_DEPTH-1:0]                  merged_r;
   logic       [            1:0][   WQ_DEPTH-1:0] pick_req;
   logic       [            1:0][   WQ_DEPTH-1:0] pick_oh;
   tmc_class_e                                    row_prio;
@@ -225,6 +232,7 @@ module tmc_sched_wq
       col_rdy_r         <= '0;
       row_rdy_r         <= '0;
       full_kind_r       <= '0;
+      merged_r          <= '0;
       count_r           <= '0;
       free_r            <= 1'b0;
       wins_prev_valid_r <= 1'b0;
@@ -238,6 +246,8 @@ module tmc_sched_wq
       col_rdy_r <= col_rdy_nxt;
       row_rdy_r <= row_rdy_nxt;
       full_kind_r <= i_full;
+      merged_r <= '0;
+      merged_r[merge_idx] <= do_merge;
       count_r <= i_fence ? '0 : count_r + WQ_CNT_W'(do_alloc) - WQ_CNT_W'($countones(wr_done));
       free_r <= |(~valid_r & ~alloc);
       wins_prev_valid_r <= do_merge || do_alloc;
@@ -294,6 +304,17 @@ module tmc_sched_wq
   // read the poisoned line back from DRAM, so they complete with an error.
   assign o_fwd_ok  = valid_r & pending_r & i_full & ~fill_wait_r & ~poison_r;
 
+  // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
+  // from the row pick, because the bank state that stage 1 and stage 2 see does not show it yet.
+  // An aged entry is not kept back by the column candidate's bank, or a stream of hits to the
+  // open row would hide it from the row pick for good.
+  always_comb begin
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      row_bank_busy[e] = i_chk_busy[CHK_ROW] && bank_index(addr_r[e]) == i_chk_bank[CHK_ROW];
+      col_bank_busy[e] = i_chk_busy[CHK_COL] && bank_index(addr_r[e]) == i_chk_bank[CHK_COL];
+    end
+  end
+
   // stage 1: ready soon
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
@@ -308,7 +329,9 @@ module tmc_sched_wq
       col_rdy_nxt[e] = open && hit_r[e] && !col_blocked &&
         (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
       row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) &&
-        !i_port_act_block[port_r[e]];
+        !i_port_act_block[port_r[e]] && (i_row_allow || aged_r[e] || !i_full[e]) &&
+        !row_bank_busy[e] &&
+        !(col_bank_busy[e] && !aged_r[e]);
     end
   end
 
@@ -316,12 +339,16 @@ module tmc_sched_wq
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
       same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank && addr_r[e].bg == i_avoid_bg;
+      row_same_bg[e] = i_chk_busy[CHK_ROW] &&
+        bank_index(addr_r[e]) >> BA_W == i_chk_bank[CHK_ROW] >> BA_W;
     end
   end
 
-  assign col_base = col_rdy_r & valid_r & pending_r & ~inflight_r &
+  // An entry merged in the previous cycle may have a full mask already that full_kind_r does not
+  // show yet, so it is not picked for an RMW read in this cycle.
+  assign col_base = col_rdy_r & valid_r & pending_r & ~inflight_r & ~(merged_r & ~full_kind_r) &
     (i_write_mode ? '1 : ~full_kind_r);
-  assign row_base = row_rdy_r & valid_r & pending_r & ~inflight_r;
+  assign row_base = row_rdy_r & valid_r & pending_r & ~inflight_r & ~row_bank_busy;
 
   always_comb begin
     if (|(col_base & aged_r)) begin
@@ -340,6 +367,9 @@ module tmc_sched_wq
     end else if (|(row_base & qos_high_r)) begin
       pick_req[1] = row_base & qos_high_r;
       row_prio    = CLASS_QOS;
+    end else if (|(row_base & ~row_same_bg)) begin
+      pick_req[1] = row_base & ~row_same_bg;
+      row_prio    = CLASS_NORM;
     end else begin
       pick_req[1] = row_base;
       row_prio    = |row_base ? CLASS_NORM : CLASS_NONE;
@@ -410,7 +440,7 @@ module tmc_sched_wq
 
   // stage 3 checks: another write waits for the open row of a candidate's bank
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < NUM_CHK; k++) begin
       o_chk_hit[k] = 1'b0;
       for (int e = 0; e < WQ_DEPTH; e++) begin
         if (valid_r[e] && pending_r[e] && hit_r[e] && bank_index(
@@ -422,13 +452,16 @@ module tmc_sched_wq
     end
   end
 
+  // The column candidate was picked for an RMW read in the cycle a merge went into its entry.
+  assign o_rmw_stale = i_chk_self[CHK_COL] && merged_r[i_chk_idx[CHK_COL]];
+
   // an aged entry waits for the open row of the row candidate's bank
   always_comb begin
     o_chk_aged_hit = 1'b0;
     for (int e = 0; e < WQ_DEPTH; e++) begin
       if (valid_r[e] && pending_r[e] && hit_r[e] && aged_r[e] && bank_index(
           addr_r[e]
-        ) == i_chk_bank[1]) begin
+        ) == i_chk_bank[CHK_ROW]) begin
         o_chk_aged_hit = 1'b1;
       end
     end

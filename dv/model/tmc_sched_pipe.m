@@ -100,6 +100,7 @@ var
   row_cand: row_cand_t;
   bank_open: boolean;
   bank_row: line_t;
+  claimed: boolean;       -- opened by an ACT and no DRAM column command since
   wr_port: port_t;
   rd_port: port_t;
   last_wr_ins: wr_ins_t;
@@ -183,11 +184,12 @@ begin
   endswitch;
 end;
 
--- one bank, so a row command never shares a cycle with a DRAM column command
+-- one bank, so a row command never shares a cycle with a DRAM column command; a row that was
+-- opened for a request is not closed before a column command has reached it
 function row_passes(col_issues: boolean): boolean;
 begin
   if col_issues & col_cand.kind != C_FWD then return false; end;
-  return (row_cand.kind = ROW_ACT & !bank_open) | (row_cand.kind = ROW_PRE & bank_open);
+  return (row_cand.kind = ROW_ACT & !bank_open) | (row_cand.kind = ROW_PRE & bank_open & !claimed);
 end;
 
 function needs_row(l: line_t): boolean;
@@ -250,6 +252,7 @@ begin
   row_cand.kind := ROW_NONE;
   bank_open := false;
   undefine bank_row;
+  claimed := false;
   undefine wr_port;
   wr_port.valid := false;
   undefine rd_port;
@@ -435,13 +438,18 @@ begin
     new_ret.value := mem[owq[e].line];
   else
   endswitch;
+  if issue_col.kind = C_RD | issue_col.kind = C_WR | issue_col.kind = C_RMW then
+    claimed := false;
+  end;
   switch issue_row
   case ROW_ACT:
     bank_open := true;
     bank_row := row_cand.line;
+    claimed := true;
   case ROW_PRE:
     bank_open := false;
     undefine bank_row;
+    claimed := false;
   else
   endswitch;
 
@@ -711,6 +719,9 @@ cover "forward held back by the forward buffer credit"
 
 cover "merge in the cycle of the RMW fill"
   dram_ret.kind = C_RMW & wr_port.valid & wr_port.line = wq[dram_ret.wq_idx].line;
+
+cover "PRE candidate held back by the claim of a row opened for another request"
+  row_cand.kind = ROW_PRE & bank_open & claimed;
 
 cover "write from port 1 re-checked against port 0's write of the previous cycle"
   rd_port.valid & rd_port.write & !rd_port.hit & last_wr_ins.valid & last_wr_ins.line = rd_port.line;

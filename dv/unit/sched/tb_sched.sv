@@ -1715,6 +1715,89 @@ module tb_sched;
     if (n_scrub_drop != 1 || n_scrub_wr != 2) fail("scrub write-back after the write was dropped");
   endtask
 
+  // The fence rises in the cycle after the only write's WR, so nothing is left to discard.
+  task automatic test_fence_issued();
+    int pulses;
+    no_final_check = 1'b1;
+    gap_pct = 0;
+    push_write(compose(0, 1, 1, 2, 3));
+    do @(posedge clk); while (!(issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA}));
+    fence <= 1'b1;
+    pulses = 0;
+    repeat (20) begin
+      @(posedge clk);
+      if (wq_discard) pulses++;
+    end
+    if (pulses != 0) fail($sformatf("%0d discard pulses with no write left unissued", pulses));
+    wait_idle();
+  endtask
+
+  // A write batch ends after BATCH.max WR commands while reads wait, here reads held by the read
+  // gate of their rank.
+  task automatic test_batch_len();
+    longint wr_before;
+    int run;
+    int longest;
+    cfg.wq_hwm = 4;
+    cfg.wq_lwm = 0;
+    cfg.max_batch = 4;
+    gap_pct = 0;
+    gate.rd_block <= 2'b10;
+    for (int i = 0; i < 4; i++) push_read(compose(1, i, 0, 3, i));
+    for (int i = 0; i < 16; i++) push_write(compose(0, i % 8, i / 8, 5, i));
+    wr_before = n_wr_cmd;
+    run = 0;
+    longest = 0;
+    for (int k = 0; k < 3000 && n_wr_cmd - wr_before < 16; k++) begin
+      @(posedge clk);
+      if (!u_sched.write_mode_r) run = 0;
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA}) run++;
+      if (run > longest) longest = run;
+    end
+    gate.rd_block <= 2'b00;
+    wait_idle();
+    $display("longest write batch %0d WR (BATCH.max %0d)", longest, cfg.max_batch);
+    if (longest > int'(cfg.max_batch) + 2) fail("write batch ran past BATCH.max while reads waited");
+    if (n_wr_cmd - wr_before != 16) fail("not every write issued");
+  endtask
+
+  // An aged miss does not close a row that an aged read hit still waits for.
+  task automatic test_aged_hit();
+    cfg.age_cap = 50;
+    cfg.idle_timer = 16'd60000;
+    push_read(compose(0, 6, 3, 1, 0));
+    wait_idle();
+    gate.rd_block <= 2'b01;
+    push_read(compose(0, 6, 3, 1, 1));
+    push_read(compose(0, 6, 3, 2, 0));
+    wait_cycles(300);
+    if (!tb_open[27] || tb_row[27] != 1) fail("the row of an aged read hit was closed for an aged miss");
+    gate.rd_block <= 2'b00;
+    wait_idle();
+    cfg.age_cap = 400;
+    cfg.idle_timer = 16'd64;
+  endtask
+
+  // Open page: an idle bank closes after the idle time even while other commands to its rank,
+  // here MRRs, keep the row slot busy every other cycle.
+  task automatic test_idle_close();
+    cfg.idle_timer = 16'd100;
+    push_read(compose(1, 0, 0, 4, 1));
+    wait_idle();
+    if (!tb_open[32]) fail("the bank did not stay open after its read");
+    repeat (250) begin
+      @(posedge clk);
+      if (!maint.valid && !maint_ack) begin
+        maint <= '{valid: 1'b1, cmd: CMD_MRR, rank: 1'b1, ba: '0, mra: 8'h2A, mrd: '0, drain: 1'b0,
+                   block_act: 1'b0};
+      end
+    end
+    while (maint.valid) @(posedge clk);
+    if (tb_open[32]) fail("an idle bank stayed open past its idle time");
+    if (n_maint_ack < 20) fail($sformatf("only %0d MRRs issued", n_maint_ack));
+    cfg.idle_timer = 16'd64;
+  endtask
+
   // idle page hit: RD in the cycle after the insert
   task automatic test_latency();
     push_read(compose(0, 2, 1, 7, 1));
@@ -1950,6 +2033,10 @@ module tb_sched;
       "gate":        test_gate();
       "port_throttle": test_port_throttle();
       "scrub":       test_scrub();
+      "fence_issued": test_fence_issued();
+      "batch_len":   test_batch_len();
+      "aged_hit":    test_aged_hit();
+      "idle_close":  test_idle_close();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);

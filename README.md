@@ -109,9 +109,6 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses its throughput target. Under
   closed and adaptive pages the scheduler opens and closes rows with no column command in
   between (about 0.64 wasted ACT and PREpb pairs per line), and batch turnarounds add to it.
-- sched/reset (unit test): the testbench's own driver does not always offer a read in the
-  first cycle after reset, so the check fails before the design is exercised. Access in the
-  first cycle after reset is covered at the top level by reset_traffic, which passes.
 
 Weaknesses found while building and not fixed:
 
@@ -123,9 +120,6 @@ Weaknesses found while building and not fixed:
   the specification promises.
 - The timing engine does not model tPPD, tRDPDEN, tWRPDEN or tCCD_L from RD to WR. Timers loaded
   before a change of the active timing set keep their old values.
-- The scheduler can issue an RMW read for an entry whose mask a merge completed one cycle
-  earlier (a wasted read, no data effect). Queue entries do not yet hold the source port, which
-  ACT throttling will need.
 - A multi-line WRAP write that starts in the middle of a line inserts its first line in two
   pieces. A write refused for lack of queue room still advances its class's round-robin
   pointer.
