@@ -85,15 +85,24 @@ each prints a `METRIC` line. Timing sets are in `dv/tests/cases/timing/` (x4, on
 |---|---|---|---|---|
 | sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.968 of the data bus, bound 1.000 | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 1.000, bound 1.000 | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.374, bound 0.555 (67% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.250, bound 0.922 (27% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.428, bound 0.555 (77% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.749, bound 0.922 (81% of the bound) | at least 85% of the bound | missed |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 18 cycles, 7 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 13 cycles, 7 beyond the programmed 6 | at most 10 beyond | met |
 
-Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the 22 rows of the five units whose
-unit tests pass run in CI, 20 killed and 2 waived with their reasons. The 8 scheduler rows do not
-join CI yet, because the scheduler's unit test sched/reset fails. Run outside CI they leave five
-survivors (M23, M25, M26, M27, M28), listed under Known issues.
+The performance tests also print command statistics (ACTs per column command, precharges of
+rows that saw no column command, and the data-bus gap at changes of direction). In both mix
+tests every ACT is now followed by its column command and no PREpb is issued, where about 0.64
+wasted ACT and PREpb pairs per line were measured before. The tests program the write-queue
+settings we recommend for production, which are the register defaults of the testbench:
+`WQ_WM` high 24 and low 8 and `BATCH.max` 32. They come from these measurements only, since no
+sweep of the settings has been run.
+
+Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): all six units now run in CI. The 22
+rows of the other five units were 20 killed and 2 waived with their reasons when last run. The
+scheduler's unit tests fence_issued, idle_close, batch_len and aged_hit were written against
+M23, M25, M27 and M28. The full scheduler share was not rerun in this landing, and M26 is
+listed under Known issues.
 
 Not run: synthesis and timing of the full design (`make synth`), layout (`make pnr`), coverage
 collection and formal proofs. The timing of each pipeline stage rests on its construction and
@@ -106,9 +115,11 @@ tmc_sched about 133,000 generic cells, tmc_timing about 88,000 cells, each tmc_a
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses its throughput target. Under
-  closed and adaptive pages the scheduler opens and closes rows with no column command in
-  between (about 0.64 wasted ACT and PREpb pairs per line), and batch turnarounds add to it.
+- perf_mix_7600 and perf_mix_3200: the random 2:1 mix reaches 77% (DDR5-7600) and 81%
+  (DDR5-3200) of the bound against 85%. No ACT is wasted any more. At DDR5-7600 the row slot
+  stays empty in many cycles where tFAW would allow an ACT, because row candidates fail at
+  stage 3 on bank-group and rank timing that stage 2 cannot see yet. At DDR5-3200 the loss is
+  in write batches, whose banks stay busy for tWR plus tRP, and at batch changes.
 
 Weaknesses found while building and not fixed:
 
@@ -125,8 +136,9 @@ Weaknesses found while building and not fixed:
   pointer.
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line; dv/model/README.rst lists every cut.
-- Two mutants are waived in `dv/mutants/waivers.txt`, each with its reason. Five scheduler
-  mutants survive the scheduler's unit tests (M23 fence discard mask, M25 an ACT condition of the
-  issue stage, M26 a write-queue free flag, M27 the batch-length count, M28 the aged-hit check of
-  the read queue); each needs a new test before the scheduler's share joins CI.
+- Two mutants are waived in `dv/mutants/waivers.txt`, each with its reason. Scheduler mutant M26
+  (the reset value of the write queue's free flag) only lets a write insert be taken in the
+  first cycle after reset. No check on the specification can tell it apart, and it has not been
+  proved equivalent (it is equivalent at the top level, where the ports are disabled by reset),
+  so it still survives and makes `make mutants` fail.
 - No SymbiYosys proof is written yet, so `make formal` fails.
