@@ -120,6 +120,9 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
   stays empty in many cycles where tFAW would allow an ACT, because row candidates fail at
   stage 3 on bank-group and rank timing that stage 2 cannot see yet. At DDR5-3200 the loss is
   in write batches, whose banks stay busy for tWR plus tRP, and at batch changes.
+- sched/idle_close (unit test): its first version sent an MRR every other cycle, which kept
+  the rank busy so that no PRE could issue at all. It now sends one MRR in ten cycles and has
+  not been run since.
 
 Weaknesses found while building and not fixed:
 
