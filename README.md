@@ -90,8 +90,8 @@ each prints a `METRIC` line. Timing sets are in `dv/tests/cases/timing/` (x4, on
 |---|---|---|---|---|
 | sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.968 of the data bus, bound 1.000 | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 1.000, bound 1.000 | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.374, bound 0.555 (67% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.250, bound 0.922 (27% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.428, bound 0.555 (77% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.749, bound 0.922 (81% of the bound) | at least 85% of the bound | missed |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 18 cycles, 7 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 13 cycles, 7 beyond the programmed 6 | at most 10 beyond | met |
 
@@ -113,12 +113,14 @@ tmc_sched about 133,000 generic cells, tmc_timing about 88,000 cells, each tmc_a
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses its throughput target. Under
-  closed and adaptive pages the scheduler opens and closes rows with no column command in
-  between (about 0.64 wasted ACT and PREpb pairs per line), and batch turnarounds add to it.
-- sched/reset (unit test): the testbench's own driver does not always offer a read in the
-  first cycle after reset, so the check fails before the design is exercised. Access in the
-  first cycle after reset is covered at the top level by reset_traffic, which passes.
+- perf_mix_7600 and perf_mix_3200: the random 2:1 mix reaches 77% (DDR5-7600) and 81%
+  (DDR5-3200) of the bound against 85%. No ACT is wasted any more. At DDR5-7600 the row slot
+  stays empty in many cycles where tFAW would allow an ACT, because row candidates fail at
+  stage 3 on bank-group and rank timing that stage 2 cannot see yet. At DDR5-3200 the loss is
+  in write batches, whose banks stay busy for tWR plus tRP, and at batch changes.
+- sched/idle_close (unit test): its first version sent an MRR every other cycle, which kept
+  the rank busy so that no PRE could issue at all. It now sends one MRR in ten cycles and has
+  not been run since.
 
 Weaknesses found while building and not fixed:
 
@@ -137,10 +139,11 @@ Weaknesses found while building and not fixed:
   pointer.
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line; dv/model/README.rst lists every cut.
-- Two mutants are waived in `dv/mutants/waivers.txt`, each with its reason. Five scheduler
-  mutants survive the scheduler's unit tests (M23 fence discard mask, M25 an ACT condition of the
-  issue stage, M26 a write-queue free flag, M27 the batch-length count, M28 the aged-hit check of
-  the read queue); each needs a new test before the scheduler's share joins CI.
+- Two mutants are waived in `dv/mutants/waivers.txt`, each with its reason. Scheduler mutant M26
+  (the reset value of the write queue's free flag) only lets a write insert be taken in the
+  first cycle after reset. No check on the specification can tell it apart, and it has not been
+  proved equivalent (it is equivalent at the top level, where the ports are disabled by reset),
+  so it still survives and makes `make mutants` fail.
 - No SymbiYosys proof is written yet, so `make formal` fails.
 - The scrubber waits for the return of every scrub read it inserts, so a scrub read that a
   fenced subchannel drops without a FENCED return stops the walk until reset. The RAS counts
