@@ -802,12 +802,12 @@ Budget                            Figure
 ================================= ===========================================================
 Clock                             2.08 ns at the ASAP7 slow corner, about two 32-bit adds per
                                   stage
-Idle page-hit read, request side  AR handshake to RD on the PHY in at most 5 cycles (AR
-                                  register, map and lookups, insert, issue, PHY register)
+Idle page-hit read, request side  AR handshake to RD on the PHY in at most 6 cycles (AR
+                                  register, arbiter pick, map and lookups, insert, issue, PHY
+                                  register)
 Idle page-hit read, return side   Last read UI to first R beat in at most 4 cycles (assembly,
                                   syndromes, locate and correct, R register)
-Idle page-hit read, total         Programmed latency plus at most 10 cycles, one of them for
-                                  the first-to-last UI difference
+Idle page-hit read, total         Programmed latency plus at most 10 cycles
 Column rate                       One CAS per subchannel per cycle, sustained
 Insert rate                       One read and one write per subchannel per cycle
 Reorder buffer                    One line written and one read per bank per cycle

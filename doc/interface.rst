@@ -602,7 +602,7 @@ UI of its burst, ``CL + PHY_RD_LAT + 8`` CK, rounded up to whole cycles:
 ``programmed latency = ceil((CL + PHY_RD_LAT + 8) / 8)``
 
 The idle page-hit latency is at most the programmed latency plus 10 cycles. Of those 10, at
-most 5 lie between the AR handshake and the RD on the command slots, and at most 4 between the
+most 6 lie between the AR handshake and the RD on the command slots, and at most 4 between the
 cycle of the last read UI and the first R beat.
 
 The throughput targets are stated against the bound that the reference model computes from the

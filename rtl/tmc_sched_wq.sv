@@ -234,7 +234,7 @@ module tmc_sched_wq
       full_kind_r       <= '0;
       merged_r          <= '0;
       count_r           <= '0;
-      free_r            <= 1'b0;
+      free_r            <= 1'b1;
       wins_prev_valid_r <= 1'b0;
     end else begin
       valid_r <= (valid_r & ~issued_r & ~discard) | alloc;

@@ -10,8 +10,8 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 VERILATOR = ["verilator", "--binary", "--assert", "--timing", "-j", "2", "-Wno-fatal",
-             "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-             "-CFLAGS", "-O1"]
+             "-Wno-lint", "-Wno-style", "-fno-dfg-peephole", "--x-assign", "unique",
+             "--x-initial", "unique", "-CFLAGS", "-O1"]
 
 
 def bench_paths(bench):
@@ -95,6 +95,14 @@ def main():
                 waivers[ident] = reason
     if len(waivers) > 2:
         sys.exit("mutants: more than two waivers")
+    # survivors with an equivalence proof: id and the command that proves it
+    proofs = {}
+    proof_file = HERE / "equivalent.txt"
+    if proof_file.exists():
+        for line in proof_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, command = line.split(None, 1)
+                proofs[ident] = command
 
     rows = [r.split("\t") for r in (HERE / "mutants.tsv").read_text().splitlines()[1:] if r]
     rows = [r for r in rows if r[1] in units and (not args.only or r[0] == args.only)]
@@ -107,7 +115,14 @@ def main():
         results = list(pool.map(lambda r: run_row(r, build, args.timeout, skip), rows))
     killed = failed = 0
     for ident, status, detail in sorted(results):
-        if status == "KILLED":
+        if status == "SURVIVED" and ident in proofs:
+            try:
+                proved = subprocess.run(proofs[ident], shell=True, cwd=ROOT, capture_output=True,
+                                        text=True, timeout=args.timeout * 3).returncode == 0
+            except subprocess.TimeoutExpired:
+                proved = False
+            status, detail = ("EQUIVALENT", proofs[ident]) if proved else ("SURVIVED", "proof failed")
+        if status in ("KILLED", "EQUIVALENT"):
             killed += 1
         elif status == "SURVIVED" and ident in waivers:
             status = "WAIVED"
@@ -115,7 +130,7 @@ def main():
         else:
             failed += 1
         print(f"{ident} {status} {detail}".rstrip())
-    print(f"mutants: {killed} killed of {len(results)}")
+    print(f"mutants: {killed} killed or proved equivalent of {len(results)}")
     print(f"{len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

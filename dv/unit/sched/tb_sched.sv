@@ -1553,6 +1553,7 @@ module tb_sched;
       wait_cycles(1);
       if (wq_pending != '0 || bank_open != '0) fail("queue or bank state left after reset");
       if (!rd_ins_valid || !wr_ins_valid) fail("no read and write offered in the first cycle after reset");
+      if (!rq_ready || !wr_ins_ready) fail("an empty queue refused an insert in the first cycle after reset");
     end
     wait_idle();
   endtask
