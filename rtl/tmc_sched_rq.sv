@@ -232,7 +232,7 @@ module tmc_sched_rq
       col_rdy_r         <= '0;
       row_rdy_r         <= '0;
       count_r           <= '0;
-      ready_r           <= 1'b0;
+      ready_r           <= 1'b1;
       wins_prev_valid_r <= 1'b0;
     end else begin
       valid_r <= (valid_r & ~done) | alloc;
