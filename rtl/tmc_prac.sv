@@ -42,7 +42,7 @@ module tmc_prac
   // Alert edge and counters
   logic                                        alert_r;
   logic                                        rise;
-  logic                                        start_r;
+  logic                                        start;
   logic           [         31:0]              alert_count_r;
   logic                                        alert_event_r;
 
@@ -99,18 +99,18 @@ module tmc_prac
   assign ranks = i_cfg.two_ranks ? 2'b11 : 2'b01;
   assign count = i_prac_cfg.rfm_count inside {3'd1, 3'd2} ? i_prac_cfg.rfm_count : 3'd4;
 
-  // Alert edge: A is the cycle the bit rises, the window opens at R = A + 2
+  // Alert edge. The pin was registered once in the PHY interface, so the edge seen here is
+  // in cycle A + 1 and the windows load now for R = A + 2.
   assign rise  = i_alert && !alert_r;
+  assign start = rise && i_prac_cfg.prac_en;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alert_r       <= 1'b0;
-      start_r       <= 1'b0;
       alert_count_r <= '0;
       alert_event_r <= 1'b0;
     end else begin
       alert_r       <= i_alert;
-      start_r       <= rise && i_prac_cfg.prac_en;
       alert_count_r <= alert_count_r + 32'(rise);
       alert_event_r <= rise;
     end
@@ -186,7 +186,7 @@ module tmc_prac
     ) u_abo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .i_start    (start_r && ranks[r]),
+      .i_start    (start && ranks[r]),
       .i_count    (count),
       .i_limit    (i_prac_cfg.act_limit),
       .i_t_abo    (i_tim.t_abo),
@@ -268,8 +268,7 @@ module tmc_prac
   // timing engine would let through first. A rank in power-down is woken instead.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      abo_ready[r] = (abo_need_nxt[r] || (rise && i_prac_cfg.prac_en && ranks[r])) &&
-        i_pwr[r] == PWR_AWAKE;
+      abo_ready[r] = abo_need_nxt[r] && i_pwr[r] == PWR_AWAKE;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       raa_ready[r] = raa_need_nxt[r] && ranks[r] && i_pwr[r] == PWR_AWAKE;
@@ -312,9 +311,8 @@ module tmc_prac
       req_r    <= req_nxt;
       window_r <= cad_window;
       for (int r = 0; r < MAX_RANKS; r++) begin
-        obligation_r[r] <= ranks[r] && (abo_need[r] || start_r || (rise && i_prac_cfg.prac_en)) &&
-          i_pwr[r] != PWR_SR;
-        wake_r[r] <= (ranks[r] && i_pwr[r] == PWR_PD && (abo_need[r] || start_r)) || cad_wake[r];
+        obligation_r[r] <= ranks[r] && (abo_need[r] || abo_need_nxt[r]) && i_pwr[r] != PWR_SR;
+        wake_r[r] <= (ranks[r] && i_pwr[r] == PWR_PD && (abo_need[r] || abo_need_nxt[r])) || cad_wake[r];
       end
     end
   end

@@ -255,8 +255,7 @@ module prac_abo_wrap
 
   // independent window reference
   logic alert_q;
-  logic rise_q1;
-  logic rise_q2;
+  logic rise;
   logic [2:0] need;
   logic [1:0] acts;
   logic first;
@@ -265,14 +264,14 @@ module prac_abo_wrap
   logic act_now;
   logic rfm_now;
 
+  // i_alert is the registered pin, so its edge is in cycle A + 1
+  assign rise = i_alert && !alert_q;
   assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
   assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alert_q  <= 1'b0;
-      rise_q1  <= 1'b0;
-      rise_q2  <= 1'b0;
       need     <= '0;
       acts     <= '0;
       first    <= 1'b0;
@@ -280,9 +279,7 @@ module prac_abo_wrap
       deadline <= '0;
     end else begin
       alert_q <= i_alert;
-      rise_q1 <= i_alert && !alert_q;
-      rise_q2 <= rise_q1;
-      if (rise_q1) begin
+      if (rise) begin
         // window opens next cycle (R), after the REFab or RFMab busy time
         need     <= count;
         acts     <= '0;

@@ -463,7 +463,7 @@ module tb_prac;
     // Alert edges of this cycle
     if (alert && !alert_prev) begin
       rises++;
-      pending_r.push_back(cycle + 2);
+      pending_r.push_back(cycle + 1);
     end
     alert_prev = alert;
     if (alert_event) events++;
