@@ -524,8 +524,9 @@ never seen stale.
 Every refresh request carries drain, so the issue stage closes the rank with PREab and holds
 its ACTs while it is presented. Urgent adds ``o_act_block`` for the rank, which stays set
 while an Alert sequence holds the slot. Take two ranks with ``postpone_max`` 2 where rank 0
-reaches debt 2 while an Alert obligation is open. Rank 0 gets no ACT from the next cycle on,
-the RFMab go first, and in the cycle after the last one the REFab of rank 0 is the highest
+reaches debt 2 while an Alert obligation is open. Rank 0 gets no ACT from the next cycle on.
+The RFMab that are still due for their window go first. As soon as every open window has had
+its first RFMab, the PRAC request drops below urgent and the REFab of rank 0 is the highest
 request, so it is issued before any ACT to rank 0 can be.
 
 Same-bank mode asks for the lowest bank address missing from the round, and the round
@@ -557,19 +558,24 @@ Module                       Contents
 ABO window
 ~~~~~~~~~~
 
-The Alert bit from ``tmc_phy_if`` is already a flop, so we take its rising edge in cycle A
-and register it. In cycle A + 1 each awake rank loads its window for cycle R = A + 2. The
-deadline is kept as a countdown of the CK left from phase 0 of the current cycle, so it starts
-at tABO plus whatever is left of the rank's REFab or RFMab busy time and drops by eight per
-cycle. The busy time is a second countdown loaded from the phase of each REFab and RFMab.
-REFsb does not load it, because the rule postpones the window only for the all-bank busy
-times.
+The Alert bit from ``tmc_phy_if`` is already a flop, so its rising edge is seen in cycle
+A + 1. Our commands also pass one flop in ``tmc_phy_if`` on their way to the pins, so the
+commands we issue in cycle A + 1 are on the pins in cycle R = A + 2. The window therefore
+opens in the cycle that sees the edge, and that cycle's commands already belong to it: an ACT
+there is counted and an RFMab there is the first of the new sequence. The deadline is kept as
+a countdown of the CK left from phase 0 of the current issue cycle. It starts at tABO plus
+whatever is left of the rank's REFab or RFMab busy time and drops by eight per cycle. The
+busy time is a second countdown loaded from the phase of each REFab and RFMab. REFsb does not
+load it, because the rule postpones the window only for the all-bank busy times.
 
 Every gate and the request are computed from next-state values and registered. The gate of
 cycle t therefore covers the ACTs of cycle t - 1, and an ACT count of ``L`` closes the gate
 for the very next cycle. The issue stage sends at most one ACT per cycle, so the count never
-passes the limit, even at ``L = 0``, where the gate of cycle R is already closed when it is
-loaded in cycle A + 1.
+passes the limit. The start cycle is the exception. At ``L = 0`` its ACT gate is the edge
+itself, ANDed with the limit, and the same edge is ORed into ``o_obligation`` so that the
+sequencer sends no SRE or PDE in it. A REFab in the start cycle would reach the pins in
+cycle R, where it does not postpone the window but still keeps the rank busy for tRFC, past
+the deadline. ``tmc_subch`` holds any REFab to the rank back for that one cycle.
 
 The cut-off thresholds are sums of the active timing fields plus the phase and the margin,
 registered once, so each cycle only compares a 15-bit countdown against four constants. The
@@ -594,10 +600,20 @@ rank is served early at no cost. A second Alert reloads the remaining count. A r
 already inside its RFM sequence keeps its ACTs closed, which is stricter than the window rule
 needs and keeps the device from seeing an ACT between the RFMab of one burst.
 
+The request is presented in the ABO class while some rank still waits for the first RFMab of
+its window. Once every open window has had its first RFMab, the rest of the sequences has no
+deadline, and we present the same request in the cadence class, below urgent refresh. An
+urgent REFab can then go in between two RFMab of a sequence. Take back-to-back Alerts on two
+ranks, each raised during the previous RFMab sequence. The RFMab keep the slot for as long
+as the Alerts keep coming, but a first RFMab is due for at most one window at a time, so the
+urgent REFab gets the slot well inside its tREFI.
+
 Timing-safe cadence
 ~~~~~~~~~~~~~~~~~~~
 
-A 16-bit counter marks the cadence points from the cycle the mode is seen enabled. At the
+A 16-bit counter marks the cadence points from the cycle the mode is seen enabled. The first
+point is counted one cycle short, because the schedule holds at the pins and our commands
+reach them a cycle after they issue. At the
 lead it raises a window flag, which closes the gates of every rank in the next cycle, and
 makes one PREab pending per rank. At the point it runs a slot counter of ``G`` cycles per
 slot, and in cycle r of each slot it makes the RFMab (or, in the last slot of a refresh
@@ -622,7 +638,7 @@ threshold flags are compares of the next count, registered. The rank request is 
 its banks' initial flags. The throttle keeps one interval timer, an Alert count and a
 12-bit ACT count per port. The per-port gate is the compare of the next ACT count against the
 budget, so a port is stopped in the cycle after its last allowed ACT.
-=======
+
 Init and power sequencer
 ------------------------
 

@@ -24,6 +24,7 @@ module tmc_prac
   output tmc_maint_src_t                 o_req,
   output tmc_act_gate_t                  o_gate,
   output logic           [MAX_RANKS-1:0] o_obligation,
+  output logic           [MAX_RANKS-1:0] o_abo_start,
   output logic           [MAX_RANKS-1:0] o_wake,
   output logic           [         31:0] o_alert_count,
   output logic                           o_alert_event,
@@ -66,10 +67,13 @@ module tmc_prac
 
   // per-rank windows
   logic           [MAX_RANKS-1:0]              ranks;
+  logic           [MAX_RANKS-1:0]              rank_start;
+  logic           [MAX_RANKS-1:0]              start_block;
   logic           [          2:0]              count;
   logic           [MAX_RANKS-1:0]              abo_need;
   logic           [MAX_RANKS-1:0]              abo_first;
   logic           [MAX_RANKS-1:0]              abo_need_nxt;
+  logic           [MAX_RANKS-1:0]              abo_due_nxt;
   logic           [MAX_RANKS-1:0]              abo_drain_nxt;
   logic           [MAX_RANKS-1:0]              abo_act_block;
   logic           [MAX_RANKS-1:0]              abo_rd_block;
@@ -99,10 +103,17 @@ module tmc_prac
   assign ranks = i_cfg.two_ranks ? 2'b11 : 2'b01;
   assign count = i_prac_cfg.rfm_count inside {3'd1, 3'd2} ? i_prac_cfg.rfm_count : 3'd4;
 
-  // Alert edge. The pin was registered once in the PHY interface, so the edge seen here is
-  // in cycle A + 1 and the windows load now for R = A + 2.
+  // Alert edge. The pin was registered once in the PHY interface and every command we issue
+  // is registered once more on its way out, so the commands of the cycle that sees the edge
+  // (A + 1) are on the pins in cycle R = A + 2. The window therefore opens in that same cycle.
   assign rise  = i_alert && !alert_r;
   assign start = rise && i_prac_cfg.prac_en;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_start[r] = start && ranks[r] && i_pwr[r] != PWR_SR;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,7 +197,7 @@ module tmc_prac
     ) u_abo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .i_start    (start && ranks[r]),
+      .i_start    (rank_start[r]),
       .i_count    (count),
       .i_limit    (i_prac_cfg.act_limit),
       .i_t_abo    (i_tim.t_abo),
@@ -204,6 +215,7 @@ module tmc_prac
       .o_need     (abo_need[r]),
       .o_first    (abo_first[r]),
       .o_need_nxt (abo_need_nxt[r]),
+      .o_due_nxt  (abo_due_nxt[r]),
       .o_drain_nxt(abo_drain_nxt[r]),
       .o_act_block(abo_act_block[r]),
       .o_rd_block (abo_rd_block[r]),
@@ -283,7 +295,10 @@ module tmc_prac
       req_nxt.req.cmd   = CMD_RFMAB;
       req_nxt.req.rank  = abo_rank;
       req_nxt.req.drain = abo_drain_nxt[abo_rank];
-      req_nxt.pri       = MPRI_ABO;
+      // Once no first RFMab is due, the rest of the sequences has no deadline. It then goes
+      // below urgent refresh, so that back-to-back Alerts cannot hold a due REFab off for a
+      // whole tREFI.
+      req_nxt.pri       = |abo_due_nxt ? MPRI_ABO : MPRI_CADENCE;
     end else if (cad_valid) begin
       req_nxt.req.valid = 1'b1;
       req_nxt.req.cmd   = cad_cmd;
@@ -312,19 +327,24 @@ module tmc_prac
       window_r <= cad_window;
       for (int r = 0; r < MAX_RANKS; r++) begin
         obligation_r[r] <= ranks[r] && (abo_need[r] || abo_need_nxt[r]) && i_pwr[r] != PWR_SR;
-        wake_r[r] <= (ranks[r] && i_pwr[r] == PWR_PD && (abo_need[r] || abo_need_nxt[r])) || cad_wake[r];
+        wake_r[r] <= cad_wake[r] ||
+          (ranks[r] && i_pwr[r] == PWR_PD && (abo_need[r] || abo_need_nxt[r]));
       end
     end
   end
 
   assign o_req        = req_r;
-  assign o_obligation = obligation_r;
+  // The start cycle is shown at once so that no SRE, PDE or REFab goes out in cycle R.
+  assign o_obligation = obligation_r | rank_start;
+  assign o_abo_start  = rank_start;
   assign o_wake       = wake_r;
 
   // gates
+  assign start_block  = rank_start & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}};
+
   always_comb begin
     o_gate                = '0;
-    o_gate.act_block      = abo_act_block | {MAX_RANKS{window_r}};
+    o_gate.act_block      = abo_act_block | start_block | {MAX_RANKS{window_r}};
     o_gate.rd_block       = abo_rd_block | {MAX_RANKS{window_r}};
     o_gate.wr_block       = abo_wr_block | {MAX_RANKS{window_r}};
     o_gate.bank_act_block = raa_block;

@@ -1,10 +1,10 @@
 // ABO window of one rank: remaining RFMab count, ACT count and deadline of the open obligation
 //
-// A start pulse in cycle A + 1 opens the window of an Alert in the next cycle R. The deadline
-// is kept as a CK countdown from phase 0 of the current cycle, loaded with tABO plus whatever
-// is left of a REFab or RFMab busy time at 8R. The ACT and column gates compare that countdown
-// with cut-offs worked out from the active timing set, and are registered from next-state
-// values so that they already cover the commands of the cycle in which they are computed.
+// The start pulse comes in the cycle that the registered Alert edge is seen, which is the
+// issue cycle whose commands reach the pins in cycle R. The window therefore already covers
+// the commands of the start cycle: its ACT is counted and its RFMab is the first of the new
+// sequence. The deadline is kept as a CK countdown from phase 0 of the current issue cycle,
+// and the gates are registered from next-state values.
 module tmc_prac_abo
   import tmc_pkg::*;
 #(
@@ -31,6 +31,7 @@ module tmc_prac_abo
   output logic                      o_need,
   output logic                      o_first,
   output logic                      o_need_nxt,
+  output logic                      o_due_nxt,
   output logic                      o_drain_nxt,
   output logic                      o_act_block,
   output logic                      o_rd_block,
@@ -54,12 +55,9 @@ module tmc_prac_abo
   logic        [BUSY_W-1:0] busy_nxt;
   logic        [  BUSY_W:0] busy_load;
   logic                     open_nxt;
-  logic signed [LEFT_W-1:0] abo_r;
-  logic signed [LEFT_W-1:0] abo_rfc_r;
-  logic signed [LEFT_W-1:0] abo_rfm_r;
   logic signed [LEFT_W-1:0] abo_less_r;
-  logic signed [LEFT_W-1:0] start_raw;
   logic signed [LEFT_W-1:0] start_left;
+  logic        [       2:0] start_need;
   logic                     act_block_r;
   logic                     rd_block_r;
   logic                     wr_block_r;
@@ -80,32 +78,18 @@ module tmc_prac_abo
     end
   end
 
-  // A window opening in this cycle starts at tABO plus the busy time left at phase 0 of the
-  // next cycle. The sums are registered so that the start costs one add and a compare.
+  // A window opening in this cycle starts at phase 0 or where the busy time of an earlier
+  // REFab or RFMab ends. A REFab or RFMab of this cycle does not move it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      abo_r      <= '0;
-      abo_rfc_r  <= '0;
-      abo_rfm_r  <= '0;
       abo_less_r <= '0;
     end else begin
-      abo_r      <= LEFT_W'(i_t_abo);
-      abo_rfc_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfc) - LEFT_W'(8);
-      abo_rfm_r  <= LEFT_W'(i_t_abo) + LEFT_W'(i_t_rfm) - LEFT_W'(8);
       abo_less_r <= LEFT_W'(i_t_abo) - LEFT_W'(8);
     end
   end
 
-  always_comb begin
-    if (i_refab) begin
-      start_raw = LEFT_W'(i_phase) + abo_rfc_r;
-    end else if (i_rfm) begin
-      start_raw = LEFT_W'(i_phase) + abo_rfm_r;
-    end else begin
-      start_raw = LEFT_W'(busy_r) + abo_less_r;
-    end
-    start_left = start_raw > abo_r ? start_raw : abo_r;
-  end
+  assign start_left = LEFT_W'(busy_r) + abo_less_r;
+  assign start_need = i_rfm ? i_count - 3'd1 : i_count;
 
   // obligation state
   always_comb begin
@@ -130,10 +114,10 @@ module tmc_prac_abo
 
     // A rank already inside its RFM sequence stays closed to ACTs after a reload.
     if (i_start && i_pwr != PWR_SR) begin
-      need_nxt  = i_count;
-      acts_nxt  = '0;
-      first_nxt = 1'b0;
-      hold_nxt  = need_r != '0 && (first_r || i_rfm) && !(i_rfm && need_r == 3'd1);
+      need_nxt  = start_need;
+      acts_nxt  = {1'b0, i_act};
+      first_nxt = i_rfm;
+      hold_nxt  = need_r != '0 && first_r;
       left_nxt  = start_left;
     end
 
@@ -178,6 +162,7 @@ module tmc_prac_abo
   assign o_need      = need_r != '0;
   assign o_first     = first_r;
   assign o_need_nxt  = open_nxt;
+  assign o_due_nxt   = open_nxt && !first_nxt;
   assign o_drain_nxt = drain_nxt;
   assign o_act_block = act_block_r;
   assign o_rd_block  = rd_block_r;

@@ -147,6 +147,8 @@ module tmc_subch
   logic            [ MAX_RANKS-1:0]                 ref_act_block;
   tmc_maint_req_t                                   ref_maint;
   tmc_maint_req_t                                   maint;
+  tmc_maint_req_t                                   maint_pick;
+  logic            [ MAX_RANKS-1:0]                 abo_start;
   logic                                             maint_ack;
   logic                                             seq_sel;
   logic            [          31:0]                 alert_count;
@@ -170,6 +172,7 @@ module tmc_subch
     .o_req        (prac_req),
     .o_gate       (prac_gate),
     .o_obligation (o_obligation),
+    .o_abo_start  (abo_start),
     .o_wake       (prac_wake),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
@@ -200,8 +203,17 @@ module tmc_subch
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
   // subchannel, which holds the PRAC and refresh requests back.
   assign seq_sel         = i_seq_own || i_seq_maint.valid;
-  assign maint           = seq_sel ? i_seq_maint : ref_maint;
+  assign maint_pick      = seq_sel ? i_seq_maint : ref_maint;
   assign o_seq_maint_ack = seq_sel && maint_ack;
+
+  // A REFab on the pins in cycle R would not postpone the new window but still keep the rank
+  // busy for tRFC, past the deadline. We hold it back for that one cycle.
+  always_comb begin
+    maint = maint_pick;
+    if (maint_pick.cmd == CMD_REFAB && abo_start[maint_pick.rank]) begin
+      maint.valid = 1'b0;
+    end
+  end
 
   always_comb begin
     act_gate           = prac_gate;

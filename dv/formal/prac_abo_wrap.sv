@@ -81,6 +81,7 @@ module prac_abo_wrap
   tmc_maint_src_t req;
   tmc_act_gate_t gate;
   logic [MAX_RANKS-1:0] obligation;
+  logic [MAX_RANKS-1:0] abo_start;
   logic [MAX_RANKS-1:0] wake;
   logic [31:0] alert_count;
   logic alert_event;
@@ -103,6 +104,7 @@ module prac_abo_wrap
     .o_req        (req),
     .o_gate       (gate),
     .o_obligation (obligation),
+    .o_abo_start  (abo_start),
     .o_wake       (wake),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
@@ -177,9 +179,10 @@ module prac_abo_wrap
     end
     row_ok = rst_n && i_row && !maint_go && row_ok;
 
-    // refresh stand-in, only while no PRAC request is presented
+    // refresh stand-in, only while no PRAC request is presented, and held back in the cycle
+    // a window opens as the subchannel does
     ref_ok = rst_n && i_ref && !req.req.valid && !any_open && !maint_go && !row_ok &&
-      W'(i_ref_phase) >= act_ready;
+      !abo_start[0] && W'(i_ref_phase) >= act_ready;
 
     issue = '0;
     if (col_ok) begin
@@ -254,8 +257,15 @@ module prac_abo_wrap
   end
 
   // independent window reference
+  // i_alert is the registered pin and the slots reach the pins a cycle later, so the cycle
+  // with the edge is R and its commands already belong to the new window.
   logic alert_q;
   logic rise;
+  logic [2:0] need_r;
+  logic [1:0] acts_r;
+  logic first_r;
+  logic hold_r;
+  logic [W:0] deadline_r;
   logic [2:0] need;
   logic [1:0] acts;
   logic first;
@@ -264,45 +274,51 @@ module prac_abo_wrap
   logic act_now;
   logic rfm_now;
 
-  // i_alert is the registered pin, so its edge is in cycle A + 1
   assign rise = i_alert && !alert_q;
   assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
   assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB;
 
+  // state at the start of this cycle, with a window opened now
+  always_comb begin
+    need     = need_r;
+    acts     = acts_r;
+    first    = first_r;
+    hold     = hold_r;
+    deadline = deadline_r;
+    if (rise) begin
+      need     = count;
+      acts     = '0;
+      first    = 1'b0;
+      hold     = need_r != '0 && first_r;
+      deadline = (W+1)'(rank_wait) + (W+1)'(T_ABO);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alert_q  <= 1'b0;
-      need     <= '0;
-      acts     <= '0;
-      first    <= 1'b0;
-      hold     <= 1'b0;
-      deadline <= '0;
+      alert_q    <= 1'b0;
+      need_r     <= '0;
+      acts_r     <= '0;
+      first_r    <= 1'b0;
+      hold_r     <= 1'b0;
+      deadline_r <= '0;
     end else begin
       alert_q <= i_alert;
-      if (rise) begin
-        // window opens next cycle (R), after the REFab or RFMab busy time
-        need     <= count;
-        acts     <= '0;
-        first    <= 1'b0;
-        hold     <= need != '0 && (first || rfm_now) && !(rfm_now && need == 3'd1);
-        deadline <= (W+1)'(later(rank_wait, 0, 0)) + (W+1)'(T_ABO);
-        if (maint_go && !maint_pre) begin
-          deadline <= (W+1)'(later(rank_wait, int'(maint_phase), T_RFM)) + (W+1)'(T_ABO);
-        end
-        if (ref_ok) begin
-          deadline <= (W+1)'(later(rank_wait, int'(i_ref_phase), T_RFC)) + (W+1)'(T_ABO);
-        end
-      end else if (need != '0) begin
-        if (act_now && acts != 2'd3) acts <= acts + 2'd1;
+      need_r  <= need;
+      acts_r  <= acts;
+      first_r <= first;
+      hold_r  <= hold;
+      if (need != '0) begin
+        if (act_now && acts != 2'd3) acts_r <= acts + 2'd1;
         if (rfm_now) begin
-          need  <= need - 3'd1;
-          first <= 1'b1;
+          need_r  <= need - 3'd1;
+          first_r <= 1'b1;
           if (need == 3'd1) begin
-            first <= 1'b0;
-            hold  <= 1'b0;
+            first_r <= 1'b0;
+            hold_r  <= 1'b0;
           end
         end
-        deadline <= deadline > (W+1)'(8) ? deadline - (W+1)'(8) : '0;
+        deadline_r <= deadline > (W+1)'(8) ? deadline - (W+1)'(8) : '0;
       end
     end
   end

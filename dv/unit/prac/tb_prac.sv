@@ -50,6 +50,7 @@ module tb_prac;
   tmc_maint_src_t req;
   tmc_act_gate_t gate;
   logic [MAX_RANKS-1:0] obligation;
+  logic [MAX_RANKS-1:0] abo_start;
   logic [MAX_RANKS-1:0] wake;
   logic [31:0] alert_count;
   logic alert_event;
@@ -70,6 +71,7 @@ module tb_prac;
     .o_req        (req),
     .o_gate       (gate),
     .o_obligation (obligation),
+    .o_abo_start  (abo_start),
     .o_wake       (wake),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
@@ -244,6 +246,8 @@ module tb_prac;
       tmc_cmd_e c = m.cmd;
       longint e = NEVER;
       if (m.drain && !rank_closed(r) && c != CMD_PREAB) c = CMD_PREAB;
+      // the subchannel holds a REFab back in the cycle an Alert window opens
+      if (c == CMD_REFAB && abo_start[r]) c = CMD_NOP;
       unique case (c)
         CMD_PREAB: e = rank_pre_ready(r);
         CMD_RFMAB, CMD_REFAB: if (rank_closed(r)) e = rank_act_ready(r);
@@ -262,6 +266,7 @@ module tb_prac;
           end
         end
         CMD_PDE, CMD_SRE: e = rank_act_ready(r);
+        CMD_NOP: e = NEVER;
         default: e = rank_ok[r];
       endcase
       if (pwr_m[r] != PWR_AWAKE && !(c inside {CMD_PDX, CMD_SRX})) e = NEVER;
@@ -395,7 +400,13 @@ module tb_prac;
 
   task automatic reference_step();
     int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
-    // window start at R, before the commands of cycle R
+    // The bit driven here is the registered pin, and our issue slots reach the pins one cycle
+    // later, so its rising edge is issue cycle R. The window opens before the commands of R.
+    if (alert && !alert_prev) begin
+      rises++;
+      pending_r.push_back(cycle);
+    end
+    alert_prev = alert;
     if (pending_r.size() > 0 && pending_r[0] == cycle) begin
       void'(pending_r.pop_front());
       if (pcfg.prac_en) begin
@@ -460,12 +471,6 @@ module tb_prac;
       if (ref_need[r] > 0 && pwr_m[r] == PWR_SR) fail($sformatf("rank %0d entered self-refresh with an obligation", r));
     end
 
-    // Alert edges of this cycle
-    if (alert && !alert_prev) begin
-      rises++;
-      pending_r.push_back(cycle + 1);
-    end
-    alert_prev = alert;
     if (alert_event) events++;
   endtask
 
@@ -620,6 +625,8 @@ module tb_prac;
       @(negedge clk);
       for (int r = 0; r < MAX_RANKS; r++) pwr[r] = pwr_m[r];
       drive_alert(alerts && i < n);
+      // let the gates follow the new Alert bit
+      #1;
       traffic_on = 1;
       build_issue();
       if (trace_from >= 0 && i >= trace_from && i <= trace_to)
@@ -635,6 +642,8 @@ module tb_prac;
     end
     @(negedge clk);
     issue = '0;
+    // the event of an edge in the last cycle
+    if (alert_event) events++;
     if (!cut_short) begin
       for (int r = 0; r < ranks; r++) begin
         if (ref_need[r] > 0) fail($sformatf("rank %0d still owes %0d RFMab at the end", r, ref_need[r]));
@@ -702,7 +711,9 @@ module tb_prac;
       for (int pass = 0; pass < 4; pass++) begin
         cut_short = 1;
         run($urandom_range(300, 2000), 1, 0, start);
+        // the registered Alert bit is reset with us
         rst_n = 0;
+        alert = 0;
         @(negedge clk);
         @(negedge clk);
         if (req.req.valid || gate != '0 || obligation != 0 || wake != 0 || alert_count != 0 ||
@@ -816,19 +827,20 @@ module tb_prac;
     $finish;
   end
 
-  // Every cadence command must sit at CK 8 * (E + k * period + 2 + j * G + r) with G the slot
-  // length, E the first cycle with ts_en set and j the slot (RFMab 0 to N-1, REFab N).
+  // Every cadence command must be on the pins at CK 8 * (E + k * period + 2 + j * G + r), with
+  // G the slot length, E the first cycle with ts_en set and j the slot (RFMab 0 to N-1, REFab
+  // N). The issue slots seen here reach the pins one cycle later.
   task automatic check_cadence(longint e, int period, int every);
     int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
     int g = int'((tim.t_rfm + 7) / 8);
     maint_rec_t exp[$];
     int k = 1;
     if (g < 3) g = 3;
-    while (e + k * period + 2 < cycle) begin
+    while (e + k * period + 1 < cycle) begin
       for (int j = 0; j <= n; j++) begin
         for (int r = 0; r < ranks; r++) begin
-          if (j < n) exp.push_back('{8 * (e + k * period + 2 + j * g + r), CMD_RFMAB, r});
-          else if (k % every == 0) exp.push_back('{8 * (e + k * period + 2 + j * g + r), CMD_REFAB, r});
+          if (j < n) exp.push_back('{8 * (e + k * period + 1 + j * g + r), CMD_RFMAB, r});
+          else if (k % every == 0) exp.push_back('{8 * (e + k * period + 1 + j * g + r), CMD_REFAB, r});
         end
       end
       k++;

@@ -81,6 +81,9 @@ module tb_refresh;
   tmc_maint_req_t last_maint;
   int          prac_gap;
   int          prac_hold;
+  int          stream_left;
+  int          stream_due;
+  int          n_urgent_over_abo;
   int          pwr_hold         [MAX_RANKS];
   int          wake_wait        [MAX_RANKS];
   bit          issued_prac;
@@ -333,6 +336,28 @@ module tb_refresh;
   // the PRAC request stream: RFMab of the three PRAC classes, and cadence REFab in
   // timing-safe mode, with bounded bursts of Alert obligations
   task automatic drive_prac();
+    // Back-to-back Alerts: every obligation is due for a few cycles, then the rest of its
+    // sequence is presented below urgent refresh, and the next Alert follows at once.
+    if (test == "abo_stream") begin
+      int r;
+      issued_prac = 0;
+      if (stream_left == 0) begin
+        stream_left = urand(100, 1500);
+        stream_due  = urand(2, 12);
+      end
+      stream_left--;
+      if (stream_due > 0) stream_due--;
+      r = urand(0, ranks - 1);
+      prac_req = '0;
+      if (pwr[r] != PWR_AWAKE) return;
+      prac_req.req.valid = 1;
+      prac_req.req.cmd = CMD_RFMAB;
+      prac_req.req.rank = RANK_W'(r);
+      prac_req.req.drain = 1;
+      prac_req.pri = stream_due > 0 ? MPRI_ABO : MPRI_CADENCE;
+      if (maint.valid && maint.cmd == CMD_REFAB && maint.block_act) n_urgent_over_abo++;
+      return;
+    end
     if (issued_prac) begin
       prac_req = '0;
       issued_prac = 0;
@@ -629,6 +654,7 @@ module tb_refresh;
       "sleep": if (n_wake == 0 || n_sr_cycles == 0) fail("no wake request or no self-refresh");
       "ts_mode": if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
       "foreign": if (n_foreign == 0) fail("no REF from another source");
+      "abo_stream": if (n_urgent_over_abo == 0) fail("no urgent REF presented against an Alert sequence");
       "temp", "tick_rate": begin
         if (test == "temp" && temp_period == 0) fail("temperature flag not toggled");
         // one tick per tREFI of counted CK, rank 1 half a tREFI ahead
