@@ -1,11 +1,11 @@
 // Timing-safe cadence: fixed RFMab and REFab slots counted from the cycle the mode is entered
 //
-// Cadence point k is ts_period * k cycles after entry, less the cycle of the PHY interface. From ts_lead cycles before each point
-// every rank is closed to ACT and column commands and gets one PREab. From the point on the
-// sequence runs in slots of G = max(ceil(tRFM / 8), 3) cycles: slot j holds the j-th RFMab of rank r
-// in its cycle r, and on every ts_ref_every-th point slot N holds the REFab of each rank.
-// Because only our own commands reach a rank inside the window, each request lands at phase 0
-// of the cycle it is raised in.
+// Cadence point k is ts_period * k cycles after entry, less one because our commands reach
+// the pins a cycle after they issue. From ts_lead cycles before each point every rank is closed
+// to ACT and column commands and gets one PREab. From the point on the sequence runs in slots
+// of G = max(ceil(tRFM / 8), 3) cycles: slot j holds the j-th RFMab of rank r in its cycle r,
+// and on every ts_ref_every-th point slot N holds the REFab of each rank. Since only our own
+// commands reach a rank inside the window, each request lands at phase 0 of its own cycle.
 module tmc_prac_cadence
   import tmc_pkg::*;
 (
@@ -100,8 +100,6 @@ module tmc_prac_cadence
         lead_r <= 1'b0;
         seq_r  <= 1'b0;
       end else if (!on_r) begin
-        // The first point comes one cycle early because our slots reach the pins a cycle
-        // after they are issued, and the schedule is counted at the pins.
         until_r   <= i_period - 16'd2;
         ref_cnt_r <= '0;
       end else begin
