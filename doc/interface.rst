@@ -284,8 +284,9 @@ Only the all-bank busy times postpone the window. If a rank is inside tRFC of a 
 inside tRFM of an RFMab issued before cycle R, its window starts where that busy time ends
 (``S = T_REF + tRFC`` or ``S = T_RFM + tRFM``, with ``T_REF`` and ``T_RFM`` the CK of that
 command). No command can reach the rank before then. A REFab in cycle R itself would not
-postpone the window, so the controller issues none to an awake rank in that cycle. A rank inside tRFCsb of a same-bank refresh
-is not postponed: its window and ACT count start at ``8R`` like any other rank.
+postpone the window, so the controller issues none to an awake rank in that cycle. A rank
+inside tRFCsb of a same-bank refresh is not postponed: its window and ACT count start at
+``8R`` like any other rank.
 
 For every Alert and every rank that is awake at ``8R``, with ``L`` the programmed ACT limit
 (0 to 3), ``N`` the programmed RFM count (1, 2 or 4) and ``tABO`` the programmed window:
@@ -673,13 +674,13 @@ A tick at ``d = P`` without a REF in the same cycle is lost. The debt stays at `
 device misses that refresh. This cannot happen as long as the urgent REF is issued within one
 tREFI (at the rate of that moment) of the tick that made the rank urgent. An urgent REFab
 yields only to the power sequencer and to Alert obligations while a first RFMab is due (see
-`Maintenance order`_). A first RFMab is due for at most ``tABO`` plus one busy time after
-each Alert, so back-to-back Alerts whose sequences overlap still leave the slot to the urgent
-REFab between the RFMab of a sequence. A tick can be lost only if the environment breaks the
-bound, for example if Alerts keep a first RFMab due for a whole tREFI or a rank in power-down
-is not woken when asked. The testbench reports a lost tick as a
-failure. A REF that would take the debt below ``-U`` (only possible from another unit) is
-carried out but not counted.
+`Maintenance order`_). Unless another Alert arrives meanwhile, a first RFMab is due for at
+most ``tABO`` plus one busy time after an Alert. Back-to-back Alerts raised during RFMab
+sequences therefore still leave the slot to the urgent REFab between two RFMab of a sequence.
+A tick can be lost only if the environment breaks the bound, for example if Alerts keep a
+first RFMab due for a whole tREFI or a rank in power-down is not woken when asked. The
+testbench reports a lost tick as a failure. A REF that would take the debt below ``-U``
+(only possible from another unit) is carried out but not counted.
 
 Same-bank refresh
 ^^^^^^^^^^^^^^^^^
@@ -753,8 +754,8 @@ The Alert obligation is given in `Alert and the ABO window`_. From cycle A + 1 u
 ``N`` RFMab have issued, the obligation of a rank is shown to the power sequencer and a
 maintenance request for RFMab to that rank is presented. The request is in the ABO class
 while any rank still waits for the first RFMab of its window, and in the cadence class once
-every open window has had its first RFMab, because the rest of a sequence has no deadline. While two ranks
-have obligations the request names them in turn, one cycle each. The request drains the rank
+every open window has had its first RFMab, because the rest of a sequence has no deadline.
+While two ranks have obligations the request names them in turn, one cycle each. The request drains the rank
 (so the issue stage sends PREab first while banks are open) once the drain point below has
 passed or the first RFMab has issued. Before that it only issues if every bank of the rank
 is already closed.
