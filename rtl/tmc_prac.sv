@@ -88,7 +88,7 @@ module tmc_prac
   logic           [   RANK_W-1:0]              cad_rank;
   logic           [MAX_RANKS-1:0]              cad_wake;
   logic                                        window_r;
-  logic           [MAX_RANKS-1:0]              raa_need_nxt;
+  logic           [MAX_RANKS-1:0]              raa_need;
   logic           [MAX_RANKS-1:0]              raa_ready;
   logic           [NUM_BANKS-1:0]              raa_block;
   logic           [NUM_PORTS-1:0]              port_block;
@@ -255,7 +255,7 @@ module tmc_prac
     .i_rfm_dec  (i_prac_cfg.raa_rfm_dec),
     .i_ref_dec  (i_prac_cfg.raa_ref_dec),
     .i_issue    (i_issue),
-    .o_need_nxt (raa_need_nxt),
+    .o_need     (raa_need),
     .o_act_block(raa_block),
     .o_rfm_event(o_raa_rfm)
   );
@@ -283,7 +283,8 @@ module tmc_prac
       abo_ready[r] = abo_need_nxt[r] && i_pwr[r] == PWR_AWAKE;
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
-      raa_ready[r] = raa_need_nxt[r] && ranks[r] && i_pwr[r] == PWR_AWAKE;
+      // The need flag is a cycle old, so an RFMab on the slots now has not cleared it yet.
+      raa_ready[r] = raa_need[r] && !rfm[r] && ranks[r] && i_pwr[r] == PWR_AWAKE;
     end
     abo_rank = abo_ready[1] && (turn_r || !abo_ready[0]) ? RANK_W'(1) : RANK_W'(0);
   end

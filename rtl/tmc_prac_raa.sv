@@ -2,7 +2,7 @@
 //
 // Every bank has its own counter, so an ACT, RFMab or REF updates it in place and the threshold
 // flags are registered next-state compares. The per-rank request is the OR of that rank's
-// initial-threshold flags.
+// initial-threshold flags, registered, so the counters stay off the request path.
 module tmc_prac_raa
   import tmc_pkg::*;
 #(
@@ -16,7 +16,7 @@ module tmc_prac_raa
   input  logic       [    RAA_W-1:0] i_rfm_dec,
   input  logic       [    RAA_W-1:0] i_ref_dec,
   input  tmc_issue_t [NUM_SLOTS-1:0] i_issue,
-  output logic       [MAX_RANKS-1:0] o_need_nxt,
+  output logic       [MAX_RANKS-1:0] o_need,
   output logic       [NUM_BANKS-1:0] o_act_block,
   output logic                       o_rfm_event
 );
@@ -104,7 +104,7 @@ module tmc_prac_raa
     end
   end
 
-  assign o_need_nxt  = need_nxt;
+  assign o_need      = need_r;
   assign o_act_block = block_r;
   assign o_rfm_event = rfm_event_r;
 

@@ -482,9 +482,14 @@ module tb_prac;
   int raa_pulses;
   int raa_blocked_cycles;
 
+  bit raa_need_prev[MAX_RANKS];
+  bit raa_rfm_prev[MAX_RANKS];
+
   task automatic raa_step();
     bit need[MAX_RANKS];
-    // gates and request seen in this cycle come from the counts before it
+    bit rfm_now[MAX_RANKS];
+    // Gates seen in this cycle come from the counts before it. The request comes from the
+    // counts a cycle earlier, and is withdrawn in the cycle after an RFMab to its rank.
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit exp_block = pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_mmt);
       if (gate.bank_act_block[b] != exp_block)
@@ -493,7 +498,7 @@ module tb_prac;
       if (pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_imt)) need[b/BANKS_PER_RANK] = 1;
     end
     for (int r = 0; r < ranks; r++) begin
-      if (need[r] && pwr[r] == PWR_AWAKE && !pcfg.ts_en &&
+      if (raa_need_prev[r] && !raa_rfm_prev[r] && pwr[r] == PWR_AWAKE && !pcfg.ts_en &&
           !(req.req.valid && req.pri inside {MPRI_ABO, MPRI_CADENCE})) begin
         raa_requests++;
         if (!(req.req.valid && req.pri == MPRI_RAA && req.req.cmd == CMD_RFMAB))
@@ -505,6 +510,7 @@ module tb_prac;
       tmc_phy_cmd_t c = issue[s].cmd;
       if (!c.valid) continue;
       if (c.cmd == CMD_RFMAB && need[c.rank]) raa_pulses_exp++;
+      if (c.cmd == CMD_RFMAB) rfm_now[c.rank] = 1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bit same_rank = b / BANKS_PER_RANK == int'(c.rank);
         int bb = b % BANKS_PER_RANK;
@@ -515,6 +521,8 @@ module tb_prac;
           raa_cnt[b] = raa_cnt[b] > int'(pcfg.raa_ref_dec) ? raa_cnt[b] - int'(pcfg.raa_ref_dec) : 0;
       end
     end
+    raa_need_prev = need;
+    raa_rfm_prev  = rfm_now;
   endtask
 
   longint thr_start;
@@ -594,6 +602,8 @@ module tb_prac;
       wake_delay[r] = 0;
     end
     raa_cnt = '{default: 0};
+    raa_need_prev = '{default: 0};
+    raa_rfm_prev = '{default: 0};
     pending_r.delete();
     maint_log.delete();
     alert_prev = 0;
