@@ -69,7 +69,7 @@ test or run that covers it.
        cycle. The registered Alert goes to the ACT gate with no filter, so the count is exact.
        The window belongs to the shadowed timing set.
      - Top-level prac_random_7600_l0 to _l3 and prac_random_3200_l0 to _l3, alert_sleep
-       (speed-bin change with Alerts). SymbiYosys ABO proof (planned)
+       (speed-bin change with Alerts). SymbiYosys ABO proof (dv/formal/prac_abo.sby)
    * - 8
      - A scrub read finds a correctable error and checks the queue. In the same cycle port 2
        inserts a full write to the line and gets B. The scrub write-back then merges over it
@@ -78,7 +78,8 @@ test or run that covers it.
      - The scrub write-back is a conditional insert that never merges. The insert-time match
        decides it, and it is dropped if any write to the line was inserted or issued since
        the scrub read.
-     - Scrub write-back racing a host write (planned, scrubber not built). Murphi ordering model
+     - Top-level scrub_race, RAS unit tests race_insert_issue and race_sched_drop, scheduler
+       unit test scrub. Murphi ordering model
    * - 9
      - During a speed-bin change rank 0 enters self-refresh, then an Alert is sampled. An
        RFMab to rank 0 is illegal and nothing wakes it, so the subchannel hangs. Power-down
@@ -114,16 +115,19 @@ test or run that covers it.
      - Timers are cycle counts with registered 8-bit phase masks and per-phase reload values.
        Stage 2 preselects the candidates' masks with a same-cycle bypass. The row-hit
        broadcast is registered.
-     - make synth of tmc_sched and tmc_timing at 480 MHz
+     - make synth of tmc_sched and tmc_timing at 480 MHz. tmc_timing meets the clock
+       (+294 ps). tmc_sched misses it by 1,008 ps, mostly in the write-insert handshake and
+       the stage-3 phase select (README, Known issues)
    * - 13
      - The idle page-hit budget of 4 plus 5 cycles had no slack, and the insert stage as
        implied (4-way arbitration, 32-entry compare, entry write) takes about 2.4 ns.
      - High
      - The write-queue and row-hit lookups move into each port's map stage, and insert
        compares only with same-cycle events. The reorder-buffer bypass is decided one cycle
-       early. The return side is then 4 cycles and the request side 5.
+       early. The return side is then 4 cycles and the request side 5. The host arbiter later
+       took a cycle of its own to meet the clock, so the request side is 6.
      - Top-level latency_7600 and latency_3200. Scheduler and reorder-buffer unit latency. make
-       synth of tmc_axi_port and tmc_sched
+       synth of tmc_axi_port (+276 ps) and tmc_host_arb (+177 ps); tmc_sched misses
    * - 14
      - The write buffer (32 lines of 576 bits in flops with byte enables) is about 55,000
        cells and with the scheduler about 90,000 in one layout target. As a plain array it
@@ -131,7 +135,8 @@ test or run that covers it.
      - High
      - tmc_wbuf is a layout target of its own, built as per-entry registers in four
        byte-lane slices.
-     - make pnr of tmc_wbuf and tmc_sched
+     - make pnr of tmc_wbuf and tmc_sched (not run). make synth gives tmc_wbuf 128,783 cells,
+       over the 60,000-cell target
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight
 fakeregfile_128x64 macros, the RS(10,8) locate and correct fits in one stage, and the host side
@@ -174,18 +179,17 @@ architecture, so they were reviewed the same way.
      - High
      - Only the all-bank busy times tRFC and tRFM postpone the window. During tRFCsb the time
        and the ACT count start at the Alert, in the design, the device model and the checker.
-     - Fixed in the specification (Interface, Alert and the ABO window). PRAC manager not
-       built
+     - Fixed in the specification (Interface, Alert and the ABO window) and in the PRAC
+       manager, whose window is postponed only by REFab and RFMab
      - Top-level alert_refresh_sb. Checker self-test case for tRFCsb. SymbiYosys ABO proof
-       (planned)
    * - 3
      - The alert quiet time ignored auto-precharge. After an RDA or WRA a rank could start a
        refresh or go to sleep before the Alert caused by its internal precharge arrived.
      - High
      - The quiet timer is also loaded at the internal precharge start of every RDA and WRA.
        REF, SRE, PDE and the clock-change request wait for it.
-     - Fixed in the specification (Interface, Alert quiet time). Refresh engine and power
-       sequencer not built
+     - Fixed in the specification (Interface, Alert quiet time), the timing engine's REF,
+       SRE and PDE masks and the refresh engine
      - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level quiet_ref, and the device
        model's quiet-time check on every REF, PDE and SRE
    * - 4
@@ -194,8 +198,8 @@ architecture, so they were reviewed the same way.
      - Medium
      - In timing-safe mode refresh is issued at fixed points of the same schedule, with no
        postponement or pull-in, placed so that tRFC always ends before the next RFM drain.
-     - Fixed in the specification (Interface, Timing-safe mode). Refresh engine and PRAC
-       manager not built
+     - Fixed in the specification (Interface, Timing-safe mode) and in the PRAC manager's
+       cadence, which issues the REFab of each refresh point itself
      - Top-level timing_safe
    * - 5
      - A continuous stream of hits to row A keeps an age-capped miss to row B of the same bank

@@ -645,6 +645,9 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 Maintenance
 -----------
 
+Each subchannel has a refresh engine and a PRAC manager, and the init and power sequencer is
+shared by both. Their commands use the second command slot, one maintenance request per
+subchannel and cycle, in the order given under Refresh.
 
 Refresh
 ~~~~~~~
