@@ -1,5 +1,8 @@
 // Top-level tests of the PRAC manager and the refresh engine
 class tmc_tb_maint_test extends tmc_tb_test;
+  bit     forcing;
+  longint alert_edges[$];
+
   function new(tmc_tb_env env);
     super.new(env);
   endfunction
@@ -7,17 +10,17 @@ class tmc_tb_maint_test extends tmc_tb_test;
   virtual task dispatch(string test, output bit known);
     known = 1;
     case (test)
-      "prac_random":       test_prac_random();
-      "alert_postponed":   test_alert_postponed();
-      "second_alert":      test_second_alert();
-      "alert_refresh":     test_alert_refresh();
-      "quiet_ref":         test_quiet_ref();
-      "timing_safe":       test_timing_safe();
-      "throttle":          test_throttle();
-      "raa_mode":          test_raa_mode();
-      "temp_double":       test_temp_double();
-      "pullin_idle":       test_pullin_idle();
-      default:             super.dispatch(test, known);
+      "prac_random":     test_prac_random();
+      "alert_postponed": test_alert_postponed();
+      "second_alert":    test_second_alert();
+      "alert_refresh":   test_alert_refresh();
+      "quiet_ref":       test_quiet_ref();
+      "timing_safe":     test_timing_safe();
+      "throttle":        test_throttle();
+      "raa_mode":        test_raa_mode();
+      "temp_double":     test_temp_double();
+      "pullin_idle":     test_pullin_idle();
+      default:           super.dispatch(test, known);
     endcase
   endtask
 
@@ -34,11 +37,86 @@ class tmc_tb_maint_test extends tmc_tb_test;
     if (!$test$plusargs("alert_threshold")) cfg.alert_threshold = 24;
   endfunction
 
+  // A forced Alert shows on the pin two cycles after it is set and opens its window two
+  // cycles later, so the obligations are awaited only after that.
   task full_traffic(int bursts);
     backpressure(100, 100);
     random_traffic(bursts, 66, 0, 1);
     wait_idle();
+    forcing = 0;
+    wait_cycles(8);
     wait_obligations();
+  endtask
+
+  // Raise a PHY Alert pulse of two cycles on the subchannel, starting two cycles from now.
+  // Returns 0 while a pulse is on the pin or has just ended, because it would not be a new edge.
+  function bit force_alert(int sc);
+    tmc_tb_phy_model phy = env.phys[sc];
+    longint          now = env.cycle;
+    if (now < phy.random_alert_until + 4) return 0;
+    if (phy.alert_driven.exists(now) && phy.alert_driven[now]) return 0;
+    if (phy.alert_driven.exists(now + 1) && phy.alert_driven[now+1]) return 0;
+    phy.random_alert_until = now + 4;
+    return 1;
+  endfunction
+
+  // One Alert on every subchannel soon after the ports are enabled, and another whenever a
+  // subchannel has gone 3000 cycles without one. We keep it that sparse because every Alert
+  // reloads the window, and at DDR5-7600 four RFMab take about 560 cycles, so Alerts every few
+  // hundred cycles would leave the ranks doing nothing but RFMab.
+  task pace_alerts();
+    longint next      [NUM_SC];
+    longint seen      [NUM_SC];
+    bit     first_done[NUM_SC];
+    foreach (next[sc]) begin
+      next[sc]       = env.cycle + $urandom_range(100, 400);
+      seen[sc]       = env.phys[sc].alerts_seen;
+      first_done[sc] = 0;
+    end
+    while (forcing) begin
+      @(env.tick);
+      foreach (next[sc]) begin
+        if (first_done[sc] && env.phys[sc].alerts_seen != seen[sc]) next[sc] = env.cycle + 3000;
+        seen[sc] = env.phys[sc].alerts_seen;
+        if (env.cycle >= next[sc] && force_alert(sc)) begin
+          first_done[sc] = 1;
+          next[sc]       = env.cycle + 3000;
+        end
+      end
+    end
+  endtask
+
+  // Alerts timed to open their window while a rank's refresh debt, as the device model counts
+  // it, is at the postponement limit. At most three per tick and rank, 30 cycles apart, so a
+  // design that sits at the limit is not flooded.
+  task alerts_at_limit();
+    longint seen_ticks[int];
+    int     tries     [int];
+    longint last      [NUM_SC];
+    foreach (last[sc]) last[sc] = 0;
+    while (forcing) begin
+      @(env.tick);
+      foreach (env.phys[sc])
+      for (int r = 0; r < env.cfg.ranks; r++) begin
+        tmc_tb_ddr5_device device = env.phys[sc].devices[r];
+        int                key = sc * 4 + r;
+        longint            ahead = 8 * (env.cycle + 3);
+        longint            total = device.ticks_late;
+        foreach (device.tick_queue[i]) if (device.tick_queue[i] <= ahead) total++;
+        if (device.next_tick <= ahead) total++;
+        if (!seen_ticks.exists(key) || seen_ticks[key] != total) begin
+          seen_ticks[key] = total;
+          tries[key]      = 0;
+        end
+        if (device.refresh_on && total - device.refreshed >= device.postpone_limit() &&
+            tries[key] < 3 && env.cycle >= last[sc] + 30 && force_alert(
+            sc
+          )) begin
+          last[sc] = env.cycle;
+          tries[key]++;
+        end
+      end
+    end
   endtask
 
   // worst figures over both subchannels
@@ -61,8 +139,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
     $display("METRIC abo_first_rfm_ck_%s %0d bound %0d from_reference %0d", tag, first_rfm,
              env.cfg.tim.t_abo, from_reference);
     if (alerts == 0 || met == 0)
-      tmc_tb_log::fail($sformatf("%s: %0d Alerts and %0d obligations met, nothing was checked",
-                                 tag, alerts, met));
+      tmc_tb_log::fail(
+        $sformatf("%s: %0d Alerts and %0d obligations met, nothing was checked", tag, alerts, met));
   endfunction
 
   function void report_refresh(string tag);
@@ -73,8 +151,9 @@ class tmc_tb_maint_test extends tmc_tb_test;
       tmc_tb_ddr5_device device = env.phys[sc].devices[r];
       if (device.worst_debt > worst) worst = device.worst_debt;
       if (device.lowest_debt < lowest) lowest = device.lowest_debt;
-      if (device.refreshes == 0) tmc_tb_log::fail($sformatf(
-            "%s: rank %0d of subchannel %0d was never refreshed", tag, r, sc));
+      if (device.refreshes == 0)
+        tmc_tb_log::fail($sformatf("%s: rank %0d of subchannel %0d was never refreshed", tag, r, sc
+                         ));
     end
     $display("METRIC refresh_debt_%s %0d bound %0d lowest %0d pullin %0d", tag, worst,
              env.cfg.ref_cfg.postpone_max, lowest, env.cfg.ref_cfg.pullin_max);
@@ -109,12 +188,17 @@ class tmc_tb_maint_test extends tmc_tb_test;
     prac_on(4);
     wait_reset_release();
     program_registers();
+    forcing = 1;
+    fork
+      pace_alerts();
+    join_none
     full_traffic(bursts);
     report_abo(tag);
     report_refresh(tag);
   endtask
 
-  // Postponement limit 1, so every tick leaves the rank urgent, with frequent Alerts
+  // Postponement limit 1, so every tick leaves the rank urgent, with frequent Alerts and one
+  // forced at each tick
   task test_alert_postponed();
     prac_on(2);
     env.cfg.ref_cfg.postpone_max = 1;
@@ -122,6 +206,10 @@ class tmc_tb_maint_test extends tmc_tb_test;
     if (!$test$plusargs("random_alert")) env.cfg.random_alert = 3000;
     wait_reset_release();
     program_registers();
+    forcing = 1;
+    fork
+      alerts_at_limit();
+    join_none
     full_traffic(300);
     report_abo({"postponed_", speed()});
     report_refresh({"postponed_", speed()});
@@ -159,7 +247,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
     program_registers();
     full_traffic(300);
     foreach (env.phys[sc])
-    foreach (env.phys[sc].devices[r]) count += env.phys[sc].devices[r].refreshes_after_auto;
+      foreach (env.phys[sc].devices[r]) count += env.phys[sc].devices[r].refreshes_after_auto;
     report_refresh({"quiet_", speed()});
     require_case("REF right behind an auto-precharge quiet time", count);
   endtask
@@ -167,9 +255,9 @@ class tmc_tb_maint_test extends tmc_tb_test;
   // Cadence RFMab and REF times from the cycle the mode was entered, under heavy traffic and
   // then, after a reset, under a light trickle. Both lists must match exactly.
   task test_timing_safe();
-    longint heavy[$];
-    longint light[$];
-    longint expected[$];
+    longint heavy       [$];
+    longint light       [$];
+    longint expected    [$];
     int     points = 10;
     env.cfg.prac_cfg.prac_en      = 1;
     env.cfg.prac_cfg.ts_en        = 1;
@@ -185,25 +273,35 @@ class tmc_tb_maint_test extends tmc_tb_test;
     wait_reset_release();
     foreach (env.phys[sc]) env.phys[sc].clear_figures();
     timing_safe_run(0, points, light);
-    tmc_tb_log::info($sformatf("timing-safe: %0d RFMab and REF under heavy traffic, %0d under light",
-                               heavy.size(), light.size()));
+    tmc_tb_log::info($sformatf(
+                     "timing-safe: %0d RFMab and REF under heavy traffic, %0d under light",
+                     heavy.size(),
+                     light.size()
+                     ));
     if (heavy.size() < points)
       tmc_tb_log::fail($sformatf("only %0d cadence commands in %0d points", heavy.size(), points));
     if (heavy.size() != light.size())
-      tmc_tb_log::fail($sformatf("%0d cadence commands under heavy traffic, %0d under light",
-                                 heavy.size(), light.size()));
+      tmc_tb_log::fail(
+        $sformatf(
+        "%0d cadence commands under heavy traffic, %0d under light", heavy.size(), light.size()));
     foreach (heavy[i])
-    if (heavy[i] != light[i])
-      tmc_tb_log::fail($sformatf("cadence command %0d at CK %0d under heavy traffic, %0d under light",
-                                 i, heavy[i], light[i]));
+      if (heavy[i] != light[i])
+        tmc_tb_log::fail($sformatf(
+                         "cadence command %0d at CK %0d under heavy traffic, %0d under light",
+                         i,
+                         heavy[i],
+                         light[i]
+                         ));
     cadence_expected(points, expected);
     if (expected.size() != heavy.size())
-      tmc_tb_log::fail($sformatf("%0d cadence commands, the specification gives %0d", heavy.size(),
-                                 expected.size()));
+      tmc_tb_log::fail(
+        $sformatf("%0d cadence commands, the specification gives %0d", heavy.size(), expected.size()
+        ));
     foreach (expected[i])
-    if (expected[i] != heavy[i])
-      tmc_tb_log::fail($sformatf("cadence command %0d at %0h, the specification gives %0h", i,
-                                 heavy[i], expected[i]));
+      if (expected[i] != heavy[i])
+        tmc_tb_log::fail(
+          $sformatf(
+          "cadence command %0d at %0h, the specification gives %0h", i, heavy[i], expected[i]));
     $display("METRIC timing_safe_commands_%s %0d mismatches 0", speed(), heavy.size());
   endtask
 
@@ -220,13 +318,13 @@ class tmc_tb_maint_test extends tmc_tb_test;
     for (int k = 1; k <= points; k++) begin
       longint point = 1 + longint'(k) * prac.ts_period + 2;
       for (int sc = 0; sc < NUM_SC; sc++)
-        for (int r = 0; r < env.cfg.ranks; r++) begin
-          for (int j = 0; j < count; j++)
-            if (8 * (point + j * gap + r) < window)
-              times.push_back(longint'(sc) << 40 | 8 * (point + j * gap + r));
-          if (k % every == 0 && 8 * (point + count * gap + r) < window)
-            times.push_back(longint'(sc) << 40 | longint'(1) << 39 | 8 * (point + count * gap + r));
-        end
+      for (int r = 0; r < env.cfg.ranks; r++) begin
+        for (int j = 0; j < count; j++)
+        if (8 * (point + j * gap + r) < window)
+          times.push_back(longint'(sc) << 40 | 8 * (point + j * gap + r));
+        if (k % every == 0 && 8 * (point + count * gap + r) < window)
+          times.push_back(longint'(sc) << 40 | longint'(1) << 39 | 8 * (point + count * gap + r));
+      end
     end
     times.sort();
   endfunction
@@ -258,7 +356,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
         times.push_back(longint'(sc) << 40 | (env.phys[sc].rfm_times[i] - origin));
       foreach (env.phys[sc].ref_times[i])
       if (env.phys[sc].ref_times[i] >= origin && env.phys[sc].ref_times[i] < origin + window)
-        times.push_back(longint'(sc) << 40 | longint'(1) << 39 | (env.phys[sc].ref_times[i] - origin));
+        times.push_back(
+          longint'(sc) << 40 | longint'(1) << 39 | (env.phys[sc].ref_times[i] - origin));
     end
     times.sort();
     wait_idle();
@@ -266,14 +365,17 @@ class tmc_tb_maint_test extends tmc_tb_test;
 
   // Port 0 alternates two rows of one bank so that every read is an ACT and the device
   // alerts often. The other ports' throughput is measured with throttling off and then on.
+  // With throttling on, the port's ACTs are counted in every interval that is throttled.
   task test_throttle();
-    longint  hammer[2];
-    longint  phase = 30000;
-    longint  others[2];
-    longint  alerts[2];
-    longint  worst_window = 0;
-    bit      engaged = 0;
-    bit [31:0] status;
+    longint           hammer        [2];
+    longint           phase = 30000;
+    longint           others        [2];
+    longint           alerts        [2];
+    longint           status_at     [$];
+    bit               status_on     [$];
+    longint           stop;
+    bit        [31:0] status;
+    dram_loc_t        target;
     prac_on(1);
     env.cfg.random_alert          = 0;
     env.cfg.alert_threshold       = 8;
@@ -281,12 +383,13 @@ class tmc_tb_maint_test extends tmc_tb_test;
     env.cfg.prac_cfg.thr_alerts   = 8'd1;
     env.cfg.prac_cfg.thr_budget   = 12'd8;
     hammer_pair(hammer);
+    target = env.cfg.decode(hammer[0]);
     wait_reset_release();
     program_registers();
     backpressure(100, 100);
     env.masters[0].max_reads = 1;
     for (int i = 0; i < 4000; i++)
-      send(0, make(0, 0, hammer[i % 2] << 6, 1, 5, AXI_BURST_INCR, 0, 0));
+      send(0, make(0, 0, hammer[i%2] << 6, 1, 5, AXI_BURST_INCR, 0, 0));
     for (int n = 0; n < 2; n++) begin
       longint start_lines = 0;
       longint start_alerts = env.phys[0].alerts_seen + env.phys[1].alerts_seen;
@@ -294,17 +397,27 @@ class tmc_tb_maint_test extends tmc_tb_test;
         env.cfg.prac_cfg.thr_en = 1;
         write_prac_ctrl();
         foreach (env.phys[sc]) env.phys[sc].act_log_on = 1;
+        alert_edges.delete();
+        forcing = 1;
+        fork
+          watch_alerts(target.sc);
+        join_none
       end
       for (int p = 1; p < NUM_PORTS; p++) start_lines += env.scoreboard.lines_by_port[p];
       for (int p = 1; p < NUM_PORTS; p++)
-        for (int i = 0; i < 900; i++)
-          send(p, make(0, p, random_line() << 6, 1, 5, AXI_BURST_INCR));
+      for (int i = 0; i < 900; i++) send(p, make(0, p, random_line() << 6, 1, 5, AXI_BURST_INCR));
       for (longint c = 0; c < phase; c += 500) begin
         wait_cycles(500);
         if (n == 1) begin
           apb_read(PRAC_STATUS_OFFSET, status);
-          if (status[PRAC_STATUS_THROTTLED_LSB+:PRAC_STATUS_THROTTLED_W] != 0) engaged = 1;
+          status_at.push_back(env.cycle);
+          status_on.push_back(status[PRAC_STATUS_THROTTLED_LSB+target.sc]);
         end
+      end
+      if (n == 1) begin
+        stop    = env.cycle;
+        forcing = 0;
+        foreach (env.phys[sc]) env.phys[sc].act_log_on = 0;
       end
       others[n] = -start_lines;
       for (int p = 1; p < NUM_PORTS; p++) others[n] += env.scoreboard.lines_by_port[p];
@@ -312,29 +425,118 @@ class tmc_tb_maint_test extends tmc_tb_test;
       for (int p = 1; p < NUM_PORTS; p++) env.masters[p].read_queue.delete();
       wait_idle_ports(1);
     end
-    begin
-      dram_loc_t target = env.cfg.decode(hammer[0]);
-      longint    times[$];
-      int        first = 0;
-      foreach (env.phys[target.sc].act_log[i])
-      if (is_hammer_row(env.phys[target.sc].act_log_row[i], hammer))
-        times.push_back(env.phys[target.sc].act_log[i]);
-      foreach (times[i]) begin
-        while (times[i] - times[first] >= 8 * longint'(env.cfg.prac_cfg.thr_interval)) first++;
-        if (i - first + 1 > worst_window) worst_window = i - first + 1;
-      end
-    end
     foreach (env.masters[p]) env.masters[p].read_queue.delete();
-    $display("METRIC throttle_others_off %0.3f lines_per_cycle alerts %0d", real'(others[0]) / phase,
-             alerts[0]);
-    $display("METRIC throttle_others_on %0.3f lines_per_cycle alerts %0d hammer_acts_per_interval %0d budget %0d",
-             real'(others[1]) / phase, alerts[1], worst_window, env.cfg.prac_cfg.thr_budget);
-    if (!engaged) tmc_tb_log::fail("throttling never engaged");
+    $display("METRIC throttle_others_off %0.3f lines_per_cycle alerts %0d",
+             real'(others[0]) / phase, alerts[0]);
+    $display("METRIC throttle_others_on %0.3f lines_per_cycle alerts %0d",
+             real'(others[1]) / phase, alerts[1]);
     if (alerts[0] == 0) tmc_tb_log::fail("the hammering port raised no Alert");
-    if (worst_window > 2 * env.cfg.prac_cfg.thr_budget)
-      tmc_tb_log::fail($sformatf("hammering port made %0d ACTs in one interval, budget %0d",
-                                 worst_window, env.cfg.prac_cfg.thr_budget));
+    check_budget(target.sc, hammer, stop, status_at, status_on);
   endtask
+
+  // Alert edges on the pin of one subchannel, by the cycle they are driven in
+  task watch_alerts(int sc);
+    longint seen = env.phys[sc].alerts_seen;
+    while (forcing) begin
+      @(env.tick);
+      if (env.phys[sc].alerts_seen != seen) alert_edges.push_back(env.cycle + 1);
+      seen = env.phys[sc].alerts_seen;
+    end
+  endtask
+
+  // Intervals start in the cycle after the first cycle in which PRAC_CTRL holds thr_en, and
+  // interval k is throttled when interval k - 1 had more than THR_ALERTS Alerts. An Alert
+  // within two cycles of a boundary leaves the next interval open to either reading, and then
+  // the PRAC_STATUS reads of that interval decide. Every other status read, taken clear of the
+  // boundaries, must agree with the Alert count. The port may make exactly THR_BUDGET ACTs in
+  // a throttled interval.
+  function void check_budget(int sc, longint hammer[2], longint stop, longint status_at[$],
+                             bit status_on[$]);
+    int     alerts_in                                          [];
+    bit     near_start                                         [];
+    bit     near_end                                           [];
+    int     acts                                               [];
+    longint first_act                                          [];
+    longint last_act                                           [];
+    bit     read_on                                            [];
+    bit     read_off                                           [];
+    longint origin = prac_written + 2;
+    longint interval = longint'(env.cfg.prac_cfg.thr_interval);
+    int     count = int'((stop - origin) / interval);
+    int     throttled = 0;
+    int     worst = 0;
+    alerts_in  = new[count];
+    near_start = new[count];
+    near_end   = new[count];
+    acts       = new[count];
+    first_act  = new[count];
+    last_act   = new[count];
+    read_on    = new[count];
+    read_off   = new[count];
+
+    // Alerts and ACTs per interval
+    foreach (alert_edges[i]) begin
+      longint offset = alert_edges[i] - origin;
+      int     k = int'(offset / interval);
+      if (offset < 0 || k >= count) continue;
+      alerts_in[k]++;
+      if (offset % interval < 2) near_start[k] = 1;
+      if (offset % interval >= interval - 2) near_end[k] = 1;
+    end
+    foreach (env.phys[sc].act_log[i]) begin
+      longint offset = env.phys[sc].act_log[i] / 8 - origin;
+      int     k = int'(offset / interval);
+      if (offset < 0 || k >= count || !is_hammer_row(env.phys[sc].act_log_row[i], hammer)) continue;
+      if (acts[k] == 0) first_act[k] = offset % interval;
+      last_act[k] = offset % interval;
+      acts[k]++;
+    end
+
+    // status reads, sampled one cycle before they complete
+    foreach (status_at[i]) begin
+      longint offset = status_at[i] - 1 - origin;
+      int     k = int'(offset / interval);
+      if (offset < 0 || k >= count || offset % interval < 8 || offset % interval >= interval - 8)
+        continue;
+      if (status_on[i]) read_on[k] = 1;
+      else read_off[k] = 1;
+    end
+
+    for (int k = 0; k < count; k++) begin
+      bit expected = k > 0 && alerts_in[k-1] > int'(env.cfg.prac_cfg.thr_alerts);
+      bit unsure = k > 0 && (near_start[k-1] || near_end[k-1] || near_start[k] ||
+                             (k > 1 && near_end[k-2]));
+      bit on = unsure ? read_on[k] : expected;
+      tmc_tb_log::info($sformatf(
+                       "interval %0d: %0d Alerts, %0d ACTs of the port from cycle %0d to %0d, throttled %0d%s",
+                       k,
+                       alerts_in[k],
+                       acts[k],
+                       first_act[k],
+                       last_act[k],
+                       on,
+                       unsure ? " as PRAC_STATUS reads" : ""
+                       ));
+      if (!unsure && (expected ? read_off[k] : read_on[k]))
+        tmc_tb_log::fail(
+          $sformatf(
+          "PRAC_STATUS reads throttled %0d in interval %0d, expected %0d", !expected, k, expected));
+      if (!on) continue;
+      throttled++;
+      if (acts[k] > worst) worst = acts[k];
+      if (acts[k] > int'(env.cfg.prac_cfg.thr_budget))
+        tmc_tb_log::fail($sformatf(
+                         "hammering port made %0d ACTs in throttled interval %0d, budget %0d",
+                         acts[k],
+                         k,
+                         env.cfg.prac_cfg.thr_budget
+                         ));
+    end
+    $display(
+      "METRIC throttle_hammer_acts_per_interval %0d budget %0d throttled_intervals %0d of %0d",
+      worst, env.cfg.prac_cfg.thr_budget, throttled, count);
+    if (throttled == 0) tmc_tb_log::fail("throttling never engaged");
+  endfunction
 
   // two lines in different rows of one bank
   function void hammer_pair(ref longint lines[2]);
@@ -366,10 +568,10 @@ class tmc_tb_maint_test extends tmc_tb_test;
   task wait_idle_ports(int first);
     longint start = env.cycle;
     for (int p = first; p < NUM_PORTS; p++)
-    while (env.masters[p].pending() > 0) begin
-      @(env.tick);
-      if (env.cycle - start > 200000) tmc_tb_log::fail("ports did not drain");
-    end
+      while (env.masters[p].pending() > 0) begin
+        @(env.tick);
+        if (env.cycle - start > 200000) tmc_tb_log::fail("ports did not drain");
+      end
   endtask
 
   // RAA mode with PRAC off on a small hot set: RFMab from the rolling counts and no bank
@@ -389,14 +591,14 @@ class tmc_tb_maint_test extends tmc_tb_test;
     backpressure(100, 100);
     for (int n = 0; n < 300; n++)
       for (int p = 0; p < NUM_PORTS; p++)
-        send(p, make($urandom_range(0, 2) == 0, p, pool[$urandom_range(0, 7)] << 6, 1, 5,
-                     AXI_BURST_INCR));
+        send(p, make(
+             $urandom_range(0, 2) == 0, p, pool[$urandom_range(0, 7)] << 6, 1, 5, AXI_BURST_INCR));
     wait_idle();
     foreach (env.phys[sc])
-    foreach (env.phys[sc].devices[r]) begin
-      rfms += env.phys[sc].devices[r].rfms;
-      if (env.phys[sc].devices[r].raa_worst > worst) worst = env.phys[sc].devices[r].raa_worst;
-    end
+      foreach (env.phys[sc].devices[r]) begin
+        rfms += env.phys[sc].devices[r].rfms;
+        if (env.phys[sc].devices[r].raa_worst > worst) worst = env.phys[sc].devices[r].raa_worst;
+      end
     $display("METRIC raa_worst_count_%s %0d bound %0d rfm %0d", speed(), worst,
              env.cfg.prac_cfg.raa_mmt, rfms);
     require_case("RFMab from the rolling counts", rfms);
@@ -404,7 +606,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
 
   // REF count over equal windows with the temperature flag low and then high
   task test_temp_double();
-    longint refs[2];
+    longint refs                                           [2];
     longint window = 16 * longint'(env.cfg.tim.t_refi) / 8;
     env.cfg.ref_cfg.pullin_max = 0;
     wait_reset_release();
@@ -417,8 +619,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
       for (longint c = 0; c < window; c += 100) begin
         wait_cycles(100);
         if (c % 400 == 0)
-          send(int'(c / 100) % NUM_PORTS,
-               make(1, int'(c / 100) % NUM_PORTS, random_line() << 6, 1, 5, AXI_BURST_INCR));
+          send(int'(c / 100) % NUM_PORTS, make(
+               1, int'(c / 100) % NUM_PORTS, random_line() << 6, 1, 5, AXI_BURST_INCR));
       end
       refs[n] = -earlier;
       foreach (env.phys[sc]) refs[n] += env.phys[sc].ref_times.size();
@@ -428,7 +630,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
              real'(refs[1]) / (refs[0] > 0 ? refs[0] : 1), refs[0], refs[1]);
     if (refs[1] - 2 * refs[0] > 2 * (env.cfg.ref_cfg.postpone_max + 2) ||
         2 * refs[0] - refs[1] > 2 * (env.cfg.ref_cfg.postpone_max + 2))
-      tmc_tb_log::fail($sformatf("%0d REF with the flag low and %0d with it high", refs[0], refs[1]));
+      tmc_tb_log::fail($sformatf("%0d REF with the flag low and %0d with it high", refs[0], refs[1]
+                       ));
     report_refresh({"temp_", speed()});
   endtask
 
@@ -439,11 +642,15 @@ class tmc_tb_maint_test extends tmc_tb_test;
     program_registers();
     wait_cycles(3 * int'(env.cfg.tim.t_refi / 8));
     foreach (env.phys[sc])
-    for (int r = 0; r < env.cfg.ranks; r++)
-    if (env.phys[sc].devices[r].lowest_debt > -int'(env.cfg.ref_cfg.pullin_max))
-      tmc_tb_log::fail($sformatf("rank %0d of subchannel %0d pulled in only to %0d, limit %0d", r,
-                                 sc, env.phys[sc].devices[r].lowest_debt,
-                                 env.cfg.ref_cfg.pullin_max));
+      for (int r = 0; r < env.cfg.ranks; r++)
+        if (env.phys[sc].devices[r].lowest_debt > -int'(env.cfg.ref_cfg.pullin_max))
+          tmc_tb_log::fail($sformatf(
+                           "rank %0d of subchannel %0d pulled in only to %0d, limit %0d",
+                           r,
+                           sc,
+                           env.phys[sc].devices[r].lowest_debt,
+                           env.cfg.ref_cfg.pullin_max
+                           ));
     report_refresh({"pullin_", speed()});
     send(0, make(1, 0, 64, 1, 5, AXI_BURST_INCR));
     wait_idle();
