@@ -270,21 +270,30 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     foreach (lines[i]) damage(lines[i], uncorrectable, i);
   endtask
 
-  task damage(longint line, bit uncorrectable, int seed);
+  // A line that still holds an earlier error on another device cannot take a correctable one,
+  // so after a bounded number of patterns the damage is given up where may_skip allows it.
+  task damage(longint line, bit uncorrectable, int seed, bit may_skip = 0);
     dram_loc_t      loc = env.cfg.decode(line);
     dram_key_t      key = tmc_tb_config::key_of(loc.addr);
     longint         start = env.cycle;
     burst_t         error;
     line_data_t     decoded;
     tb_ecc_result_e result;
+    int             tries;
     while (!env.phys[loc.sc].holds(key)) begin
       @(env.tick);
       if (env.cycle - start > 50000) tmc_tb_log::fail($sformatf("line %0h never written", line));
     end
+    tries = 0;
     do begin
       if (uncorrectable) error = env.ecc.double_error(env.cfg.dev_x8);
-      else error = env.ecc.device_error(env.cfg.dev_x8, seed % (env.cfg.dev_x8 ? 5 : 10), seed);
+      else error = env.ecc.device_error(env.cfg.dev_x8, seed % (env.cfg.dev_x8 ? 5 : 10), seed + tries);
       result = env.ecc.decode(env.phys[loc.sc].stored(key) ^ error, env.cfg.dev_x8, decoded);
+      tries++;
+      if (tries == 256) begin
+        if (may_skip) return;
+        tmc_tb_log::fail($sformatf("no error pattern with the wanted result for line %0h", line));
+      end
     end while (uncorrectable ? result != ECC_RESULT_UNCORRECTABLE : result != ECC_RESULT_CORRECTED);
     env.phys[loc.sc].inject(key, error);
     if (uncorrectable) begin
@@ -368,7 +377,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
   task damage_later(longint line, int seed);
     dram_loc_t loc = env.cfg.decode(line);
     if (seed % 4 == 0 && env.phys[loc.sc].holds(tmc_tb_config::key_of(loc.addr)))
-      damage(line, 0, seed);
+      damage(line, 0, seed, 1);
   endtask
 
   // CE and UE counts, first and last records and interrupts, x4 or x8 after the timing file

@@ -2,18 +2,21 @@
 
 Thielsen-DMC is a DDR5 memory controller for one server channel. It drives two independent
 40-bit subchannels (32 data and 8 check bits each) with one or two ranks of x4 or x8 devices,
-from DDR5-3200 to DDR5-7600, and serves four 256-bit AXI4 ports. Speed, geometry, address map
-and every timing are set at run time through APB4 registers, so one netlist serves every
-DIMM. The controller ends at a command-level PHY interface of our own, with two command slots
-of eight CK phases per controller cycle. Everything runs on one 480 MHz clock.
+from DDR5-3200 to DDR5-7600, and serves four 256-bit AXI4 ports. Speed, geometry, address map,
+refresh, RowHammer settings and every timing are set at run time through APB4 registers, so one
+netlist serves every DIMM. The controller ends at a command-level PHY interface of our own, with
+two command slots of eight CK phases per controller cycle. Everything runs on one 480 MHz clock.
 
 ```
  AXI0..3 ──> tmc_axi_port x4 ──> tmc_host_arb ──┬──> tmc_subch A ──> PHY A (cmd slots, wdata, rdata, alert)
  (256 b)     split, map, lookups,  one read and  │    tmc_sched (RQ 64, WQ 32) ─ tmc_timing ─ tmc_phy_if
              W line assembly, B    one write      │    tmc_wbuf ─ tmc_ecc_enc / tmc_ecc_dec
-                                   insert per sc  └──> tmc_subch B (same)
+                                   insert per sc  │    tmc_prac ─ tmc_refresh ─ maintenance slot
+                                                  └──> tmc_subch B (same)
  R <── tmc_rob (2 banks x 128 lines) <── read returns and forwards of A and B
  APB ──> tmc_regs ──> configuration and active timing set of every unit, interrupt
+         tmc_init_seq ──> init program, power-down, self-refresh, speed change (both subchannels)
+         tmc_ras ──> error counts and records, patrol scrubber (both subchannels)
 ```
 
 ## Features
@@ -25,35 +28,38 @@ Built and tested at the top level:
   lines beyond the programmed capacity DECERR, with no memory access. Exclusive accesses are
   answered OKAY. B once every line sits in a write queue, in AW order. R per ID in AR order,
   never interleaved, under backpressure on any port.
-- Address map from registers: every subchannel, rank, bank-group, bank, row and column bit is
-  picked from a line-address bit, with XOR hashing of the subchannel, bank-group and bank bits.
-  QoS classes from AxQOS.
+- Address map from registers with XOR hashing of the subchannel, bank-group and bank bits. QoS
+  classes from AxQOS.
 - Per subchannel a 64-entry read queue and a 32-entry write queue with a three-stage FR-FCFS
-  pick pipeline (age cap, QoS, row hit, row command), two command slots per cycle on chosen CK
-  phases, write batching by watermark, open, closed and adaptive page policies, read-after-write
-  forwarding through a credit-limited forward buffer, write merging, and read-modify-write of
-  partial lines with poisoning of uncorrectable fills.
-- Timing engine with every DDR5 constraint of the specification in CK (per bank, bank group,
-  rank and bus), as registered per-phase masks, 16 or 32 banks per rank, one or two ranks.
-- PHY interface unit with write-data placement at CWL plus the PHY write offset, in-order read
-  assembly, a read timeout that fences the subchannel, and the registered Alert input.
+  pick pipeline, two command slots per cycle on chosen CK phases, write batching by watermark,
+  open, closed and adaptive page policies, read-after-write forwarding, write merging, and
+  read-modify-write of partial lines with poisoning of uncorrectable fills. A row opened for a
+  queued entry stays open until that entry's column command, and every ACT of the random mix
+  is followed by its column command.
+- Timing engine with every DDR5 constraint of the specification in CK, including the PRAC
+  precharge and row-cycle timings, power-down entry (tRDPDEN, tWRPDEN, tCPDED) and exit (tXP,
+  tXS), and the mode-register timings.
+- PRAC manager per subchannel: ABO window per rank and per Alert with the ACT limit 0 to 3
+  exact at the ACT gate, drain with cut-offs from the active timing set, 1, 2 or 4 RFMab per
+  Alert, reload on a second Alert, power-down ranks woken and self-refresh ranks excluded.
+  Timing-safe cadence with fixed RFMab and REFab points, RAA counters for devices without PRAC,
+  Alert-rate throttling with a per-port ACT budget, Alert counters and interrupts.
+- Refresh engine per subchannel: REFab or REFsb, postponement and pull-in limits, doubled rate
+  on the temperature flag, opportunistic, normal and urgent refresh, same-bank fallback when the
+  ABO window is too short, and the maintenance arbitration of the subchannel.
+- Init and power sequencer: a 64-instruction program (MRW, MRR, MPC, wait, DRAM reset, end)
+  with cold-start and speed-change entry points, precharge power-down on idle ranks,
+  self-refresh on request, speed-bin change through self-refresh with the shadow timing set,
+  and shadow apply under traffic.
+- PHY interface unit with write-data placement, in-order read assembly, a read timeout that
+  fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
-  x8 mode, poison pattern, ECC disable.
-- Reorder buffer of two 128-line banks (register-file macros in layout) with per-port quotas.
+  x8 mode, poison pattern, ECC disable. RAS logger with correctable and uncorrectable counts,
+  first and last error record, interrupts, and a patrol scrubber whose write-back never
+  overwrites a host write.
+- Reorder buffer of two 128-line banks with per-port quotas, in register-file macros.
 - APB4 register block generated from one description (`rtl/regs/tmc_regs.toml`) together with
-  the C header and the register tables of the specification. Active and shadow timing sets,
-  interrupts.
-
-Built and tested in its own unit testbench, and not yet wired at the top level: the RAS logger
-(per subchannel saturating CE and UE counts, first and last error record with DRAM address,
-codeword, syndrome and device, UE and CE-over events) and the patrol scrubber, which walks a
-line range through the read queues at a programmed interval and writes corrected lines back
-unless a host write meets them.
-
-Specified but not built yet: the PRAC/ABO manager (Alert back-off, RFM, timing-safe cadence,
-RAA counters, throttling), the refresh engine, and the init and power sequencer. Until they are built the controller issues no refresh, RFM, MRW or
-power-down command, ignores the Alert input, and holds the clock-change request low, so it only
-runs in simulation where the device model does not require refresh.
+  the C header and the register tables of the specification.
 
 ## Layout of the repository
 
@@ -61,9 +67,9 @@ runs in simulation where the device model does not require refresh.
 |---|---|
 | `rtl/` | SystemVerilog sources, `rtl/tmc.f` file list, register description and generator in `rtl/regs/` |
 | `sw/` | `tmc_regs.h`, the C register header (generated) |
-| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
+| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
 | `doc/` | specification (`interface.rst`), design, design review, verification |
-| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, report script |
+| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, timing and report scripts |
 
 ## Running
 
@@ -71,80 +77,143 @@ runs in simulation where the device model does not require refresh.
 |---|---|
 | `make lint` | Verible lint and format check, Verilator `-Wall`, slang |
 | `make elab` | Yosys elaborates `tmc_top` and fails on any latch, loop, undriven or multiply driven net |
-| `make test` | builds every testbench and runs every test (`dv/run_tests.sh`), ends with `N passed, N failed` |
+| `make test` | builds every testbench once and runs every test (`dv/run_tests.sh`), ends with `N passed, N failed` |
 | `make mutants` | runs the mutant table of the units listed in `dv/mutants/ci_units.txt` |
+| `make formal` | SymbiYosys proofs of the ABO window and the refresh debt (outside CI) |
 | `make model` | runs the two Murphi models with rumur (outside CI) |
-| `make synth` | synthesizes `tmc_top` with the flow (outside CI) |
+| `make synth TOP=<module>` | synthesizes one module with the flow and times it at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | takes one unit through the flow from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
-| `make formal` | SymbiYosys proofs (none written yet, so it fails) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
 
 ## Results
 
-Measured by the top-level performance tests, which `make test` runs (`dv/tests/tests.txt`);
-each prints a `METRIC` line. Timing sets are in `dv/tests/cases/timing/` (x4, one rank,
-32 banks). The bound is the reference model's, from the programmed timings.
+### Performance
+
+Measured by the top-level tests of `make test` (`dv/tests/tests.txt`), each of which prints a
+`METRIC` line. Timing sets are in `dv/tests/cases/timing/` (x4, one rank, 32 banks). The bound
+is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.968 of the data bus, bound 1.000 | at least 90% of the bound | met |
-| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 1.000, bound 1.000 | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.428, bound 0.555 (77% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.749, bound 0.922 (81% of the bound) | at least 85% of the bound | missed |
-| idle page-hit latency, DDR5-7600 | latency_7600 | 18 cycles, 7 beyond the programmed 11 | at most 10 beyond | met |
-| idle page-hit latency, DDR5-3200 | latency_3200 | 13 cycles, 7 beyond the programmed 6 | at most 10 beyond | met |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | @SEQ7600@ | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | @SEQ3200@ | at least 90% of the bound | met |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | @MIX7600@ | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | @MIX3200@ | at least 85% of the bound | missed |
+| idle page-hit latency, DDR5-7600 | latency_7600 | @LAT7600@ | at most 10 beyond | met |
+| idle page-hit latency, DDR5-3200 | latency_3200 | @LAT3200@ | at most 10 beyond | met |
 
-Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the 22 rows of the five units whose
-unit tests pass run in CI, 20 killed and 2 waived with their reasons. The 8 scheduler rows do not
-join CI yet, because the scheduler's unit test sched/reset fails. Run outside CI they leave five
-survivors (M23, M25, M26, M27, M28), listed under Known issues. The three RAS rows (M31 to M33)
-do not join CI either: M32, the reset value of the scrubber's dirty flag, survives, and
-ras/equiv_m32 proves it equivalent by k-induction in SymbiYosys.
+The mix tests also print command statistics. In both bins there is one ACT per column command
+and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
+were measured before the scheduler's row rules were reworked). The remaining gap is the
+data-bus turnaround between read and write batches (@TURN7600@ at DDR5-7600, @TURN3200@ at
+DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
+candidate fails at the issue stage on bank-group or rank timing. The tests program the
+write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
+32. They come from these measurements only, no sweep of the settings has been run.
 
-Not run: synthesis and timing of the full design (`make synth`), layout (`make pnr`), coverage
-collection and formal proofs. The timing of each pipeline stage rests on its construction and
-on unplaced estimates made while the units were written, not on a flow run. Unit sizes from
-generic synthesis while they were written: tmc_rob about 182,000 ASAP7 cells plus 16 macros,
-tmc_sched about 133,000 generic cells, tmc_timing about 88,000 cells, each tmc_axi_port about
-60,000 generic cells. All but the port exceed the specification's 60,000-cell layout target.
+### PRAC and refresh
+
+Measured by the `prac_random_*` tests of `make test`: full random traffic, PRAC-4, Alerts from
+the device models' row counters and at random from the PHY models, refresh on.
+
+| test | ACT limit | worst ACTs before first RFMab | worst CK from reference to first RFMab (window) | worst refresh debt (limit) |
+|---|---|---|---|---|
+@PRACROWS@
+
+No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
+and every limit). `make formal` proves the ABO window for one rank and two banks with a 100 CK
+window to depth 36, and the refresh debt bounds to depth 96 (doc/verification.rst, Formal).
+
+### Synthesis
+
+`make synth TOP=<unit>` for each unit on its own: the flow's synthesis on ASAP7, then OpenROAD
+timing at the slow corner with the 480 MHz clock (2,080 ps) and the SDC's I/O budgets of 40% of
+the period, before placement, data pins only. Cells are ASAP7 standard cells.
+
+| unit | cells | worst setup slack |
+|---|---|---|
+| tmc_sched | 138,687 | −1,008 ps (4,218 failing endpoints) |
+| tmc_timing | 126,446 | +294 ps |
+| tmc_wbuf | 128,783 | +743 ps |
+| tmc_rob | 126,261 and 44 register-file macros | +118 ps |
+| tmc_phy_if | 90,308 | +171 ps |
+| tmc_axi_port (each of four) | 38,832 | +276 ps |
+| tmc_regs | 31,687 | +264 ps |
+| tmc_prac | 21,896 | +43 ps |
+| tmc_ecc_dec (each of two) | 10,599 | +649 ps |
+| tmc_host_arb | 10,500 | +177 ps |
+| tmc_ras | 8,099 | +311 ps |
+| tmc_init_seq | 7,733 | +89 ps |
+| tmc_refresh | 1,579 | +133 ps |
+
+The figures were taken on the integrated design during its last changes: tmc_prac after its
+final change, the other units before the last small edits of the scheduler (reset values of
+its ready flags) and of the RAS scrubber. The whole design (`make synth TOP=tmc_top`) has not
+completed: its first attempt was stopped by the machine's memory limit after two hours, with
+every small timer of the timing engine synthesized on its own, and tmc_subch was not run to
+the end either. Layout (`make pnr`) has not been run.
+
+Layout plan. Every unit that is a layout target of its own is to stay under about 60,000
+cells. tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_host_arb, tmc_ras, tmc_init_seq and
+tmc_refresh are laid out whole. tmc_sched, tmc_timing, tmc_wbuf, tmc_rob and tmc_phy_if are
+over the limit. tmc_rob is to be laid out by its sub-blocks (each bank about 11,000 cells,
+each port's fetch and beat sides 12,000 to 14,000), tmc_wbuf by byte-lane slice, tmc_timing by
+bank group, and tmc_sched by its read queue, write queue and issue stage, each from the same
+config and SDC. The boundary paths of such splits are not timed yet.
+
+### Verification
+
+`make test` runs @NTESTS@ tests in @NBENCH@ testbenches (the top level and the units with
+benches of their own). `checker_selftest` breaks every rule of the device model and checker
+once and requires each to fire. Expected ECC values come from vector files built with galois
+and cross-checked with reedsolo.
+
+Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): @MUTANTS@
+
+CI time: @CITIME@
 
 ## Known issues
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-- perf_mix_7600 and perf_mix_3200: the random 2:1 mix reaches 77% (DDR5-7600) and 81%
-  (DDR5-3200) of the bound against 85%. No ACT is wasted any more. At DDR5-7600 the row slot
-  stays empty in many cycles where tFAW would allow an ACT, because row candidates fail at
-  stage 3 on bank-group and rank timing that stage 2 cannot see yet. At DDR5-3200 the loss is
-  in write batches, whose banks stay busy for tWR plus tRP, and at batch changes.
-- sched/idle_close (unit test): its first version sent an MRR every other cycle, which kept
-  the rank busy so that no PRE could issue at all. It now sends one MRR in ten cycles and has
-  not been run since.
+@KNOWNTESTS@
 
-Weaknesses found while building and not fixed:
+Missed targets and open weaknesses:
 
-- Size: tmc_rob, tmc_sched and tmc_timing exceed the 60,000-cell layout target (see Results).
-  The reorder buffer's first-line bypass is taken only when the port has no other burst ready.
-- tmc_host_arb sits combinationally between the port registers and the scheduler's insert
-  stage, so it cannot close timing as a layout target of its own with the SDC's 40% I/O budgets.
-- The reference model checks allowed values per byte, which is weaker than the line atomicity
-  the specification promises.
-- The timing engine does not model tPPD or tCCD_L from RD to WR.
-- The scheduler can issue an RMW read for an entry whose mask a merge completed one cycle
-  earlier (a wasted read, no data effect). Queue entries do not yet hold the source port, which
-  ACT throttling will need.
+- perf_mix_7600 and perf_mix_3200 miss 85% of the bound (see Results). Two reworks of the
+  scheduler's row rules were made. The host arbiter, which now picks a cycle ahead to meet the
+  clock, lets each port insert at most every other cycle per direction, which costs some of the
+  DDR5-3200 figure.
+- tmc_sched misses 480 MHz by 1,008 ps. The worst paths run from the write-insert lookup through
+  the write queue's ready and the scrub write-back choice into the read queue's tie compare and
+  the stage-2 bank decode, and from the 64-way mask select of the issue stage through the phase
+  fit into the slots. The fixes (ready from registered state, parallel bank decode, masks
+  preselected by the timing engine) are not made yet.
+- Sizes: tmc_sched, tmc_timing, tmc_wbuf, tmc_rob and tmc_phy_if are over the 60,000-cell layout
+  target (see Synthesis). Whole-design synthesis and layout have not been run.
+- The commands on the slots go unregistered from the issue stage to the PRAC manager, the
+  refresh engine, the timing engine and the sequencer. Their sums were estimated from unit
+  figures at about 0 ps of slack, not measured.
+- An Alert raised while the sequencer owns the slots after a speed change (SRX and the
+  speed-change program) cannot be answered within its window, because no RFMab can issue then
+  and tXS is longer than the window at DDR5-3200 (alert_sleep).
+- RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
+  refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
+  sequencer command written while a sequence runs is dropped.
+- The scrubber's requests carry port 0 and QoS class 0, so port 0's ACT throttle also applies
+  to scrub reads. RAS counts saturate, and a clear through `RAS_CLEAR` is kept as a base that
+  is subtracted, so after saturation a clear reads zero, and the CE-over interrupt still
+  counts from reset.
+- Mutant M44 (the APB setup term of tmc_regs) survives. It only changes the decode register in
+  idle bus cycles, which the next setup phase reloads, so it is equivalent under legal APB
+  timing. A SymbiYosys proof with APB assumptions did not finish its induction, so tmc_regs
+  stays out of the CI share of the mutants.
+- Weak checks: the checker allows the refresh debt one tick period plus 64 CK past its limits,
+  it excuses a pull-in past its limit when the rank's next command is SRE, and it checks a
+  shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
+  has not been run. Coverage is not collected by `make test`. The proofs are bounded (depth 36
+  and 96) and the ABO proof covers one rank without power-down.
 - A multi-line WRAP write that starts in the middle of a line inserts its first line in two
-  pieces. A write refused for lack of queue room still advances its class's round-robin
-  pointer.
-- The Murphi models leave out exact timer failures at the issue stage and bound the number of
-  writes per line; dv/model/README.rst lists every cut.
-- Two mutants are waived in `dv/mutants/waivers.txt`, each with its reason. Scheduler mutant M26
-  (the reset value of the write queue's free flag) only lets a write insert be taken in the
-  first cycle after reset. No check on the specification can tell it apart, and it has not been
-  proved equivalent (it is equivalent at the top level, where the ports are disabled by reset),
-  so it still survives and makes `make mutants` fail.
-- No SymbiYosys proof is written yet, so `make formal` fails.
-- The scrubber waits for the return of every scrub read it inserts, so a scrub read that a
-  fenced subchannel drops without a FENCED return stops the walk until reset. The RAS counts
-  and records are cleared only by reset.
+  pieces. The Murphi models leave out exact timer failures at the issue stage and bound the
+  number of writes per line (dv/model/README.rst).
