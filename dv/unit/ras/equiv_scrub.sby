@@ -3,7 +3,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang tmc_pkg.sv tmc_addr_map.sv tmc_ras_scrub.sv tmc_ras_scrub_mutant.sv equiv_scrub.sv --top equiv_scrub -D SYNTHESIS

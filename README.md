@@ -96,17 +96,17 @@ is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | @SEQ7600@ | at least 90% of the bound | met |
-| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | @SEQ3200@ | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | @MIX7600@ | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | @MIX3200@ | at least 85% of the bound | missed |
-| idle page-hit latency, DDR5-7600 | latency_7600 | @LAT7600@ | at most 10 beyond | met |
-| idle page-hit latency, DDR5-3200 | latency_3200 | @LAT3200@ | at most 10 beyond | met |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.898 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.907, bound 0.924 (98%) | at least 90% of the bound | met |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.410, bound 0.513 (80% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.622, bound 0.851 (73% of the bound) | at least 85% of the bound | missed |
+| idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
+| idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
 The mix tests also print command statistics. In both bins there is one ACT per column command
 and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
 were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (@TURN7600@ at DDR5-7600, @TURN3200@ at
+data-bus turnaround between read and write batches (860 cycles over 142 changes of direction at DDR5-7600, 587 cycles over 140 at
 DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
 candidate fails at the issue stage on bank-group or rank timing. The tests program the
 write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
@@ -117,12 +117,22 @@ write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and 
 Measured by the `prac_random_*` tests of `make test`: full random traffic, PRAC-4, Alerts from
 the device models' row counters and at random from the PHY models, refresh on.
 
-| test | ACT limit | worst ACTs before first RFMab | worst CK from reference to first RFMab (window) | worst refresh debt (limit) |
+| test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-@PRACROWS@
+| prac_random_7600_l0 | 0 | 0 | 627 (684) | 1 (4) |
+| prac_random_7600_l1 | 1 | 1 | 627 (684) | 2 (4) |
+| prac_random_7600_l2 | 2 | 2 | 632 (684) | 2 (4) |
+| prac_random_7600_l3 | 3 | 3 | 617 (684) | 1 (4) |
+| prac_random_3200_l0 | 0 | 0 | 210 (288) | 1 (4) |
+| prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 226 (288) | 1 (4) |
+| prac_random_3200_l3 | 3 | 3 | 210 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
-and every limit). `make formal` proves the ABO window for one rank and two banks with a 100 CK
+and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
+progress there, as the specification states, and counted from the reference cycle itself the
+first RFMab came at most 1,115 CK (DDR5-7600) and 536 CK (DDR5-3200) later. Each run saw 9 to
+67 Alerts. `make formal` proves the ABO window for one rank and two banks with a 100 CK
 window to depth 36, and the refresh debt bounds to depth 96 (doc/verification.rst, Formal).
 
 ### Synthesis
@@ -164,20 +174,35 @@ config and SDC. The boundary paths of such splits are not timed yet.
 
 ### Verification
 
-`make test` runs @NTESTS@ tests in @NBENCH@ testbenches (the top level and the units with
-benches of their own). `checker_selftest` breaks every rule of the device model and checker
+`make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
+benches of their own), of which the three listed under Known issues fail. `checker_selftest` breaks every rule of the device model and checker
 once and requires each to fire. Expected ECC values come from vector files built with galois
 and cross-checked with reedsolo.
 
-Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): @MUTANTS@
+Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
+`dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
+PRAC manager, refresh engine and init sequencer): 38 rows, of which 34 are killed by a test, 2
+are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
+runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
+left the table because their lines are gone: the host arbiter was restructured, and M26's line
+became the mutant's own text when both queues were made to take an insert in the first cycle
+after reset. The register block's three rows stay out of CI because M44 survives (see Known
+issues).
 
-CI time: @CITIME@
+CI time: `.ci/run` on a fresh clone with an empty HOME took 52 minutes of wall time on
+this 8-core machine (177 minutes of processor time), with the mutant stage about 25 of them.
+It was not measured with `JOBS=2` on two cores. From the processor time it would exceed the
+45-minute aim there.
 
 ## Known issues
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-@KNOWNTESTS@
+- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
+  Performance).
+- alert_sleep: an Alert raised while the sequencer owns the slots after a speed-bin change
+  (self-refresh exit and the speed-change program) is not answered within its window, and the
+  PRAC manager's own assertion fires. See below.
 
 Missed targets and open weaknesses:
 
