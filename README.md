@@ -106,8 +106,8 @@ is the reference model's, from the programmed timings, with refresh on.
 The mix tests also print command statistics. In both bins there is one ACT per column command
 and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
 were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (860 cycles over 142 changes of direction at DDR5-7600, 587 cycles over 140 at
-DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
+data-bus turnaround between read and write batches (860 cycles over 142 changes of direction
+at DDR5-7600, 587 cycles over 140 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
 candidate fails at the issue stage on bank-group or rank timing. The tests program the
 write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
 32. They come from these measurements only, no sweep of the settings has been run.
@@ -132,8 +132,9 @@ No run exceeded its ACT limit, its window or its postponement limit (target met 
 and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
 progress there, as the specification states, and counted from the reference cycle itself the
 first RFMab came at most 1,115 CK (DDR5-7600) and 536 CK (DDR5-3200) later. Each run saw 9 to
-67 Alerts. `make formal` proves the ABO window for one rank and two banks with a 100 CK
-window to depth 36, and the refresh debt bounds to depth 96 (doc/verification.rst, Formal).
+67 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
+window, bounded to depth 36, and the refresh debt limits, bounded to depth 96 (Verification
+document, Formal). Both bounded proofs pass.
 
 ### Synthesis
 
