@@ -178,7 +178,7 @@ module tmc_sched_wq
   end
 
   assign o_scrub_ready = rst_n && !i_ins_valid && (i_fence || scrub_match || free_r);
-  assign o_scrub_drop = o_scrub_ready && (i_fence || scrub_match);
+  assign o_scrub_drop = i_scrub_valid && o_scrub_ready && (i_fence || scrub_match);
   assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
 
   assign do_alloc = host_alloc || scrub_alloc;

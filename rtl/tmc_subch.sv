@@ -420,8 +420,7 @@ module tmc_subch
     o_ecc_rec.device   = dec_device;
   end
 
-  // the scheduler flags a match whether or not a write-back is offered
-  assign o_scrub_wr_drop     = scrub_wr_drop && i_scrub_wr_valid;
+  assign o_scrub_wr_drop     = scrub_wr_drop;
 
   assign o_scrub_ret_valid   = dec_valid && dec_tag.kind == RD_SCRUB;
   assign o_scrub_ret_status  = dec_status;
