@@ -10,7 +10,7 @@ JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 .PHONY: all lint lint-verible lint-format lint-verilator lint-slang elab test regs model formal \
-        synth pnr mutants mutants-draw clean
+        synth pnr gls mutants mutants-draw clean
 
 all: lint elab test
 
@@ -71,6 +71,11 @@ pnr:
 	  RESULTS_DIR=results/asap7/$(UNIT)/$(UNIT) REPORTS_DIR=reports/asap7/$(UNIT)/$(UNIT) \
 	  openroad -no_init -exit $(ROOT)/syn/timing.tcl
 	$(PYTHON) syn/report.py $(BUILD)/pnr $(UNIT)
+
+# Netlist checks of one synthesized unit, after make synth TOP=<unit> with the same BUILD.
+# TEST names unit tests to run on the netlist (all for every one), default dv/gls/tests.txt.
+gls:
+	JOBS=$(JOBS) dv/gls/gls.sh $(or $(UNIT),$(TOP)) $(BUILD) $(TEST)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

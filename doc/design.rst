@@ -463,7 +463,8 @@ request. At AR accept the port pushes a descriptor into its burst table. Every s
 for a port goes to that port's oldest burst that still lacks lines and is appended to the
 port's line ring, so the lines of a burst sit at consecutive ring positions. Lines are
 allocated in the order the beats first touch them, the same order in which the port splits
-the burst.
+the burst. Because of that, the ring position of a burst's first line is already known at AR
+accept: it is the running count of lines pushed so far.
 
 A burst is picked for R once every earlier burst of its ID has been picked, its first line
 (the one holding the start address) is present or hinted, and it either holds slots for all
@@ -475,15 +476,26 @@ for a read only while its two-line buffer has room, so R backpressure on one por
 a bank read.
 
 The burst table keeps only what the pick needs in flops: the state bits, the ID for the
-same-ID link, the ring position of the first line and the successor link. Address, length,
-size, WRAP shape, response and visit count sit in a 32-entry RAM per port
-(``tmc_ram_1r1w``, one fakeregfile_32x46 in layout), written at AR accept. The pick is
-registered and reads the record in the same cycle, so the record reaches the beat side and
-the line walker one cycle after the pick. A burst can be picked every cycle. The walker takes
-records through a two-entry queue, and the beat side keeps a four-entry start queue that
-signals ready while two entries are free, because a pick and the record in flight may both
-arrive. A picked burst is marked, and its same-ID successor released, in the cycle after the
-pick, and the pick of that cycle skips it.
+same-ID link and the successor link. Everything read only at the pick (address, length, size,
+WRAP shape, response, visit count, ID and first-line ring position) sits in a 32-entry RAM
+per port, written at AR accept (two fakeregfile_32x46 in layout). The pick is registered and
+reads the record in the same cycle, so the record reaches the beat side and the line walker
+one cycle after the pick. A burst can be picked every cycle. The walker takes records through
+a two-entry queue, and the beat side keeps a four-entry start queue that signals ready while
+two entries are free, because a pick and the record in flight may both arrive. A picked burst
+is marked, and its same-ID successor released, in the cycle after the pick, and the pick of
+that cycle skips it.
+
+The queue of bursts waiting for slots keeps its two oldest entries in flops and the rest in a
+32-entry RAM (one fakeregfile_32x46). The RAM refills the flops one cycle after its read, and
+a push goes straight to the flops while the RAM is empty, so a burst can take its first slot
+in the cycle after its push.
+
+The line ring is a 64-entry RAM per port (one fakeregfile_64x64). We read it one cycle ahead,
+at the walker's next position, so the walker sees its entry from the RAM's output register.
+When a slot is allocated onto that position in the same cycle, the RAM read is dropped and
+the allocated slot is used instead, because the macro does not return data written in the
+cycle it is read.
 
 ================================================================ ========
 Limit                                                            Value
@@ -510,6 +522,12 @@ cycle ahead, we read the buffer's head in a cycle whose next cycle has no return
 it into the bank in that next cycle. ``o_err_ready`` is registered and high only in a cycle
 with no return, no buffered forward being written and an empty forward buffer.
 
+Every bank keeps the owner of each slot (port, burst and whether it is the burst's first
+line) twice. The hint looks its owner up in flops, because it needs the answer in the same
+cycle. A line write looks its owner up in a RAM copy (one fakeregfile_128x64), so the port
+learns that a burst's first line has arrived one cycle after the write. That cycle delays
+only the pick of a burst whose first line was not taken from the hint.
+
 The decoder's hint, one cycle ahead of a return, lets the port decide early whether the line
 is the next one it needs. If it is, the returning line is written into the bank and loaded into
 the R register in the same cycle, so its first beat is on R in the cycle after
@@ -519,7 +537,10 @@ for it.
 Each beat carries the 32-byte half of its line that holds the beat address, so a narrow beat
 carries the whole half. A slot is freed once the last beat taken from its line is in the R
 register. A WRAP burst that starts inside a line visits that line twice, so its slot is kept
-until the second visit. With lines present, every port sends one beat per cycle.
+until the second visit. With lines present, every port sends one beat per cycle. The line in
+flight comes from one of four sources (either bank's read port or either bank's return), and
+we register that choice one-hot with the fetch, so the 512 data bits pass a flat AND-OR
+rather than a mux chain.
 
 
 Register block

@@ -19,22 +19,58 @@ module tmc_ram_1r1w #(
 
   localparam int MACRO_DEPTH = 128;
   localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MID_DEPTH = 64;
+  localparam int MID_WIDTH = 64;
+  localparam int MID_COLS = (WIDTH + MID_WIDTH - 1) / MID_WIDTH;
   localparam int RF_DEPTH = 32;
   localparam int RF_WIDTH = 46;
   localparam int RF_COLS = (WIDTH + RF_WIDTH - 1) / RF_WIDTH;
 
-  if (USE_MACROS && (DEPTH == MACRO_DEPTH) && (WIDTH % MACRO_WIDTH == 0)) begin : g_macro
-    for (genvar m = 0; m < WIDTH / MACRO_WIDTH; m++) begin : g_col
+  if (USE_MACROS && (DEPTH == MACRO_DEPTH)) begin : g_macro
+    // the last column is padded
+    logic [MACRO_COLS*MACRO_WIDTH-1:0] wdata_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MACRO_COLS*MACRO_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wdata_pad = (MACRO_COLS * MACRO_WIDTH)'(i_wdata);
+    assign o_rdata   = rdata_pad[WIDTH-1:0];
+
+    for (genvar m = 0; m < MACRO_COLS; m++) begin : g_col
       fakeregfile_128x64 u_macro (
         .rclk     (clk),
         .wclk     (clk),
         .ren_in   (i_re),
         .raddr_in (i_raddr),
-        .rdata_out(o_rdata[m*MACRO_WIDTH+:MACRO_WIDTH]),
+        .rdata_out(rdata_pad[m*MACRO_WIDTH+:MACRO_WIDTH]),
         .wen_in   (i_we),
         .waddr_in (i_waddr),
-        .wdata_in (i_wdata[m*MACRO_WIDTH+:MACRO_WIDTH]),
+        .wdata_in (wdata_pad[m*MACRO_WIDTH+:MACRO_WIDTH]),
         .wmask_in ({MACRO_WIDTH{1'b1}})
+      );
+    end
+  end else if (USE_MACROS && (DEPTH == MID_DEPTH)) begin : g_mid
+    // 64-entry tables, with the last column padded
+    logic [MID_COLS*MID_WIDTH-1:0] wdata_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MID_COLS*MID_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wdata_pad = (MID_COLS * MID_WIDTH)'(i_wdata);
+    assign o_rdata   = rdata_pad[WIDTH-1:0];
+
+    for (genvar m = 0; m < MID_COLS; m++) begin : g_col
+      fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (i_re),
+        .raddr_in (i_raddr),
+        .rdata_out(rdata_pad[m*MID_WIDTH+:MID_WIDTH]),
+        .wen_in   (i_we),
+        .waddr_in (i_waddr),
+        .wdata_in (wdata_pad[m*MID_WIDTH+:MID_WIDTH]),
+        .wmask_in ({MID_WIDTH{1'b1}})
       );
     end
   end else if (USE_MACROS && (DEPTH <= RF_DEPTH)) begin : g_regfile

@@ -35,7 +35,7 @@ module tmc_rob_bank
   input  logic                                         i_err_valid,
   input  logic          [ROB_IDX_W-1:0]                i_err_slot,
   output logic                                         o_err_ready,
-  // line writes and state towards the ports
+  // line writes, reported one cycle late, and state towards the ports
   output logic                                         o_wr_valid,
   output tmc_rob_meta_t                                o_wr_meta,
   output logic          [ROB_DEPTH-1:0]                o_present,
@@ -83,6 +83,7 @@ module tmc_rob_bank
   logic          [ROB_IDX_W-1:0]              wr_slot;
   logic          [   LINE_W-1:0]              wr_data;
   logic                                       wr_err;
+  logic                                       wr_valid_r;
 
   // read port, whose error flag is looked up in the data cycle
   logic          [ROB_IDX_W-1:0]              rd_slot_r;
@@ -192,6 +193,7 @@ module tmc_rob_bank
       fwd_rd_r      <= '0;
       fwd_wr_r      <= '0;
       fwd_count_r   <= '0;
+      wr_valid_r    <= 1'b0;
     end else begin
       free_r <= free_nxt;
       if (offer_take) begin
@@ -208,6 +210,7 @@ module tmc_rob_bank
       fwd_credit_r <= fwd_pop_r || fwd_direct;
       fwd_pop_r    <= fwd_read;
       fwd_count_r  <= fwd_count_nxt;
+      wr_valid_r   <= wr_valid;
       if (fwd_push) begin
         fwd_wr_r <= fwd_wr_r + 1'b1;
       end
@@ -229,6 +232,21 @@ module tmc_rob_bank
     end
   end
 
+  // Slot owners for the ports' first-line events. The hint needs its owner in the same cycle
+  // and reads the flop copy, while a write looks its owner up here and reports it a cycle later.
+  tmc_ram_1r1w #(
+    .WIDTH($bits(tmc_rob_meta_t)),
+    .DEPTH(ROB_DEPTH)
+  ) u_owner (
+    .clk    (clk),
+    .i_we   (i_alloc),
+    .i_waddr(offer_slot_r),
+    .i_wdata(i_alloc_meta),
+    .i_re   (wr_valid),
+    .i_raddr(wr_slot),
+    .o_rdata(o_wr_meta)
+  );
+
   tmc_ram_1r1w #(
     .WIDTH(LINE_W),
     .DEPTH(ROB_DEPTH)
@@ -248,8 +266,7 @@ module tmc_rob_bank
   assign o_hint_meta  = meta_r[i_hint_slot];
   assign o_fwd_credit = fwd_credit_r;
   assign o_err_ready  = err_ready_r;
-  assign o_wr_valid   = wr_valid;
-  assign o_wr_meta    = meta_r[wr_slot];
+  assign o_wr_valid   = wr_valid_r;
   assign o_present    = present_r;
   assign o_rd_err     = err_r[rd_slot_r];
 

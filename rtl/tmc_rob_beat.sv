@@ -53,9 +53,12 @@ module tmc_rob_beat
   tmc_rob_start_t                                cur;
   logic           [        ID_W-1:0]             cur_id;
 
-  // line in flight
+  // line in flight, its source one-hot over bank reads and returns
   logic                                          infl_valid_r;
-  tmc_rob_fetch_t                                infl_r;
+  tmc_rob_loc_t                                  infl_loc_r;
+  logic                                          infl_free_r;
+  logic           [    2*NUM_SC-1:0]             in_src_r;
+  logic           [    2*NUM_SC-1:0]             in_src;
   logic           [      LINE_W-1:0]             in_data;
   logic                                          in_err;
 
@@ -71,7 +74,8 @@ module tmc_rob_beat
   logic           [  LINE_CNT_W-1:0]             line_cnt_r;
   logic                                          lf_push;
   logic                                          head_valid;
-  logic           [      LINE_W-1:0]             head_data;
+  logic           [             2:0]             head_src;
+  logic           [      HALF_W-1:0]             head_half;
   logic                                          head_err;
   tmc_rob_loc_t                                  head_loc;
   logic                                          head_free;
@@ -129,19 +133,32 @@ module tmc_rob_beat
 
   assign o_start_ready = 32'(bq_count) + 2 <= START_DEPTH;
 
-  // incoming line and buffer head
+  // Incoming line and buffer head. The selects are one-hot and come from flops, so each data
+  // bit is a flat AND-OR rather than a chain of muxes.
   always_comb begin
-    in_data = infl_r.bypass ? i_ret_data[infl_r.loc.bank] : i_rd_data[infl_r.loc.bank];
-    in_err  = infl_r.bypass ? i_ret_err[infl_r.loc.bank] : i_rd_err[infl_r.loc.bank];
+    for (int b = 0; b < NUM_SC; b++) begin
+      in_src[b]        = i_fetch_valid && !i_fetch.bypass && (i_fetch.loc.bank == SC_W'(b));
+      in_src[NUM_SC+b] = i_fetch_valid && i_fetch.bypass && (i_fetch.loc.bank == SC_W'(b));
+    end
+
+    in_data = '0;
+    in_err  = 1'b0;
+    for (int b = 0; b < NUM_SC; b++) begin
+      in_data = in_data | ({LINE_W{in_src_r[b]}} & i_rd_data[b]) |
+        ({LINE_W{in_src_r[NUM_SC+b]}} & i_ret_data[b]);
+      in_err = in_err | (in_src_r[b] && i_rd_err[b]) | (in_src_r[NUM_SC+b] && i_ret_err[b]);
+    end
+
+    head_src[0] = lf_cnt_r == '0;
+    head_src[1] = (lf_cnt_r != '0) && (lf_rd_r == '0);
+    head_src[2] = (lf_cnt_r != '0) && (lf_rd_r != '0);
     if (lf_cnt_r == '0) begin
       head_valid = infl_valid_r;
-      head_data  = in_data;
       head_err   = in_err;
-      head_loc   = infl_r.loc;
-      head_free  = infl_r.free;
+      head_loc   = infl_loc_r;
+      head_free  = infl_free_r;
     end else begin
       head_valid = 1'b1;
-      head_data  = lf_data_r[lf_rd_r];
       head_err   = lf_err_r[lf_rd_r];
       head_loc   = lf_loc_r[lf_rd_r];
       head_free  = lf_free_r[lf_rd_r];
@@ -160,18 +177,28 @@ module tmc_rob_beat
       addr_next = (addr & ~(bytes - 1'b1)) + bytes;
     end
     line_change = addr_next[11:6] != addr[11:6];
-    beat_last   = left == '0;
-    load        = cur_valid && (cur.err_burst || head_valid) && (!rvalid_r || i_rready);
-    pop_line    = load && !cur.err_burst && (beat_last || line_change);
-    bq_pop      = load && beat_last && !bq_empty;
-    bq_push     = i_start_valid && !(bq_empty && load && beat_last);
-    lf_push     = infl_valid_r && !((lf_cnt_r == '0) && pop_line);
-    lf_cnt_nxt  = lf_cnt_r + LINE_CNT_W'(lf_push) - LINE_CNT_W'(pop_line && (lf_cnt_r != '0));
+
+    // the half of the head line that holds the beat address
+    head_half   = '0;
+    for (int h = 0; h < 2; h++) begin
+      automatic logic take = addr[5] == 1'(h);
+      head_half = head_half | ({HALF_W{head_src[0] && take}} & in_data[h*HALF_W+:HALF_W]) |
+        ({HALF_W{head_src[1] && take}} & lf_data_r[0][h*HALF_W+:HALF_W]) |
+        ({HALF_W{head_src[2] && take}} & lf_data_r[1][h*HALF_W+:HALF_W]);
+    end
+    beat_last  = left == '0;
+    load       = cur_valid && (cur.err_burst || head_valid) && (!rvalid_r || i_rready);
+    pop_line   = load && !cur.err_burst && (beat_last || line_change);
+    bq_pop     = load && beat_last && !bq_empty;
+    bq_push    = i_start_valid && !(bq_empty && load && beat_last);
+    lf_push    = infl_valid_r && !((lf_cnt_r == '0) && pop_line);
+    lf_cnt_nxt = lf_cnt_r + LINE_CNT_W'(lf_push) - LINE_CNT_W'(pop_line && (lf_cnt_r != '0));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       infl_valid_r <= 1'b0;
+      in_src_r     <= '0;
       lf_rd_r      <= '0;
       lf_wr_r      <= '0;
       lf_cnt_r     <= '0;
@@ -180,6 +207,7 @@ module tmc_rob_beat
       rvalid_r     <= 1'b0;
     end else begin
       infl_valid_r <= i_fetch_valid;
+      in_src_r     <= in_src;
       if (lf_push) begin
         lf_wr_r <= (lf_wr_r == LPTR_W'(LINE_DEPTH - 1)) ? '0 : lf_wr_r + 1'b1;
       end
@@ -201,12 +229,13 @@ module tmc_rob_beat
 
   // datapath
   always_ff @(posedge clk) begin
-    infl_r <= i_fetch;
+    infl_loc_r  <= i_fetch.loc;
+    infl_free_r <= i_fetch.free;
     if (lf_push) begin
       lf_data_r[lf_wr_r] <= in_data;
       lf_err_r[lf_wr_r]  <= in_err;
-      lf_loc_r[lf_wr_r]  <= infl_r.loc;
-      lf_free_r[lf_wr_r] <= infl_r.free;
+      lf_loc_r[lf_wr_r]  <= infl_loc_r;
+      lf_free_r[lf_wr_r] <= infl_free_r;
     end
     if (load) begin
       addr_r   <= addr_next;
@@ -218,7 +247,7 @@ module tmc_rob_beat
         rdata_r <= '0;
         rresp_r <= cur.resp;
       end else begin
-        rdata_r <= head_data[addr[5]*HALF_W+:HALF_W];
+        rdata_r <= head_half;
         rresp_r <= head_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
     end

@@ -68,7 +68,6 @@ module tmc_rob_fetch
   logic           [     BURSTS-1:0]                  revisit_r;
   logic           [     BURSTS-1:0][BURST_IDX_W-1:0] succ_r;
   logic           [     BURSTS-1:0][       ID_W-1:0] id_r;
-  logic           [     BURSTS-1:0][ RING_IDX_W-1:0] base_r;
   logic           [BURST_IDX_W-1:0]                  head_r;
   logic           [BURST_IDX_W-1:0]                  head_nxt;
   logic           [BURST_IDX_W-1:0]                  push_ptr_r;
@@ -78,11 +77,17 @@ module tmc_rob_fetch
   logic                                              desc_ready_r;
   tmc_rob_burst_t                                    desc_rec;
   tmc_rob_burst_t                                    rec;
+  logic           [       ID_W-1:0]                  rec_id;
+  logic           [ RING_IDX_W-1:0]                  push_pos_r;
 
   // line ring
   logic           [ RING_DEPTH-1:0]                  ring_valid_r;
   logic           [ RING_DEPTH-1:0]                  ring_valid_nxt;
-  tmc_rob_loc_t   [ RING_DEPTH-1:0]                  ring_loc_r;
+  logic           [ RING_IDX_W-1:0]                  ring_raddr;
+  logic                                              ring_clash;
+  logic                                              ring_clash_r;
+  tmc_rob_loc_t                                      ring_clash_loc_r;
+  tmc_rob_loc_t                                      ring_rdata;
   logic           [ RING_IDX_W-1:0]                  wpos_r;
   logic           [ RING_IDX_W-1:0]                  wpos_nxt;
   logic                                              ring_ok_r;
@@ -90,10 +95,20 @@ module tmc_rob_fetch
   // allocation order
   logic                                              afifo_push;
   logic                                              afifo_pop;
-  logic                                              afifo_full;
   logic                                              afifo_empty;
   tmc_rob_alloc_t                                    afifo_in;
   tmc_rob_alloc_t                                    afifo_head;
+  tmc_rob_alloc_t [            1:0]                  aq_r;
+  logic           [            1:0]                  aq_count_r;
+  logic           [            1:0]                  aq_kept;
+  logic                                              aq_direct;
+  logic                                              aram_we;
+  logic                                              aram_re;
+  logic                                              aram_pend_r;
+  logic           [BURST_IDX_W-1:0]                  aram_wr_r;
+  logic           [BURST_IDX_W-1:0]                  aram_rd_r;
+  logic           [      CNT_W-1:0]                  aram_count_r;
+  tmc_rob_alloc_t                                    aram_rdata;
   logic           [   BLINES_W-1:0]                  alloc_cnt_r;
   logic           [   BLINES_W-1:0]                  alloc_cnt_nxt;
   logic                                              alloc_any;
@@ -248,23 +263,57 @@ module tmc_rob_fetch
   assign o_alloc_burst = afifo_head.burst;
   assign o_alloc_first = alloc_cnt_r == '0;
 
-  tmc_fifo #(
+  // Allocation order. The two oldest entries sit in flops and the rest in a RAM, which refills
+  // them one cycle after its read. A push goes straight to the flops while the RAM and its read
+  // are empty, so an entry is at the head one cycle after its push.
+  always_comb begin
+    afifo_empty = aq_count_r == '0;
+    afifo_head  = aq_r[0];
+    aq_kept     = aq_count_r - 2'(afifo_pop);
+    aq_direct   = afifo_push && (aram_count_r == '0) && !aram_pend_r && (aq_kept != 2'd2);
+    aram_we     = afifo_push && !aq_direct;
+    aram_re     = (aram_count_r != '0) && (aq_kept + 2'(aram_pend_r) < 2'd2);
+  end
+
+  tmc_ram_1r1w #(
     .WIDTH($bits(tmc_rob_alloc_t)),
     .DEPTH(BURSTS)
   ) u_alloc_order (
     .clk    (clk),
-    .rst_n  (rst_n),
-    .i_push (afifo_push),
-    .i_data (afifo_in),
-    .o_full (afifo_full),
-    .i_pop  (afifo_pop),
-    .o_data (afifo_head),
-    .o_empty(afifo_empty),
-    // the fill level is not needed here
-    // verilator lint_off PINCONNECTEMPTY
-    .o_count()
-    // verilator lint_on PINCONNECTEMPTY
+    .i_we   (aram_we),
+    .i_waddr(aram_wr_r),
+    .i_wdata(afifo_in),
+    .i_re   (aram_re),
+    .i_raddr(aram_rd_r),
+    .o_rdata(aram_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aq_count_r   <= '0;
+      aram_pend_r  <= 1'b0;
+      aram_wr_r    <= '0;
+      aram_rd_r    <= '0;
+      aram_count_r <= '0;
+    end else begin
+      aq_count_r   <= aq_kept + 2'(aram_pend_r) + 2'(aq_direct);
+      aram_pend_r  <= aram_re;
+      aram_wr_r    <= aram_wr_r + BURST_IDX_W'(aram_we);
+      aram_rd_r    <= aram_rd_r + BURST_IDX_W'(aram_re);
+      aram_count_r <= aram_count_r + CNT_W'(aram_we) - CNT_W'(aram_re);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (afifo_pop) begin
+      aq_r[0] <= aq_r[1];
+    end
+    if (aram_pend_r) begin
+      aq_r[aq_kept[0]] <= aram_rdata;
+    end else if (aq_direct) begin
+      aq_r[aq_kept[0]] <= afifo_in;
+    end
+  end
 
   // burst records, written at push and read at pick
   assign desc_rec.addr     = i_desc.addr;
@@ -277,23 +326,27 @@ module tmc_rob_fetch
   assign desc_rec.revisit  = desc_revisit;
   assign desc_rec.kmask    = desc_kmask;
 
+  // Lines take ring positions in allocation order, which is descriptor order, so the first
+  // line's position is known at push as the running line count.
+  assign desc_rec.base     = push_pos_r;
+
   tmc_ram_1r1w #(
-    .WIDTH($bits(tmc_rob_burst_t)),
+    .WIDTH(ID_W + $bits(tmc_rob_burst_t)),
     .DEPTH(BURSTS)
   ) u_records (
     .clk    (clk),
     .i_we   (desc_push),
     .i_waddr(push_ptr_r),
-    .i_wdata(desc_rec),
+    .i_wdata({i_desc_id, desc_rec}),
     .i_re   (pick),
     .i_raddr(pick_idx),
-    .o_rdata(rec)
+    .o_rdata({rec_id, rec})
   );
 
   // walker lookup
   always_comb begin
     walk_pos       = walk_base_r + walk_k_r;
-    walk_loc       = ring_loc_r[walk_pos];
+    walk_loc       = ring_clash_r ? ring_clash_loc_r : ring_rdata;
     walk_loc_valid = walk_active_r && ring_valid_r[walk_pos];
     walk_present   = i_present[walk_loc.bank][walk_loc.slot];
     walk_hint      = i_hint_valid[walk_loc.bank] && (i_hint_slot[walk_loc.bank] == walk_loc.slot);
@@ -365,10 +418,10 @@ module tmc_rob_fetch
     end
     o_start.err_burst = rec.resp != AXI_RESP_OKAY;
     o_start.resp      = rec.resp;
-    o_start_id        = id_r[pick_sel_r];
+    o_start_id        = rec_id;
 
     rec_walks         = pick_r && (rec.visits != '0);
-    rec_walk.base     = base_r[pick_sel_r];
+    rec_walk.base     = rec.base;
     rec_walk.kmask    = rec.wrap ? RING_IDX_W'(rec.kmask) : '1;
     rec_walk.visits   = rec.visits;
     rec_walk.revisit  = rec.revisit;
@@ -505,7 +558,26 @@ module tmc_rob_fetch
       count_nxt = count_nxt + 1'b1;
     end
     push_ptr_nxt = push_ptr_r + BURST_IDX_W'(desc_push);
+
+    // The ring RAM is read one cycle ahead at the walker's next position. A slot allocated onto
+    // that position in the same cycle is taken from the allocation instead, because the RAM
+    // does not return data written in the cycle it is read.
+    ring_raddr   = walk_base_nxt + walk_k_nxt;
+    ring_clash   = alloc_any && (wpos_r == ring_raddr);
   end
+
+  tmc_ram_1r1w #(
+    .WIDTH($bits(tmc_rob_loc_t)),
+    .DEPTH(RING_DEPTH)
+  ) u_ring (
+    .clk    (clk),
+    .i_we   (alloc_any),
+    .i_waddr(wpos_r),
+    .i_wdata(alloc_loc),
+    .i_re   (!ring_clash),
+    .i_raddr(ring_raddr),
+    .o_rdata(ring_rdata)
+  );
 
   // control state
   always_ff @(posedge clk) begin
@@ -523,6 +595,7 @@ module tmc_rob_fetch
       alloc_cnt_r    <= '0;
       walk_active_r  <= 1'b0;
       pick_r         <= 1'b0;
+      ring_clash_r   <= 1'b0;
       pick_hint_r    <= 1'b0;
       pick_sel_r     <= '0;
       next_count_r   <= '0;
@@ -534,6 +607,7 @@ module tmc_rob_fetch
       walk_revisit_r <= 1'b0;
       head_r         <= '0;
       push_ptr_r     <= '0;
+      push_pos_r     <= '0;
       count_r        <= '0;
       desc_ready_r   <= 1'b0;
     end else begin
@@ -550,6 +624,7 @@ module tmc_rob_fetch
       alloc_cnt_r    <= alloc_cnt_nxt;
       walk_active_r  <= walk_active_nxt;
       pick_r         <= pick;
+      ring_clash_r   <= ring_clash;
       pick_hint_r    <= hint_start;
       pick_sel_r     <= pick_idx;
       next_count_r   <= next_count_r + 2'(next_put) - 2'(next_take);
@@ -561,8 +636,11 @@ module tmc_rob_fetch
       walk_revisit_r <= walk_revisit_nxt;
       head_r         <= head_nxt;
       push_ptr_r     <= push_ptr_nxt;
-      count_r        <= count_nxt;
-      desc_ready_r   <= count_nxt < CNT_W'(BURSTS);
+      if (desc_push) begin
+        push_pos_r <= push_pos_r + RING_IDX_W'(desc_lines);
+      end
+      count_r      <= count_nxt;
+      desc_ready_r <= count_nxt < CNT_W'(BURSTS);
     end
   end
 
@@ -583,11 +661,8 @@ module tmc_rob_fetch
     if (next_put) begin
       next_r[1'(next_count_r-2'(next_take))] <= rec_walk;
     end
-    if (alloc_any) begin
-      ring_loc_r[wpos_r] <= alloc_loc;
-      if (alloc_cnt_r == '0) begin
-        base_r[afifo_head.burst] <= wpos_r;
-      end
+    if (ring_clash) begin
+      ring_clash_loc_r <= alloc_loc;
     end
   end
 
@@ -595,7 +670,33 @@ module tmc_rob_fetch
   assign o_ring_ok    = ring_ok_r;
 
 `ifndef SYNTHESIS
-  logic [BURST_IDX_W-1:0] sel_age;
+  logic         [BURST_IDX_W-1:0]                 sel_age;
+  tmc_rob_loc_t [ RING_DEPTH-1:0]                 ring_loc_r;
+  logic         [     BURSTS-1:0][RING_IDX_W-1:0] base_r;
+
+  // first-line positions as predicted at push
+  always_ff @(posedge clk) begin
+    if (desc_push) begin
+      base_r[push_ptr_r] <= push_pos_r;
+    end
+  end
+
+  a_base_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_any && (alloc_cnt_r == '0) |-> base_r[afifo_head.burst] == wpos_r)
+  else $error("first line allocated away from its predicted ring position");
+
+  // ring contents kept apart from the RAM
+  always_ff @(posedge clk) begin
+    if (alloc_any) begin
+      ring_loc_r[wpos_r] <= alloc_loc;
+    end
+  end
+
+  a_ring_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_loc_valid |-> walk_loc == ring_loc_r[walk_pos])
+  else $error("walker read a stale ring entry");
 
   assign sel_age = sel - head_r;
 
@@ -608,8 +709,13 @@ module tmc_rob_fetch
   else $error("slot allocated with no burst waiting for lines");
 
   a_alloc_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) afifo_push |-> !afifo_full)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    afifo_push |-> 32'(aq_count_r) + 32'(aram_pend_r) + 32'(aram_count_r) < BURSTS)
   else $error("allocation order queue overflow");
+
+  a_alloc_order_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) aq_count_r <= 2'd2)
+  else $error("allocation order head overflow");
 
   a_bypass_first_line :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,17 +39,19 @@ package tmc_rob_pkg;
   // lines of a WRAP burst, which covers at most eight
   localparam int WRAP_K_W = 3;
 
-  // the part of a burst record read only when the burst is picked, kept in a RAM per port
+  // the part of a burst record read only when the burst is picked, kept in a RAM per port, with
+  // the ring position of its first line
   typedef struct packed {
-    logic [BADDR_W-1:0]  addr;
-    logic [BEATS_W-1:0]  len;
-    logic [2:0]          size;
-    logic                wrap;
-    logic [3:0]          wrap_log;
-    tmc_axi_resp_e       resp;
-    logic [VISITS_W-1:0] visits;
-    logic                revisit;
-    logic [WRAP_K_W-1:0] kmask;
+    logic [BADDR_W-1:0]    addr;
+    logic [BEATS_W-1:0]    len;
+    logic [2:0]            size;
+    logic                  wrap;
+    logic [3:0]            wrap_log;
+    tmc_axi_resp_e         resp;
+    logic [VISITS_W-1:0]   visits;
+    logic                  revisit;
+    logic [WRAP_K_W-1:0]   kmask;
+    logic [RING_IDX_W-1:0] base;
   } tmc_rob_burst_t;
 
   // a burst waiting for its lines, in allocation order

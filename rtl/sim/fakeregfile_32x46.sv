@@ -1,4 +1,4 @@
-// Simulation model of the ASAP7 fakeregfile_32x46 macro: 1R1W, read data registered on rclk
+// Simulation model of the ASAP7 fakeregfile_32x46 macro
 module fakeregfile_32x46 (
   input  logic        rclk,
   input  logic        ren_in,
@@ -11,23 +11,19 @@ module fakeregfile_32x46 (
   input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem_r[32];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_r[waddr_in] <= (mem_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // The macro does not define a read of the address being written, so we return X for it.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) begin
-        rdata_out <= 'x;
-      end else begin
-        rdata_out <= mem_r[raddr_in];
-      end
-    end
-  end
+  fakeregfile_model #(
+    .WIDTH(46),
+    .DEPTH(32)
+  ) u_model (
+    .rclk     (rclk),
+    .ren_in   (ren_in),
+    .raddr_in (raddr_in),
+    .rdata_out(rdata_out),
+    .wclk     (wclk),
+    .wen_in   (wen_in),
+    .waddr_in (waddr_in),
+    .wdata_in (wdata_in),
+    .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -1116,8 +1116,8 @@ module tb_init_seq;
       if (trace) begin
         for (int sc = 0; sc < NUM_SC; sc++) begin
           if (seq_maint[sc].valid || slot_cmd[sc][1].valid || host_hold && cycle % 50 == 0) begin
-            $display("%0d sc%0d state %s hold %b own %b req %s.%0d slot1 %s.%0d seq %b settled %b idle %b obl %b quiet %b",
-                     cycle, sc, dut.state_r.name(), host_hold, seq_own, seq_maint[sc].cmd.name(),
+            $display("%0d sc%0d hold %b own %b req %s.%0d slot1 %s.%0d seq %b settled %b idle %b obl %b quiet %b",
+                     cycle, sc, host_hold, seq_own, seq_maint[sc].cmd.name(),
                      seq_maint[sc].rank, slot_cmd[sc][1].cmd.name(), slot_cmd[sc][1].rank,
                      slot_seq[sc], settled, idle, obligation, quiet);
           end

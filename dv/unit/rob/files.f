@@ -1,7 +1,9 @@
 rtl/tmc_pkg.sv
 rtl/tmc_rob_pkg.sv
 rtl/tmc_fifo.sv
+rtl/sim/fakeregfile_model.sv
 rtl/sim/fakeregfile_128x64.sv
+rtl/sim/fakeregfile_64x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/tmc_ram_1r1w.sv
 rtl/tmc_rob_bank.sv

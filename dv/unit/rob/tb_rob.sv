@@ -884,23 +884,87 @@ module tb_rob;
     .o_rdata(small_rdata_array)
   );
 
+  // the 64-entry branch on the line ring's width, and a padded 128-entry column
+  localparam int MID_DEPTH = 64;
+  localparam int NARROW_W = 8;
+
+  logic                mid_re;
+  logic [         5:0] mid_waddr;
+  logic [         5:0] mid_raddr;
+  logic [NARROW_W-1:0] mid_rdata_macro;
+  logic [NARROW_W-1:0] mid_rdata_array;
+  logic [NARROW_W-1:0] narrow_rdata_macro;
+
+  assign mid_waddr = ram_waddr[5:0];
+  assign mid_raddr = ram_raddr[5:0];
+
+  tmc_ram_1r1w #(
+    .WIDTH     (NARROW_W),
+    .DEPTH     (MID_DEPTH),
+    .USE_MACROS(1'b1)
+  ) u_mid_macro (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(mid_waddr),
+    .i_wdata(ram_wdata[NARROW_W-1:0]),
+    .i_re   (mid_re),
+    .i_raddr(mid_raddr),
+    .o_rdata(mid_rdata_macro)
+  );
+
+  tmc_ram_1r1w #(
+    .WIDTH     (NARROW_W),
+    .DEPTH     (MID_DEPTH),
+    .USE_MACROS(1'b0)
+  ) u_mid_array (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(mid_waddr),
+    .i_wdata(ram_wdata[NARROW_W-1:0]),
+    .i_re   (mid_re),
+    .i_raddr(mid_raddr),
+    .o_rdata(mid_rdata_array)
+  );
+
+  tmc_ram_1r1w #(
+    .WIDTH     (NARROW_W),
+    .DEPTH     (ROB_DEPTH),
+    .USE_MACROS(1'b1)
+  ) u_narrow_macro (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(ram_waddr),
+    .i_wdata(ram_wdata[NARROW_W-1:0]),
+    .i_re   (ram_re),
+    .i_raddr(ram_raddr),
+    .o_rdata(narrow_rdata_macro)
+  );
+
   task automatic run_ram_equiv();
-    bit                 written_small [SMALL_DEPTH];
-    bit                 small_next;
-    logic [SMALL_W-1:0] small_expect;
-    logic [SMALL_W-1:0] small_shadow  [SMALL_DEPTH];
-    int                 small_checked;
-    bit                 written       [  ROB_DEPTH];
-    logic [ LINE_W-1:0] shadow        [  ROB_DEPTH];
-    bit                 check_next;
-    int                 checked;
-    logic [ LINE_W-1:0] expect_data;
+    bit                  written_mid   [  MID_DEPTH];
+    bit                  mid_next;
+    logic [NARROW_W-1:0] mid_expect;
+    logic [NARROW_W-1:0] mid_shadow    [  MID_DEPTH];
+    int                  mid_checked;
+    bit                  written_small [SMALL_DEPTH];
+    bit                  small_next;
+    logic [ SMALL_W-1:0] small_expect;
+    logic [ SMALL_W-1:0] small_shadow  [SMALL_DEPTH];
+    int                  small_checked;
+    bit                  written       [  ROB_DEPTH];
+    logic [  LINE_W-1:0] shadow        [  ROB_DEPTH];
+    bit                  check_next;
+    int                  checked;
+    logic [  LINE_W-1:0] expect_data;
     foreach (written[i]) written[i] = 1'b0;
     foreach (written_small[i]) written_small[i] = 1'b0;
     check_next    = 1'b0;
     checked       = 0;
     small_next    = 1'b0;
     small_checked = 0;
+    foreach (written_mid[i]) written_mid[i] = 1'b0;
+    mid_next    = 1'b0;
+    mid_checked = 0;
     for (int n = 0; n < 20000; n++) begin
       @(negedge clk);
       if (small_next) begin
@@ -908,9 +972,16 @@ module tb_rob;
           fail("small RAM macro and array disagree");
         small_checked++;
       end
+      if (mid_next) begin
+        if (mid_rdata_macro !== mid_expect || mid_rdata_array !== mid_expect)
+          fail("64-entry RAM macro and array disagree");
+        mid_checked++;
+      end
       if (check_next) begin
         if (ram_rdata_macro !== expect_data || ram_rdata_array !== expect_data)
           fail("RAM macro and array disagree");
+        if (narrow_rdata_macro !== expect_data[NARROW_W-1:0])
+          fail("padded RAM column disagrees with the data written");
         checked++;
       end else if (checked != 0 && ram_rdata_macro !== ram_rdata_array) begin
         fail("RAM read data not held between reads");
@@ -928,6 +999,13 @@ module tb_rob;
         !(ram_we && small_waddr == small_raddr);
       small_next = small_re;
       if (small_re) small_expect = small_shadow[small_raddr];
+      mid_re   = chance(60) && written_mid[mid_raddr] && !(ram_we && mid_waddr == mid_raddr);
+      mid_next = mid_re;
+      if (mid_re) mid_expect = mid_shadow[mid_raddr];
+      if (ram_we) begin
+        written_mid[mid_waddr] = 1'b1;
+        mid_shadow[mid_waddr]  = ram_wdata[NARROW_W-1:0];
+      end
       if (ram_we) begin
         written_small[small_waddr] = 1'b1;
         small_shadow[small_waddr]  = {ram_waddr, ram_wdata};
@@ -940,7 +1018,9 @@ module tb_rob;
     ram_we   = 1'b0;
     ram_re   = 1'b0;
     small_re = 1'b0;
-    if (checked < 5000 || small_checked < 5000) fail("too few RAM reads compared");
+    mid_re   = 1'b0;
+    if (checked < 5000 || small_checked < 5000 || mid_checked < 5000)
+      fail("too few RAM reads compared");
     $display("RAM wrapper: %0d reads compared", checked);
   endtask
 
@@ -962,6 +1042,7 @@ module tb_rob;
     ram_we          = 1'b0;
     ram_re          = 1'b0;
     small_re        = 1'b0;
+    mid_re          = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       to_push[p] = 0;
       beats[p]   = 0;
