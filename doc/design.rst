@@ -132,26 +132,46 @@ Queues and scheduler
 
 Each subchannel has a read queue of 64 entries and a write queue of 32 (``tmc_sched_rq``,
 ``tmc_sched_wq``). An entry holds the decoded address, the source port, the QoS class, an age
-counter and a row-hit bit. A read entry carries its reorder-buffer slot, and write entry e owns
+stamp and a row-hit bit. A read entry carries its reorder-buffer slot, and write entry e owns
 line e of the write buffer. The row-hit bits follow a broadcast of every command that opens or
 closes a row (ACT, PREpb, PREab, RDA, WRA, REFab, REFsb and RFMab), registered one cycle after
 issue. The bits are therefore one cycle stale, and stage 3 covers that with its own check.
 
+The age stamp is the cycle at which the entry passes ``AGE_CAP``, taken from a free-running
+16-bit counter at insert. An entry becomes aged when the counter equals its stamp and stays
+aged, so it is aged exactly ``AGE_CAP`` cycles after its insert, as with a down-counter. The
+open-page idle timers and the per-bank write recovery of the issue stage work the same way.
+
 Insert
 ~~~~~~
 
-The insert stage trusts the port's lookup only after checking it. A hit is used only if that
-entry is still valid, unissued and holds the same line. A miss is checked against the write
-inserted in the previous cycle and the one inserted in this cycle, which are the only changes
-the port's table could not show yet. ``row_hit`` is corrected the same way with the last
-broadcast.
+The insert stage trusts the port's lookup only after checking it. A port looks its line up in
+the table of the previous cycle, and an entry is never reallocated while it stays valid, so a
+hit is good exactly when the named entry is still valid and unissued. The read queue checks
+the entry's pending bit. The write queue, whose ready goes back to the arbiter in the same
+cycle, checks only that the entry's WR did not issue in the previous cycle, by comparing the
+offered index with the registered index of that WR. Neither compares the line again (a
+simulation assertion still does). A miss is checked against the write inserted in the
+previous cycle, which is the only change the port's table could not show yet. ``row_hit`` is
+corrected the same way with the last broadcast.
 
-A read with a valid hit is tied to that write entry and will be forwarded. If the entry issues
-its WR in the same cycle the tie is not made, and the read becomes an ordinary DRAM read,
-which DRAM command order places after the write. A write with a valid hit merges into the
-entry by byte mask, unless stage 2 has picked the entry or it issues in this cycle. In that
-case ``o_wr_ins_ready`` stays low and the write waits at insert until stage 3 has decided. A
-write without a hit takes a free entry.
+A read with a valid hit is tied to that write entry and will be forwarded. A write to the same
+line inserted in the same cycle is found one cycle later, from registers, because the write's
+own insert decision arrives too late in the cycle for the read. The read entry is then tied in
+the cycle after its insert, and stage 1 already treats it as tied in that cycle. If the read
+went to stage 3 through the idle bypass, stage 3 drops it and it comes back as a forward. If
+the tied entry issues its WR, the tie is cleared and the read becomes an ordinary DRAM read,
+which DRAM command order places after the write.
+
+A write with a valid hit merges into the entry by byte mask, unless stage 2 has picked the
+entry, which we see by comparing the index with the two stage 3 candidates. In that case
+``o_wr_ins_ready`` stays low and the write waits at insert until stage 3 has decided. A write
+without a hit takes a free entry.
+
+A scrub write-back is taken only in a cycle in which no host write is offered. Its line is
+compared with all 32 entries in the cycle it is first offered and the result is registered,
+so the write-back is answered in the next cycle. It is dropped if any valid entry then holds
+the line, counting a write inserted in between, and otherwise takes a free entry.
 
 Pick pipeline
 ~~~~~~~~~~~~~
@@ -164,15 +184,19 @@ Commands are chosen by a three-stage pipeline.
    matrix. The classes, highest first, are entries past the age cap, QoS class 3, row-hit
    column commands and row commands (ACT or PRE). Column candidates come only from the queue
    of the current batch, while row commands serve either queue. We pick one column and one
-   row candidate per cycle, register them with a one-hot bank select, and mask both entries
-   from stage 2 until stage 3 has decided.
+   row candidate per cycle and mask both entries from stage 2 until stage 3 has decided. The
+   bank of each possible candidate (read queue, write queue, bypass) is decoded to one-hot
+   before the choice between them, and the chosen one-hot is registered with the candidate.
 3. **Issue.** Stage 3 ANDs the registered bank select with the timing masks, so the masks of
-   the candidate's bank come out of a 64-way AND-OR. It checks the live bank table, takes the
-   first legal phase for the column slot, and then gives the row slot to a maintenance
-   request, the row candidate or an idle precharge, at the first phase that does not overlap
-   the column command on the CA bus. A candidate that fails is dropped and picked again later.
-   This loop cannot be pipelined further, because a column command in cycle t+1 must see the
-   timers loaded in cycle t.
+   the candidate's bank come out of a 64-way AND-OR. It checks the live bank table and takes
+   the first legal phase for the column slot. The row slot goes to a maintenance request, the
+   row candidate or an idle precharge, at the first phase that does not overlap the column
+   command on the CA bus. For each of these we work out that phase for all eight column
+   phases and for no column command, next to the column's own choice, which then selects
+   one. Only the valid bits of the two slots wait for these decisions, because the other
+   fields of an empty slot have no meaning (Interface document, section PHY command slots).
+   A candidate that fails is dropped and picked again later. This loop cannot be pipelined
+   further, because a column command in cycle t+1 must see the timers loaded in cycle t.
 
 Only one column command fits per cycle, because two bursts cannot share eight CK. A read
 inserted while stage 2 has no column candidate goes straight to stage 3, so an idle page hit
@@ -193,6 +217,10 @@ the PRE issues. Without this rule a steady stream of hits to row A would hold of
 row B of the same bank forever. We let it fire only once per ``AGE_CAP.cycles / 16`` cycles,
 because under a deep backlog many entries pass the age cap together, and closing rows for
 each of them in turn wastes an ACT per close and makes the backlog worse.
+
+The age matrix keeps one flop per pair of entries. Row i holds the pairs of entry i with the
+higher indices, so an entry is blocked by an older requester above it through its own row and
+by an older requester below it through that requester's row.
 
 An RMW candidate whose entry took a merge in its pick cycle is dropped in stage 3, and an
 entry merged in the previous cycle is not picked for RMW, because the merge may have

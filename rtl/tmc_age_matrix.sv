@@ -1,8 +1,10 @@
 // Age matrix: oldest requester of each request vector
 //
 // We keep one bit per pair of entries (i < j: entry i is older than entry j), so the
-// matrix is N*(N-1)/2 flops. An allocated entry becomes younger than every other entry.
-// Each request vector gets its own oldest-of search over the same matrix.
+// matrix is N*(N-1)/2 flops. Row i holds the pairs of entry i with the younger indices, and
+// an allocated entry becomes younger than every other entry. For each request vector an entry
+// is the oldest when no requester with a higher index is older by its own row and no
+// requester with a lower index is older by that requester's row.
 module tmc_age_matrix #(
   parameter int N       = 64,
   parameter int NUM_REQ = 1
@@ -15,52 +17,52 @@ module tmc_age_matrix #(
   output logic [NUM_REQ-1:0][N-1:0] o_oldest
 );
 
-  localparam int PAIRS = N * (N - 1) / 2;
-
-  function automatic int pair_index(int i, int j);
-    return i * N - (i * (i + 1)) / 2 + (j - i - 1);
+  // bits j > i of row i
+  function automatic logic [N-1:0] above(int i);
+    logic [N-1:0] result;
+    for (int j = 0; j < N; j++) begin
+      result[j] = j > i;
+    end
+    return result;
   endfunction
 
-  logic [PAIRS-1:0]        older_r;
-  logic [    N-1:0][N-1:0] older;
-  logic [    N-1:0]        alloc;
+  logic [      N-1:0]        older_r      [N];
+  logic [      N-1:0]        alloc;
+  logic [NUM_REQ-1:0][N-1:0] low_blocked;
+  logic [NUM_REQ-1:0][N-1:0] high_blocked;
 
   assign alloc = i_alloc_valid ? i_alloc_onehot : '0;
 
-  // pair bits
+  // The bits at and below the diagonal stay constant and are not flops.
   for (genvar i = 0; i < N; i++) begin : g_row
-    for (genvar j = i + 1; j < N; j++) begin : g_col
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          older_r[pair_index(i, j)] <= 1'b1;
-        end else if (alloc[j]) begin
-          older_r[pair_index(i, j)] <= 1'b1;
-        end else if (alloc[i]) begin
-          older_r[pair_index(i, j)] <= 1'b0;
-        end
+    localparam logic [N-1:0] ABOVE = above(i);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_r[i] <= ABOVE;
+      end else if (alloc[i]) begin
+        older_r[i] <= '0;
+      end else begin
+        older_r[i] <= (older_r[i] | alloc) & ABOVE;
+      end
+    end
+
+    for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
+      assign high_blocked[r][i] = |(i_req[r] & ~older_r[i] & ABOVE);
+    end
+  end
+
+  // A lower requester j is older than entry i when bit i of its row is set.
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      low_blocked[r] = '0;
+      for (int j = 0; j < N; j++) begin
+        low_blocked[r] |= i_req[r][j] ? older_r[j] : '0;
       end
     end
   end
 
-  // older[i][j]: entry j is older than entry i
-  for (genvar i = 0; i < N; i++) begin : g_view
-    for (genvar j = 0; j < N; j++) begin : g_pair
-      if (j < i) begin : g_lower
-        assign older[i][j] = older_r[pair_index(j, i)];
-      end else if (j > i) begin : g_upper
-        assign older[i][j] = !older_r[pair_index(i, j)];
-      end else begin : g_self
-        assign older[i][j] = 1'b0;
-      end
-    end
-  end
-
-  // oldest of each request vector
-  for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
-    for (genvar i = 0; i < N; i++) begin : g_entry
-      assign o_oldest[r][i] = i_req[r][i] && !(|(i_req[r] & older[i]));
-    end
-  end
+  assign o_oldest = i_req & ~low_blocked & ~high_blocked;
 
 `ifndef SYNTHESIS
   a_alloc_onehot :

@@ -81,13 +81,16 @@ module tmc_sched
 );
 
   logic                                               rd_ins;
-  logic                                               wr_ins;
   logic                                               scrub_rd_ins;
   logic                                               rq_ins_valid;
   tmc_rd_ins_t                                        rq_ins;
   tmc_req_t                                           scrub_rd_req;
   tmc_req_t                                           scrub_wr_req;
   logic             [LINE_ADDR_W-1:0]                 wins_line;
+  logic             [      AGE_W-1:0]                 now_r;
+  logic             [      AGE_W-1:0]                 age_due;
+  logic                                               late_tie;
+  logic                                               bypass_cur_r;
   logic                                               rq_ready;
   logic             [  MAX_RANKS-1:0]                 rq_rank_busy;
   logic             [  MAX_RANKS-1:0]                 wq_rank_busy;
@@ -114,6 +117,11 @@ module tmc_sched
   tmc_row_cand_t                                      wq_row;
   tmc_col_cand_t                                      col_nxt;
   tmc_row_cand_t                                      row_nxt;
+  logic             [  NUM_BANKS-1:0]                 rq_col_oh;
+  logic             [  NUM_BANKS-1:0]                 wq_col_oh;
+  logic             [  NUM_BANKS-1:0]                 bypass_oh;
+  logic             [  NUM_BANKS-1:0]                 col_oh_nxt;
+  logic             [  NUM_BANKS-1:0]                 row_oh_nxt;
   // only the bank and index fields of the stage 3 candidates feed the queue checks
   /* verilator lint_off UNUSEDSIGNAL */
   tmc_col_cand_t                                      col_cur;
@@ -173,7 +181,18 @@ module tmc_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_ins        = i_rd_ins_valid && o_rq_ready;
-  assign wr_ins        = i_wr_ins_valid && o_wr_ins_ready;
+
+  // Ages are kept as the cycle at which an entry passes the cap, so each entry compares its
+  // stamp with one shared counter instead of counting down.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  assign age_due = now_r + i_cfg.age_cap;
 
   // Scrub requests carry no lookup, so their row hit comes from the live bank table.
   always_comb begin
@@ -202,12 +221,12 @@ module tmc_sched
     end
   end
 
-  assign wins_line = o_wbuf_ins_scrub ? i_scrub_wr.line : i_wr_ins.line;
-
   tmc_sched_rq u_rq (
     .clk             (clk),
     .rst_n           (rst_n),
     .i_age_cap       (i_cfg.age_cap),
+    .i_now           (now_r),
+    .i_age_due       (age_due),
     .i_ins_valid     (rq_ins_valid),
     .i_ins           (rq_ins),
     .i_ins_scrub     (!rd_ins),
@@ -218,6 +237,7 @@ module tmc_sched
     .i_wins_idx      (wins_idx),
     .i_wins_line     (wins_line),
     .i_fwd_ok        (wq_fwd_ok),
+    .o_late_tie      (late_tie),
     .i_event         (sched_event),
     .i_rd_soon       (i_rd_soon),
     .i_miss_ok       (miss_ok),
@@ -260,7 +280,9 @@ module tmc_sched
     .clk             (clk),
     .rst_n           (rst_n),
     .i_age_cap       (i_cfg.age_cap),
-    .i_ins_valid     (wr_ins),
+    .i_now           (now_r),
+    .i_age_due       (age_due),
+    .i_ins_valid     (i_wr_ins_valid),
     .i_ins           (i_wr_ins),
     .i_scrub_valid   (i_scrub_wr_valid),
     .i_scrub         (scrub_wr_req),
@@ -273,6 +295,7 @@ module tmc_sched
     .o_wbuf_ins_scrub(o_wbuf_ins_scrub),
     .o_wins_valid    (wins_valid),
     .o_wins_idx      (wins_idx),
+    .o_wins_line     (wins_line),
     .o_discard       (wq_discard),
     .o_line          (o_wq_line),
     .o_pending       (wq_pending),
@@ -320,24 +343,44 @@ module tmc_sched
 
   assign o_wq_pending = wq_pending;
 
-  // stage 2: the batch queue owns the column slot; RMW reads and the bypass fill in
+  // stage 2: the batch queue owns the column slot; RMW reads and the bypass fill in. The bank
+  // of each source is decoded before the take, so the decode is not behind the pick.
+  assign rq_col_oh    = NUM_BANKS'(1) << bank_index(rq_col.addr);
+  assign wq_col_oh    = NUM_BANKS'(1) << bank_index(wq_col.addr);
+  assign bypass_oh    = NUM_BANKS'(1) << bank_index(rq_bypass.addr);
+
   always_comb begin
     rq_col_take = 1'b0;
     wq_col_take = 1'b0;
     bypass_take = 1'b0;
     col_nxt     = '0;
+    col_oh_nxt  = '0;
     if (write_mode_r) begin
       wq_col_take = wq_col.valid;
       col_nxt     = wq_col;
+      col_oh_nxt  = wq_col.valid ? wq_col_oh : '0;
     end else if (rq_col.valid) begin
       rq_col_take = 1'b1;
       col_nxt     = rq_col;
+      col_oh_nxt  = rq_col_oh;
     end else if (wq_col.valid) begin
       wq_col_take = 1'b1;
       col_nxt     = wq_col;
+      col_oh_nxt  = wq_col_oh;
     end else if (rq_bypass.valid) begin
       bypass_take = 1'b1;
       col_nxt     = rq_bypass;
+      col_oh_nxt  = bypass_oh;
+    end
+  end
+
+  // A bypassed read whose line a write of the same cycle took is dropped in stage 3 and comes
+  // back as a forward once the read queue has tied it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_cur_r <= 1'b0;
+    end else begin
+      bypass_cur_r <= bypass_take;
     end
   end
 
@@ -350,9 +393,11 @@ module tmc_sched
         (write_mode_r ? read_near && alternate_r : !(write_near && alternate_r)))) begin
       rq_row_take = rq_row.valid;
       row_nxt     = rq_row;
+      row_oh_nxt  = rq_row.valid ? NUM_BANKS'(1) << bank_index(rq_row.addr) : '0;
     end else begin
       wq_row_take = wq_row.valid;
       row_nxt     = wq_row;
+      row_oh_nxt  = wq_row.valid ? NUM_BANKS'(1) << bank_index(wq_row.addr) : '0;
     end
   end
 
@@ -361,8 +406,12 @@ module tmc_sched
     .rst_n          (rst_n),
     .i_cfg          (i_cfg),
     .i_tim          (i_tim),
+    .i_now          (now_r),
     .i_col          (col_nxt),
+    .i_col_oh       (col_oh_nxt),
+    .i_col_drop     (bypass_cur_r && late_tie),
     .i_row          (row_nxt),
+    .i_row_oh       (row_oh_nxt),
     .o_col          (col_cur),
     .o_row          (row_cur),
     .i_act_mask     (i_act_mask),

@@ -18,9 +18,13 @@ module tmc_sched_issue
   // only CWL, tWR and tRTP are used here
   input  tmc_timing_t                                       i_tim,
   /* verilator lint_on UNUSEDSIGNAL */
-  // stage 2 candidates
+  input  logic             [     AGE_W-1:0]                 i_now,
+  // stage 2 candidates with their banks decoded
   input  tmc_col_cand_t                                     i_col,
+  input  logic             [ NUM_BANKS-1:0]                 i_col_oh,
+  input  logic                                              i_col_drop,
   input  tmc_row_cand_t                                     i_row,
+  input  logic             [ NUM_BANKS-1:0]                 i_row_oh,
   output tmc_col_cand_t                                     o_col,
   output tmc_row_cand_t                                     o_row,
   // timing engine
@@ -70,88 +74,94 @@ module tmc_sched_issue
 );
 
   // candidate registers
-  tmc_col_cand_t                                 col_r;
-  tmc_row_cand_t                                 row_r;
-  logic             [ NUM_BANKS-1:0]             col_rd_sel_r;
-  logic             [ NUM_BANKS-1:0]             col_wr_sel_r;
-  logic             [ NUM_BANKS-1:0]             row_sel_r;
+  tmc_col_cand_t                                    col_r;
+  tmc_row_cand_t                                    row_r;
+  logic             [ NUM_BANKS-1:0]                col_rd_sel_r;
+  logic             [ NUM_BANKS-1:0]                col_wr_sel_r;
+  logic             [ NUM_BANKS-1:0]                row_sel_r;
 
   // bank table, credits, timers
-  logic             [ NUM_BANKS-1:0]             open_r;
-  logic             [ NUM_BANKS-1:0]             open_nxt;
-  logic             [ NUM_BANKS-1:0][ ROW_W-1:0] row_of_r;
-  logic             [ FWD_CNT_W-1:0]             credit_r;
-  logic             [ NUM_BANKS-1:0][IDLE_W-1:0] idle_r;
-  logic                                          idle_valid_r;
-  logic             [BANK_IDX_W-1:0]             idle_bank_r;
-  logic             [ NUM_BANKS-1:0]             idle_sel_r;
-  logic                                          close_valid_r;
-  logic             [BANK_IDX_W-1:0]             close_bank_r;
-  logic             [ NUM_BANKS-1:0]             claim_r;
-  logic             [ NUM_BANKS-1:0]             claim_nxt;
-  logic             [     AGE_W-1:0]             override_wait_r;
-  tmc_sched_event_t [ NUM_SLOTS-1:0]             event_r;
-  logic             [     TIM_W+1:0]             recovery_span;
-  logic             [     TIM_W-1:0]             recovery_load_r;
-  logic             [ NUM_BANKS-1:0][ TIM_W-1:0] recovery_r;
+  logic             [ NUM_BANKS-1:0]                open_r;
+  logic             [ NUM_BANKS-1:0]                open_nxt;
+  logic             [ NUM_BANKS-1:0][    ROW_W-1:0] row_of_r;
+  logic             [ FWD_CNT_W-1:0]                credit_r;
+  logic             [    IDLE_W-1:0]                idle_due;
+  logic             [    IDLE_W-1:0]                idle_due_r      [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                idle_zero_r;
+  logic             [ NUM_BANKS-1:0]                idle_reload;
+  logic                                             idle_valid_r;
+  logic             [BANK_IDX_W-1:0]                idle_bank_r;
+  logic             [ NUM_BANKS-1:0]                idle_sel_r;
+  logic                                             close_valid_r;
+  logic             [BANK_IDX_W-1:0]                close_bank_r;
+  logic             [ NUM_BANKS-1:0]                claim_r;
+  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] slot_oh;
+  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] rank_oh;
+  logic             [ NUM_BANKS-1:0]                act_oh;
+  logic             [ NUM_BANKS-1:0]                claim_nxt;
+  logic             [     AGE_W-1:0]                override_wait_r;
+  tmc_sched_event_t [ NUM_SLOTS-1:0]                event_r;
+  logic             [     TIM_W+1:0]                recovery_span;
+  logic             [     TIM_W-1:0]                recovery_load_r;
+  logic             [     TIM_W-1:0]                recovery_due;
+  logic             [     TIM_W-1:0]                recovery_due_r  [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                recovery_done_r;
+  logic             [ NUM_BANKS-1:0]                recovery_load;
 
-  logic             [ MAX_RANKS-1:0]             act_gate;
-  logic             [ NUM_BANKS-1:0]             col_sel;
-  logic                                          col_gated;
-  logic                                          row_act_gated;
+  logic             [ MAX_RANKS-1:0]                act_gate;
+  logic             [ NUM_BANKS-1:0]                col_sel;
+  logic                                             col_gated;
+  logic                                             row_act_gated;
 
   // column slot
-  logic             [NUM_PHASES-1:0]             col_mask;
-  logic                                          col_open;
-  logic             [     ROW_W-1:0]             col_bank_row;
-  logic                                          col_live;
-  logic             [NUM_PHASES-1:0]             col_phases;
-  logic             [NUM_PHASES-1:0]             col_phase_oh;
-  logic                                          col_go;
-  logic                                          col_cmd_go;
-  logic                                          col_auto_pre;
-  logic                                          col_recovering;
-  logic             [  NUM_PHASES:0]             busy;
-  tmc_cmd_e                                      col_cmd;
+  logic             [NUM_PHASES-1:0]                col_mask;
+  logic                                             col_open;
+  logic             [     ROW_W-1:0]                col_bank_row;
+  logic                                             col_live;
+  logic             [NUM_PHASES-1:0]                col_phases;
+  logic             [NUM_PHASES-1:0]                col_phase_oh;
+  logic                                             col_go;
+  logic                                             col_cmd_go;
+  logic                                             col_static;
+  logic             [  NUM_PHASES:0]                busy;
+  logic                                             col_auto_pre;
+  logic                                             col_recovering;
+  logic             [  NUM_PHASES:0]                col_slot;
+  tmc_cmd_e                                         col_cmd;
 
   // row slot
-  logic             [NUM_PHASES-1:0]             act_sel_mask;
-  logic             [NUM_PHASES-1:0]             pre_sel_mask;
-  logic             [NUM_PHASES-1:0]             idle_mask;
-  logic                                          row_open;
-  logic             [     ROW_W-1:0]             row_bank_row;
-  logic                                          row_same_bank;
-  logic                                          row_hit_wait;
-  logic                                          row_need_pre;
-  logic                                          row_need_act;
-  logic             [NUM_PHASES-1:0]             row_phases;
-  logic                                          row_go;
-  logic                                          row_blocked;
-  logic                                          row_claimed;
-  logic                                          row_protected;
-  logic                                          row_override;
-  logic                                          idle_blocked;
+  logic             [NUM_PHASES-1:0]                act_sel_mask;
+  logic             [NUM_PHASES-1:0]                pre_sel_mask;
+  logic             [NUM_PHASES-1:0]                idle_mask;
+  logic                                             row_open;
+  logic             [     ROW_W-1:0]                row_bank_row;
+  logic                                             row_same_bank;
+  logic                                             row_hit_wait;
+  logic                                             row_need_pre;
+  logic                                             row_need_act;
+  logic             [NUM_PHASES-1:0]                row_mask;
+  logic             [NUM_PHASES-1:0]                row_first;
+  logic                                             row_go;
+  logic                                             row_ok;
+  logic                                             row_blocked;
+  logic                                             row_claimed;
+  logic                                             row_protected;
+  logic                                             row_override;
+  logic                                             idle_blocked;
 
-  logic                                          maint_rank_open;
-  logic                                          maint_ready;
-  logic                                          maint_pre;
-  logic             [NUM_PHASES-1:0]             maint_mask;
-  logic             [NUM_PHASES-1:0]             maint_phases;
-  logic                                          maint_go;
-  tmc_cmd_e                                      maint_cmd;
+  logic                                             maint_rank_open;
+  logic                                             maint_ready;
+  logic                                             maint_pre;
+  logic             [NUM_PHASES-1:0]                maint_mask;
+  logic             [NUM_PHASES-1:0]                maint_first;
+  logic                                             maint_go;
+  tmc_cmd_e                                         maint_cmd;
 
-  logic                                          idle_go;
-  logic             [NUM_PHASES-1:0]             idle_phases;
+  logic                                             idle_go;
+  logic             [NUM_PHASES-1:0]                idle_first;
 
-  tmc_issue_t       [ NUM_SLOTS-1:0]             issue;
-  logic             [ NUM_BANKS-1:0]             idle_expired;
-
-  function automatic logic [NUM_BANKS-1:0] bank_decode(tmc_daddr_t addr);
-    logic [NUM_BANKS-1:0] result;
-    result                   = '0;
-    result[bank_index(addr)] = 1'b1;
-    return result;
-  endfunction
+  tmc_issue_t       [ NUM_SLOTS-1:0]                issue;
+  logic             [ NUM_BANKS-1:0]                idle_expired;
 
   // phases free for a command of one or two CK after the column command
   function automatic logic [NUM_PHASES-1:0] fit(logic [NUM_PHASES-1:0] mask,
@@ -159,6 +169,34 @@ module tmc_sched_issue
     logic [NUM_PHASES-1:0] result;
     for (int p = 0; p < NUM_PHASES; p++) begin
       result[p] = mask[p] && !taken[p] && !(two_ck && taken[p+1]);
+    end
+    return result;
+  endfunction
+
+  // First free phase of a row-slot command for each phase the column command may take, with
+  // the last entry for no column command. These are worked out beside the column's own phase
+  // choice, which then only selects one of them.
+  function automatic logic [NUM_PHASES:0][NUM_PHASES-1:0] first_fits(logic [NUM_PHASES-1:0] mask,
+                                                                     logic two_ck);
+    logic [NUM_PHASES:0][NUM_PHASES-1:0] result;
+    for (int c = 0; c <= NUM_PHASES; c++) begin
+      logic [NUM_PHASES:0] taken;
+      taken = '0;
+      if (c < NUM_PHASES) begin
+        taken[c]   = 1'b1;
+        taken[c+1] = 1'b1;
+      end
+      result[c] = first_phase(fit(mask, taken, two_ck));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [NUM_PHASES-1:0] select_fit(logic [NUM_PHASES:0][NUM_PHASES-1:0] fits,
+                                                       logic [NUM_PHASES:0] slot);
+    logic [NUM_PHASES-1:0] result;
+    result = '0;
+    for (int c = 0; c <= NUM_PHASES; c++) begin
+      result |= slot[c] ? fits[c] : '0;
     end
     return result;
   endfunction
@@ -172,13 +210,11 @@ module tmc_sched_issue
       col_wr_sel_r <= '0;
       row_sel_r    <= '0;
     end else begin
-      col_r <= i_col;
-      row_r <= i_row;
-      col_rd_sel_r <= (i_col.valid && i_col.kind inside {COL_RD, COL_RMW}) ? bank_decode(
-        i_col.addr
-      ) : '0;
-      col_wr_sel_r <= (i_col.valid && i_col.kind == COL_WR) ? bank_decode(i_col.addr) : '0;
-      row_sel_r <= i_row.valid ? bank_decode(i_row.addr) : '0;
+      col_r        <= i_col;
+      row_r        <= i_row;
+      col_rd_sel_r <= (i_col.valid && i_col.kind inside {COL_RD, COL_RMW}) ? i_col_oh : '0;
+      col_wr_sel_r <= (i_col.valid && i_col.kind == COL_WR) ? i_col_oh : '0;
+      row_sel_r    <= i_row_oh;
     end
   end
 
@@ -211,7 +247,7 @@ module tmc_sched_issue
       col_mask |= (col_rd_sel_r[b] ? i_rd_mask[b] : '0) | (col_wr_sel_r[b] ? i_wr_mask[b] : '0);
       col_open |= col_sel[b] && open_r[b];
       col_bank_row |= col_sel[b] ? row_of_r[b] : '0;
-      col_recovering |= col_rd_sel_r[b] && recovery_r[b] != '0;
+      col_recovering |= col_rd_sel_r[b] && !recovery_done_r[b];
     end
   end
 
@@ -225,24 +261,23 @@ module tmc_sched_issue
     if (col_r.kind == COL_FWD) begin
       col_live = i_wq_pending[col_r.tie] && credit_r != '0;
     end else begin
-      col_live = col_open && col_bank_row == col_r.addr.row && !col_gated &&
+      col_live = col_open && col_bank_row == col_r.addr.row && !col_gated && !i_col_drop &&
         !(o_drain_valid && col_r.addr.rank == o_drain_rank) &&
         !(col_r.kind == COL_RMW && i_rmw_stale);
     end
   end
 
-  assign col_phases   = col_r.kind == COL_FWD ? '1 : (col_mask & i_ca_mask);
-  assign col_go       = col_r.valid && !i_fence && col_live && |col_phases;
-  assign col_cmd_go   = col_go && col_r.kind != COL_FWD;
+  assign col_phases = col_r.kind == COL_FWD ? '1 : (col_mask & i_ca_mask);
+  assign col_go = col_r.valid && !i_fence && col_live && |col_phases;
+  // A column command that fails only for want of a phase has no first phase either, so the CA
+  // window of the row slot is formed without waiting for the OR of the phases.
+  assign col_static = col_r.valid && !i_fence && col_live && col_r.kind != COL_FWD;
+  assign col_cmd_go = col_static && |col_phases;
   assign col_phase_oh = first_phase(col_phases);
 
-  always_comb begin
-    busy = '0;
-    if (col_cmd_go) begin
-      busy[NUM_PHASES-1:0] = col_phase_oh;
-      busy[NUM_PHASES:1] |= col_phase_oh;
-    end
-  end
+  assign col_slot[NUM_PHASES-1:0] = col_static ? col_phase_oh : '0;
+  assign col_slot[NUM_PHASES] = !(col_static && |col_phase_oh);
+  assign busy = {col_slot[NUM_PHASES-1:0], 1'b0} | {1'b0, col_slot[NUM_PHASES-1:0]};
 
   // page policy for the column command
   // A read inside its bank's write recovery goes out as RD, because the internal precharge of
@@ -299,9 +334,12 @@ module tmc_sched_issue
   end
 
   // A maintenance command never shares its cycle with a column command to its rank.
-  assign maint_phases = fit(maint_mask & i_ca_mask, busy, is_two_ck(maint_cmd));
-  assign maint_go = rst_n && i_maint.valid && (maint_pre || maint_ready) && |maint_phases &&
-    !(col_cmd_go && col_r.addr.rank == i_maint.rank);
+  assign maint_first = select_fit(
+    first_fits(maint_mask & i_ca_mask, is_two_ck(maint_cmd)), col_slot
+  );
+  assign maint_go = rst_n && i_maint.valid && (maint_pre || maint_ready) && |fit(
+    maint_mask & i_ca_mask, busy, is_two_ck(maint_cmd)
+  ) && !(col_cmd_go && col_r.addr.rank == i_maint.rank);
   assign o_maint_ack = maint_go && !maint_pre;
 
   // row candidate: ACT or PRE from the live bank state
@@ -341,46 +379,51 @@ module tmc_sched_issue
 
   always_comb begin
     if (row_need_act) begin
-      row_phases = fit(act_sel_mask & i_ca_mask, busy, 1'b1);
+      row_mask = act_sel_mask;
     end else if (row_need_pre) begin
-      row_phases = fit(pre_sel_mask & i_ca_mask, busy, 1'b0);
+      row_mask = pre_sel_mask;
     end else begin
-      row_phases = '0;
+      row_mask = '0;
     end
   end
 
-  assign row_go = row_r.valid && !maint_go && !row_same_bank && !row_blocked && |row_phases;
+  assign row_first = select_fit(first_fits(row_mask & i_ca_mask, row_need_act), col_slot);
+
+  assign row_ok = row_r.valid && !row_same_bank && !row_blocked && |fit(
+    row_mask & i_ca_mask, busy, row_need_act
+  );
+  assign row_go = row_ok && !maint_go;
 
   // open page: close an idle bank when the row slot is free
-  assign idle_phases = fit(idle_mask & i_ca_mask, busy, 1'b0);
+  assign idle_first = select_fit(first_fits(idle_mask & i_ca_mask, 1'b0), col_slot);
   assign idle_blocked = i_rq_chk_hit[CHK_IDLE] || i_wq_chk_hit[CHK_IDLE];
-  assign idle_go = idle_valid_r && !idle_blocked && !maint_go && !row_go && |idle_phases &&
-    !(col_cmd_go && bank_index(
+  assign idle_go = idle_valid_r && !idle_blocked && !maint_go && !row_go && |fit(
+    idle_mask & i_ca_mask, busy, 1'b0
+  ) && !(col_cmd_go && bank_index(
     col_r.addr
   ) == idle_bank_r);
 
-  // slot contents
+  // Slot contents. The fields of an empty slot have no meaning, so only the valid bits wait
+  // for the go decisions, which come last in the cycle.
   always_comb begin
-    issue = '0;
+    issue              = '0;
 
-    if (col_cmd_go) begin
-      issue[0].cmd.valid = 1'b1;
-      issue[0].cmd.phase = phase_index(col_phase_oh);
-      issue[0].cmd.cmd   = col_cmd;
-      issue[0].cmd.rank  = col_r.addr.rank;
-      issue[0].cmd.bg    = col_r.addr.bg;
-      issue[0].cmd.ba    = col_r.addr.ba;
-      issue[0].cmd.col   = {col_r.addr.col, 4'b0000};
-      unique case (col_r.kind)
-        COL_RMW: issue[0].tag = '{kind: RD_RMW, idx: ROB_IDX_W'(col_r.idx)};
-        COL_WR:  issue[0].tag = '{kind: RD_HOST, idx: ROB_IDX_W'(col_r.idx)};
-        default: issue[0].tag = '{kind: col_r.scrub ? RD_SCRUB : RD_HOST, idx: col_r.slot};
-      endcase
-    end
+    issue[0].cmd.valid = col_cmd_go;
+    issue[0].cmd.phase = phase_index(col_phase_oh);
+    issue[0].cmd.cmd   = col_cmd;
+    issue[0].cmd.rank  = col_r.addr.rank;
+    issue[0].cmd.bg    = col_r.addr.bg;
+    issue[0].cmd.ba    = col_r.addr.ba;
+    issue[0].cmd.col   = {col_r.addr.col, 4'b0000};
+    unique case (col_r.kind)
+      COL_RMW: issue[0].tag = '{kind: RD_RMW, idx: ROB_IDX_W'(col_r.idx)};
+      COL_WR:  issue[0].tag = '{kind: RD_HOST, idx: ROB_IDX_W'(col_r.idx)};
+      default: issue[0].tag = '{kind: col_r.scrub ? RD_SCRUB : RD_HOST, idx: col_r.slot};
+    endcase
 
+    issue[1].cmd.valid = maint_go || row_go || idle_go;
     if (maint_go) begin
-      issue[1].cmd.valid = 1'b1;
-      issue[1].cmd.phase = phase_index(first_phase(maint_phases));
+      issue[1].cmd.phase = phase_index(maint_first);
       issue[1].cmd.cmd   = maint_cmd;
       issue[1].cmd.rank  = i_maint.rank;
       if (maint_cmd == CMD_REFSB) begin
@@ -393,30 +436,37 @@ module tmc_sched_issue
       if (maint_cmd == CMD_MRR) begin
         issue[1].tag.kind = RD_MRR;
       end
-    end else if (row_go) begin
-      issue[1].cmd.valid = 1'b1;
-      issue[1].cmd.phase = phase_index(first_phase(row_phases));
+    end else if (row_ok) begin
+      issue[1].cmd.phase = phase_index(row_first);
       issue[1].cmd.cmd   = row_need_act ? CMD_ACT : CMD_PREPB;
       issue[1].cmd.rank  = row_r.addr.rank;
       issue[1].cmd.bg    = row_r.addr.bg;
       issue[1].cmd.ba    = row_r.addr.ba;
       issue[1].cmd.row   = row_need_act ? row_r.addr.row : '0;
-    end else if (idle_go) begin
-      issue[1].cmd.valid                                    = 1'b1;
-      issue[1].cmd.phase                                    = phase_index(first_phase(idle_phases));
+    end else begin
+      issue[1].cmd.phase                                    = phase_index(idle_first);
       issue[1].cmd.cmd                                      = CMD_PREPB;
       {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} = idle_bank_r;
     end
   end
 
-  assign o_issue         = issue;
-  assign o_act_port      = row_r.port;
+  assign o_issue    = issue;
+  assign o_act_port = row_r.port;
 
   // write buffer read and queue results
-  assign o_wbuf_rd_valid = col_go && col_r.kind inside {COL_WR, COL_FWD};
-  assign o_wbuf_rd_idx   = col_r.kind == COL_FWD ? col_r.tie : col_r.idx[WQ_IDX_W-1:0];
-  assign o_wbuf_rd_fwd   = col_r.kind == COL_FWD;
-  assign o_wbuf_rd_slot  = col_r.slot;
+  // The write-buffer read needs only the WR masks, so it skips the combined column mask.
+  always_comb begin
+    logic [NUM_PHASES-1:0] wr_mask;
+    wr_mask = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wr_mask |= col_wr_sel_r[b] ? i_wr_mask[b] : '0;
+    end
+    o_wbuf_rd_valid = col_r.valid && !i_fence && col_live &&
+      (col_r.kind == COL_FWD || (col_r.kind == COL_WR && |(wr_mask & i_ca_mask)));
+  end
+  assign o_wbuf_rd_idx  = col_r.kind == COL_FWD ? col_r.tie : col_r.idx[WQ_IDX_W-1:0];
+  assign o_wbuf_rd_fwd  = col_r.kind == COL_FWD;
+  assign o_wbuf_rd_slot = col_r.slot;
 
   always_comb begin
     o_col_done       = '0;
@@ -430,23 +480,31 @@ module tmc_sched_issue
   assign o_block_wq    = row_r.wq;
   assign o_block_idx   = row_r.idx;
 
+  // banks of the two issued commands, decoded once
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_oh[s] = issue[s].cmd.valid ?
+        NUM_BANKS'(1) << {issue[s].cmd.rank, issue[s].cmd.bg, issue[s].cmd.ba} : '0;
+      rank_oh[s] = '0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (issue[s].cmd.valid && issue[s].cmd.rank == RANK_W'(r)) begin
+          rank_oh[s][r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+        end
+      end
+    end
+  end
+
   // bank table
   always_comb begin
     open_nxt = open_r;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (issue[s].cmd.valid && {issue[s].cmd.rank, issue[s].cmd.bg, issue[s].cmd.ba} ==
-            BANK_IDX_W'(b)) begin
-          if (issue[s].cmd.cmd == CMD_ACT) begin
-            open_nxt[b] = 1'b1;
-          end else if (issue[s].cmd.cmd inside {CMD_PREPB, CMD_RDA, CMD_WRA}) begin
-            open_nxt[b] = 1'b0;
-          end
-        end
-        if (issue[s].cmd.valid && issue[s].cmd.rank == RANK_W'(b / BANKS_PER_RANK) &&
-            issue[s].cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_SRE}) begin
-          open_nxt[b] = 1'b0;
-        end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (issue[s].cmd.cmd == CMD_ACT) begin
+        open_nxt = open_nxt | slot_oh[s];
+      end else if (issue[s].cmd.cmd inside {CMD_PREPB, CMD_RDA, CMD_WRA}) begin
+        open_nxt = open_nxt & ~slot_oh[s];
+      end
+      if (issue[s].cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_SRE}) begin
+        open_nxt = open_nxt & ~rank_oh[s];
       end
     end
   end
@@ -469,14 +527,8 @@ module tmc_sched_issue
   assign o_bank_row  = row_of_r;
 
   // A bank opened for a queued entry stays claimed until a column command reaches it.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      claim_nxt[b] = open_nxt[b] && (claim_r[b] || (issue[1].cmd.valid &&
-        issue[1].cmd.cmd == CMD_ACT && {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} ==
-        BANK_IDX_W'(b))) && !(issue[0].cmd.valid && {issue[0].cmd.rank, issue[0].cmd.bg,
-        issue[0].cmd.ba} == BANK_IDX_W'(b));
-    end
-  end
+  assign act_oh      = issue[1].cmd.cmd == CMD_ACT ? slot_oh[1] : '0;
+  assign claim_nxt   = open_nxt & (claim_r | act_oh) & ~slot_oh[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -512,16 +564,32 @@ module tmc_sched_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recovery_load_r <= '0;
-      recovery_r      <= '0;
     end else begin
       recovery_load_r <= recovery_span[TIM_W+1] ? '0 : TIM_W'((recovery_span + (TIM_W+2)'(7)) >> 3);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA} &&
-            {issue[0].cmd.rank, issue[0].cmd.bg, issue[0].cmd.ba} == BANK_IDX_W'(b)) begin
-          recovery_r[b] <= recovery_load_r;
-        end else if (recovery_r[b] != '0) begin
-          recovery_r[b] <= recovery_r[b] - 1'b1;
-        end
+    end
+  end
+
+  // Each bank keeps the cycle at which its recovery ends and compares it with the shared
+  // counter, which costs less than a down-counter per bank.
+  assign recovery_due  = i_now[TIM_W-1:0] + recovery_load_r;
+
+  assign recovery_load = issue[0].cmd.cmd inside {CMD_WR, CMD_WRA} ? slot_oh[0] : '0;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_recovery
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        recovery_done_r[b] <= 1'b1;
+      end else if (recovery_load[b]) begin
+        recovery_done_r[b] <= recovery_load_r == '0;
+      end else if (i_now[TIM_W-1:0] == recovery_due_r[b]) begin
+        recovery_done_r[b] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (recovery_load[b]) begin
+        recovery_due_r[b] <= recovery_due;
       end
     end
   end
@@ -571,32 +639,49 @@ module tmc_sched_issue
   // again, so the next expired bank gets its turn.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      idle_expired[b] = open_r[b] && !claim_r[b] && idle_r[b] == '0 &&
+      idle_expired[b] = open_r[b] && !claim_r[b] && idle_zero_r[b] &&
         i_cfg.page_policy == PAGE_OPEN;
     end
   end
 
   assign o_idle_bank = idle_bank_r;
 
+  // The idle timers keep the cycle at which they run out, like the recovery timers.
+  assign idle_due    = i_now + i_cfg.idle_timer;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      idle_reload[b] = (issue[0].cmd.valid && bank_index(col_r.addr) == BANK_IDX_W'(b)) ||
+        (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
+         {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} == BANK_IDX_W'(b)) ||
+        (idle_valid_r && idle_blocked && idle_bank_r == BANK_IDX_W'(b));
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_idle
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        idle_zero_r[b] <= 1'b1;
+      end else if (idle_reload[b]) begin
+        idle_zero_r[b] <= i_cfg.idle_timer == '0;
+      end else if (i_now == idle_due_r[b]) begin
+        idle_zero_r[b] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (idle_reload[b]) begin
+        idle_due_r[b] <= idle_due;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle_r       <= '0;
       idle_valid_r <= 1'b0;
       idle_bank_r  <= '0;
       idle_sel_r   <= '0;
     end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if ((issue[0].cmd.valid && bank_index(
-            col_r.addr
-          ) == BANK_IDX_W'(b)) ||
-            (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
-             {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} == BANK_IDX_W'(b)) ||
-            (idle_valid_r && idle_blocked && idle_bank_r == BANK_IDX_W'(b))) begin
-          idle_r[b] <= i_cfg.idle_timer;
-        end else if (idle_r[b] != '0) begin
-          idle_r[b] <= idle_r[b] - 1'b1;
-        end
-      end
       idle_valid_r <= 1'b0;
       idle_sel_r   <= '0;
       for (int b = NUM_BANKS - 1; b >= 0; b--) begin
@@ -654,9 +739,9 @@ module tmc_sched_issue
   a_rda_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue[0].cmd.valid && issue[0].cmd.cmd == CMD_RDA |->
-      recovery_r[{
+      recovery_done_r[{
     issue[0].cmd.rank, issue[0].cmd.bg, issue[0].cmd.ba
-  }] == '0)
+  }])
   else $error("RDA inside the write recovery of its bank");
 
   a_act_gate :

@@ -76,45 +76,67 @@ package tmc_sched_pkg;
     logic [WQ_IDX_W-1:0] wr_idx;
   } tmc_sched_event_t;
 
-  // only the bank fields are compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic same_bank(tmc_sched_event_t ev, tmc_daddr_t addr);
-    return ev.rank == addr.rank && ev.bg == addr.bg && ev.ba == addr.ba;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The two broadcast commands, decoded once per queue. The column slot only carries RD, RDA,
+  // WR and WRA, so of its commands only an auto-precharge changes a row-hit bit.
+  typedef struct packed {
+    logic                  col_valid;
+    logic                  col_close;
+    logic [BANK_IDX_W-1:0] col_bank;
+    logic                  wr_valid;
+    logic [WQ_IDX_W-1:0]   wr_idx;
+    logic                  row_valid;
+    logic                  row_act;
+    logic                  row_pre;
+    logic                  row_rank_close;
+    logic                  row_by_bank;
+    logic [BANK_IDX_W-1:0] row_bank;
+    logic [ROW_W-1:0]      row;
+  } tmc_event_decode_t;
 
-  // row-hit bit of an entry after one broadcast command
-  function automatic logic event_hit(tmc_sched_event_t ev, tmc_daddr_t addr, logic hit);
-    logic result;
-    result = hit;
-    if (ev.valid) begin
-      unique case (ev.cmd)
-        CMD_ACT: begin
-          if (same_bank(ev, addr)) begin
-            result = ev.row == addr.row;
-          end
-        end
-        CMD_PREPB, CMD_RDA, CMD_WRA: begin
-          if (same_bank(ev, addr)) begin
-            result = 1'b0;
-          end
-        end
-        CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_SRE: begin
-          if (ev.rank == addr.rank) begin
-            result = 1'b0;
-          end
-        end
-        default: ;
-      endcase
+  function automatic tmc_event_decode_t event_decode(tmc_sched_event_t [NUM_SLOTS-1:0] ev);
+    tmc_event_decode_t result;
+    result.col_valid = ev[0].valid;
+    result.col_close = ev[0].valid && ev[0].cmd inside {CMD_RDA, CMD_WRA};
+    result.col_bank = {ev[0].rank, ev[0].bg, ev[0].ba};
+    result.wr_valid = ev[0].valid && ev[0].cmd inside {CMD_WR, CMD_WRA};
+    result.wr_idx = ev[0].wr_idx;
+    result.row_valid = ev[1].valid;
+    result.row_act = ev[1].valid && ev[1].cmd == CMD_ACT;
+    result.row_pre = ev[1].valid && ev[1].cmd inside {CMD_PREPB, CMD_RDA, CMD_WRA};
+    result.row_rank_close = ev[1].valid &&
+      ev[1].cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_SRE};
+    result.row_by_bank = ev[1].cmd inside {CMD_ACT, CMD_PREPB, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
+    result.row_bank = {ev[1].rank, ev[1].bg, ev[1].ba};
+    result.row = ev[1].row;
+    return result;
+  endfunction
+
+  // each of the two functions below reads only part of the decoded commands
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // row-hit bit of a queued entry after both broadcast commands
+  function automatic logic event_next_hit(tmc_event_decode_t ev, tmc_daddr_t addr, logic hit);
+    logic [BANK_IDX_W-1:0] bank;
+    logic                  result;
+    bank   = bank_index(addr);
+    result = hit && !(ev.col_close && ev.col_bank == bank);
+    if (ev.row_act && ev.row_bank == bank) begin
+      result = ev.row == addr.row;
+    end else if ((ev.row_pre && ev.row_bank == bank) ||
+                 (ev.row_rank_close && ev.row_bank[BANK_IDX_W-1-:RANK_W] == addr.rank)) begin
+      result = 1'b0;
     end
     return result;
   endfunction
 
   // commands after which a blocked PRE request of the bank is tried again
-  function automatic logic event_unblock(tmc_sched_event_t ev, tmc_daddr_t addr);
-    return ev.valid && (ev.cmd inside {CMD_ACT, CMD_PREPB, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}
-      ? same_bank(ev, addr) : ev.rank == addr.rank);
+  function automatic logic event_next_unblock(tmc_event_decode_t ev, tmc_daddr_t addr);
+    logic [BANK_IDX_W-1:0] bank;
+    bank = bank_index(addr);
+    return (ev.col_valid && ev.col_bank == bank) || (ev.row_valid && (ev.row_by_bank ?
+      ev.row_bank == bank : ev.row_bank[BANK_IDX_W-1-:RANK_W] == addr.rank));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // first set bit as a one-hot vector
   function automatic logic [NUM_PHASES-1:0] first_phase(logic [NUM_PHASES-1:0] mask);

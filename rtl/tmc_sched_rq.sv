@@ -1,6 +1,6 @@
 // Read queue of the scheduler: 64 entries, stage 1 readiness and stage 2 picks
 //
-// An entry holds the decoded address, QoS, reorder slot, age and a row-hit bit that the
+// An entry holds the decoded address, QoS, reorder slot, age stamp and a row-hit bit that the
 // command broadcast keeps current. A read that found a queued write to its line is tied to
 // that write entry and is forwarded from the write buffer instead of reading DRAM. Stage 1
 // registers which entries could issue a column or row command soon, and stage 2 picks the
@@ -12,6 +12,8 @@ module tmc_sched_rq
   input  logic                                                clk,
   input  logic                                                rst_n,
   input  logic             [      AGE_W-1:0]                  i_age_cap,
+  input  logic             [      AGE_W-1:0]                  i_now,
+  input  logic             [      AGE_W-1:0]                  i_age_due,
   // insert, already accepted
   input  logic                                                i_ins_valid,
   input  tmc_rd_ins_t                                         i_ins,
@@ -19,11 +21,15 @@ module tmc_sched_rq
   output logic                                                o_ready,
   // write queue view for the tie
   input  logic             [   WQ_DEPTH-1:0]                  i_wq_pending,
+  // only the insert assertion reads the lines
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic             [   WQ_DEPTH-1:0][LINE_ADDR_W-1:0] i_wq_line,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                                i_wins_valid,
   input  logic             [   WQ_IDX_W-1:0]                  i_wins_idx,
   input  logic             [LINE_ADDR_W-1:0]                  i_wins_line,
   input  logic             [   WQ_DEPTH-1:0]                  i_fwd_ok,
+  output logic                                                o_late_tie,
   // stage 1 inputs
   input  tmc_sched_event_t [  NUM_SLOTS-1:0]                  i_event,
   input  logic             [  NUM_BANKS-1:0]                  i_rd_soon,
@@ -70,59 +76,73 @@ module tmc_sched_rq
   input  logic                                                i_err_ready
 );
 
-  // entry state
-  logic       [   RQ_DEPTH-1:0]                valid_r;
-  tmc_daddr_t [   RQ_DEPTH-1:0]                addr_r;
-  logic       [   RQ_DEPTH-1:0]                qos_high_r;
-  logic       [   RQ_DEPTH-1:0][   PORT_W-1:0] port_r;
-  logic       [   RQ_DEPTH-1:0]                scrub_r;
-  logic       [   RQ_DEPTH-1:0][ROB_IDX_W-1:0] slot_r;
-  logic       [   RQ_DEPTH-1:0]                tied_r;
-  logic       [   RQ_DEPTH-1:0][ WQ_IDX_W-1:0] tie_r;
-  logic       [   RQ_DEPTH-1:0]                hit_r;
-  logic       [   RQ_DEPTH-1:0]                blocked_r;
-  logic       [   RQ_DEPTH-1:0][    AGE_W-1:0] age_r;
-  logic       [   RQ_DEPTH-1:0]                aged_r;
-  logic       [   RQ_DEPTH-1:0]                inflight_r;
-  logic       [   RQ_DEPTH-1:0]                col_rdy_r;
-  logic       [   RQ_DEPTH-1:0]                row_rdy_r;
-  logic       [   RQ_CNT_W-1:0]                count_r;
-  logic                                        ready_r;
+  // entry state; the wide fields are unpacked so that each entry is a word of its own
+  logic              [   RQ_DEPTH-1:0]               valid_r;
+  tmc_daddr_t                                        addr_r            [RQ_DEPTH];
+  logic              [   RQ_DEPTH-1:0]               qos_high_r;
+  logic              [     PORT_W-1:0]               port_r            [RQ_DEPTH];
+  logic              [   RQ_DEPTH-1:0]               scrub_r;
+  logic              [  ROB_IDX_W-1:0]               slot_r            [RQ_DEPTH];
+  logic              [   RQ_DEPTH-1:0]               tied_r;
+  logic              [   WQ_IDX_W-1:0]               tie_r             [RQ_DEPTH];
+  logic              [   RQ_DEPTH-1:0]               hit_r;
+  logic              [   RQ_DEPTH-1:0]               blocked_r;
+  logic              [      AGE_W-1:0]               due_r             [RQ_DEPTH];
+  logic              [   RQ_DEPTH-1:0]               aged_r;
+  logic              [   RQ_DEPTH-1:0]               inflight_r;
+  logic              [   RQ_DEPTH-1:0]               col_rdy_r;
+  logic              [   RQ_DEPTH-1:0]               row_rdy_r;
+  logic              [   RQ_CNT_W-1:0]               count_r;
+  logic                                              ready_r;
 
-  // previous cycle's write insert
-  logic                                        wins_prev_valid_r;
-  logic       [   WQ_IDX_W-1:0]                wins_prev_idx_r;
-  logic       [LINE_ADDR_W-1:0]                wins_prev_line_r;
+  // previous cycle's write insert and the read inserted beside it
+  logic                                              wins_prev_valid_r;
+  logic              [   WQ_IDX_W-1:0]               wins_prev_idx_r;
+  logic              [LINE_ADDR_W-1:0]               wins_prev_line_r;
+  logic                                              new_valid_r;
+  logic              [   RQ_DEPTH-1:0]               new_oh_r;
+  logic              [LINE_ADDR_W-1:0]               new_line_r;
 
-  logic                                        err_valid_r;
-  logic       [  ROB_IDX_W-1:0]                err_slot_r;
+  logic                                              err_valid_r;
+  logic              [  ROB_IDX_W-1:0]               err_slot_r;
 
-  logic       [   RQ_DEPTH-1:0]                alloc_oh;
-  logic       [   RQ_IDX_W-1:0]                alloc_idx;
-  logic       [   RQ_DEPTH-1:0]                alloc;
-  logic                                        ins_hit;
-  logic                                        lookup_ok;
-  logic                                        tie_now;
-  logic                                        tie_prev;
-  logic                                        ins_tied;
-  logic       [   WQ_IDX_W-1:0]                ins_tie;
+  logic              [   RQ_DEPTH-1:0]               alloc_oh;
+  logic              [   RQ_IDX_W-1:0]               alloc_idx;
+  logic              [   RQ_DEPTH-1:0]               alloc;
+  logic                                              ins_hit;
+  logic                                              lookup_ok;
+  logic                                              tie_prev;
+  logic                                              ins_tied;
+  logic              [   WQ_IDX_W-1:0]               ins_tie;
+  logic                                              late_tie;
+  logic              [   RQ_DEPTH-1:0]               late_oh;
+  logic                                              late_fwd_ok;
+  logic              [   RQ_DEPTH-1:0]               tied_now;
 
-  logic       [   RQ_DEPTH-1:0]                done;
-  logic                                        err_skip;
-  logic       [   RQ_DEPTH-1:0]                err_oh;
-  logic                                        err_load;
-  logic       [   RQ_DEPTH-1:0]                col_rdy_nxt;
-  logic       [   RQ_DEPTH-1:0]                row_rdy_nxt;
+  logic              [   RQ_DEPTH-1:0]               done;
+  logic                                              col_rd_done;
+  logic                                              err_skip;
+  logic              [   RQ_DEPTH-1:0]               err_oh;
+  logic                                              err_load;
+  logic              [   RQ_DEPTH-1:0]               col_rdy_nxt;
+  logic              [   RQ_DEPTH-1:0]               row_rdy_nxt;
+  logic              [   RQ_DEPTH-1:0]               hit_nxt;
+  logic              [   RQ_DEPTH-1:0]               unblock;
+  logic              [   RQ_DEPTH-1:0]               age_hit;
 
-  logic       [   RQ_DEPTH-1:0]                col_base;
-  logic       [   RQ_DEPTH-1:0]                row_base;
-  logic       [   RQ_DEPTH-1:0]                same_bg;
-  logic       [   RQ_DEPTH-1:0]                row_same_bg;
-  logic       [   RQ_DEPTH-1:0]                row_bank_busy;
-  logic       [   RQ_DEPTH-1:0]                col_bank_busy;
-  logic       [            1:0][ RQ_DEPTH-1:0] pick_req;
-  logic       [            1:0][ RQ_DEPTH-1:0] pick_oh;
-  tmc_class_e                                  row_prio;
+  logic              [   RQ_DEPTH-1:0]               col_base;
+  logic              [   RQ_DEPTH-1:0]               row_base;
+  logic              [   RQ_DEPTH-1:0]               same_bg;
+  logic              [   RQ_DEPTH-1:0]               row_same_bg;
+  logic              [   RQ_DEPTH-1:0]               row_bank_busy;
+  logic              [   RQ_DEPTH-1:0]               col_bank_busy;
+  logic              [    NUM_CHK-1:0][RQ_DEPTH-1:0] chk_match;
+  logic              [    NUM_CHK-1:0][RQ_DEPTH-1:0] chk_self_oh;
+  logic              [   RQ_DEPTH-1:0]               hit_waiting;
+  logic              [            1:0][RQ_DEPTH-1:0] pick_req;
+  logic              [            1:0][RQ_DEPTH-1:0] pick_oh;
+  tmc_class_e                                        row_prio;
+  tmc_event_decode_t                                 ev;
 
   // allocation
   always_comb begin
@@ -137,32 +157,28 @@ module tmc_sched_rq
     end
   end
 
-  assign alloc = i_ins_valid ? alloc_oh : '0;
+  assign alloc       = i_ins_valid ? alloc_oh : '0;
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
-  assign o_ready = ready_r && rst_n;
+  assign o_ready     = ready_r && rst_n;
 
-  // insert checks: the lookup hit must still hold, a miss is checked against recent writes
-  assign lookup_ok = i_ins.req.wq_hit && i_wq_pending[i_ins.req.wq_idx] &&
-    i_wq_line[i_ins.req.wq_idx] == i_ins.req.line;
-  assign tie_now = i_wins_valid && i_wins_line == i_ins.req.line;
-  assign tie_prev = wins_prev_valid_r && wins_prev_line_r == i_ins.req.line;
+  // The port looked the line up in the previous cycle's table, and an entry is never reused
+  // while it stays valid, so a hit on an entry that is still pending holds the same line.
+  assign lookup_ok   = i_ins.req.wq_hit && i_wq_pending[i_ins.req.wq_idx];
+  assign tie_prev    = wins_prev_valid_r && wins_prev_line_r == i_ins.req.line;
   // A scrub read has no reorder slot to forward into, so it always reads DRAM.
-  assign ins_tied = !i_ins_scrub && (lookup_ok || tie_now || tie_prev);
+  assign ins_tied    = !i_ins_scrub && (lookup_ok || tie_prev);
+  assign ins_tie     = lookup_ok ? i_ins.req.wq_idx : wins_prev_idx_r;
 
-  always_comb begin
-    if (lookup_ok) begin
-      ins_tie = i_ins.req.wq_idx;
-    end else if (tie_now) begin
-      ins_tie = i_wins_idx;
-    end else begin
-      ins_tie = wins_prev_idx_r;
-    end
-  end
+  // A write to the line inserted in the same cycle is matched one cycle later, from registers,
+  // because the write's insert decision comes too late for the read's insert cycle.
+  assign late_tie    = new_valid_r && wins_prev_valid_r && wins_prev_line_r == new_line_r;
+  assign late_oh     = late_tie ? new_oh_r : '0;
+  assign late_fwd_ok = i_fwd_ok[wins_prev_idx_r] && i_credit_ok;
+  assign tied_now    = tied_r | late_oh;
+  assign o_late_tie  = late_tie;
 
   // The lookup saw the bank table of the previous cycle, so the last broadcast is applied.
-  assign ins_hit = event_hit(
-    i_event[1], i_ins.req.addr, event_hit(i_event[0], i_ins.req.addr, i_ins.req.row_hit)
-  );
+  assign ins_hit     = event_next_hit(ev, i_ins.req.addr, i_ins.req.row_hit);
 
   // bypass towards stage 3
   always_comb begin
@@ -179,9 +195,11 @@ module tmc_sched_rq
   end
 
   // completions
+  assign col_rd_done = i_col_done.valid && !i_col_done.wq;
+
   always_comb begin
     done = err_load ? err_oh : '0;
-    if (i_col_done.valid && !i_col_done.wq) begin
+    if (col_rd_done) begin
       done[i_col_done.idx] = 1'b1;
     end
   end
@@ -219,71 +237,115 @@ module tmc_sched_rq
   assign o_err_valid = err_valid_r;
   assign o_err_slot  = err_slot_r;
 
-  // control state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_r           <= '0;
-      scrub_r           <= '0;
-      inflight_r        <= '0;
-      tied_r            <= '0;
-      blocked_r         <= '0;
-      hit_r             <= '0;
-      aged_r            <= '0;
-      col_rdy_r         <= '0;
-      row_rdy_r         <= '0;
-      count_r           <= '0;
-      ready_r           <= 1'b1;
-      wins_prev_valid_r <= 1'b0;
-    end else begin
-      valid_r <= (valid_r & ~done) | alloc;
-      inflight_r <= (i_col_take ? pick_oh[0] : '0) | (i_row_take ? pick_oh[1] : '0) |
-        (i_bypass_take ? alloc : '0);
-      col_rdy_r <= col_rdy_nxt;
-      row_rdy_r <= row_rdy_nxt;
-      count_r <= count_r + RQ_CNT_W'(i_ins_valid) - RQ_CNT_W'($countones(done));
-      scrub_r <= (scrub_r & ~done) | (i_ins_scrub ? alloc : '0);
-      ready_r <= |(~valid_r & ~alloc);
-      wins_prev_valid_r <= i_wins_valid;
-      for (int e = 0; e < RQ_DEPTH; e++) begin
-        if (alloc[e]) begin
-          tied_r[e]    <= ins_tied;
-          blocked_r[e] <= 1'b0;
-          hit_r[e]     <= ins_hit;
-          aged_r[e]    <= i_age_cap == '0;
-        end else begin
-          if (i_event[0].valid && i_event[0].cmd inside {CMD_WR, CMD_WRA} &&
-              i_event[0].wr_idx == tie_r[e]) begin
-            tied_r[e] <= 1'b0;
-          end
-          if (i_block_valid && i_block_idx == RQ_IDX_W'(e)) begin
-            blocked_r[e] <= 1'b1;
-          end else if (event_unblock(
-              i_event[0], addr_r[e]
-            ) || event_unblock(
-              i_event[1], addr_r[e]
-            )) begin
-            blocked_r[e] <= 1'b0;
-          end
-          hit_r[e]  <= event_hit(i_event[1], addr_r[e], event_hit(i_event[0], addr_r[e], hit_r[e]));
-          aged_r[e] <= age_r[e] <= AGE_W'(1);
+  // broadcast commands, decoded once for all entries
+  assign ev          = event_decode(i_event);
+
+  // Per entry: row-hit and block tracking, the age stamp, the bank compares against the
+  // stage 3 candidates and the stage 1 readiness.
+  for (genvar e = 0; e < RQ_DEPTH; e++) begin : g_entry
+    logic [BANK_IDX_W-1:0] bank;
+    logic                  col_blocked;
+    logic                  open;
+
+    assign bank       = bank_index(addr_r[e]);
+    assign hit_nxt[e] = event_next_hit(ev, addr_r[e], hit_r[e]);
+    assign unblock[e] = event_next_unblock(ev, addr_r[e]);
+    assign age_hit[e] = i_now == due_r[e];
+
+    // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
+    // from the row pick, because the bank state that stage 1 and stage 2 see does not show it
+    // yet. An aged entry is not kept back by the column candidate's bank, or a stream of hits
+    // to the open row would hide it from the row pick for good.
+    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
+      assign chk_match[k][e] = bank == i_chk_bank[k];
+    end
+    assign row_bank_busy[e] = i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e];
+    assign col_bank_busy[e] = i_chk_busy[CHK_COL] && chk_match[CHK_COL][e];
+
+    // the row pick avoids the bank group of the ACT in stage 3, which tRRD_L would hold back
+    assign same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank &&
+      addr_r[e].bg == i_avoid_bg;
+    assign row_same_bg[e] = i_chk_busy[CHK_ROW] &&
+      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W];
+
+    // stage 1: ready soon
+    assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
+      (i_drain_valid && addr_r[e].rank == i_drain_rank) || i_rd_block[addr_r[e].rank];
+    assign open = valid_r[e] && !inflight_r[e] && !i_fence;
+    assign col_rdy_nxt[e] = open && (late_oh[e] ? late_fwd_ok :
+      tied_r[e] ? (i_fwd_ok[tie_r[e]] && i_credit_ok) :
+                  (hit_r[e] && i_rd_soon[bank] && !col_blocked));
+    assign row_rdy_nxt[e] = open && !tied_now[e] && !hit_r[e] && i_miss_ok[bank] &&
+      (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
+      (i_row_allow || aged_r[e]) && !row_bank_busy[e] && !(col_bank_busy[e] && !aged_r[e]);
+
+    // per-entry control state
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tied_r[e]    <= 1'b0;
+        blocked_r[e] <= 1'b0;
+        hit_r[e]     <= 1'b0;
+        aged_r[e]    <= 1'b0;
+      end else if (alloc[e]) begin
+        tied_r[e]    <= ins_tied;
+        blocked_r[e] <= 1'b0;
+        hit_r[e]     <= ins_hit;
+        aged_r[e]    <= i_age_cap == '0;
+      end else begin
+        if (late_oh[e]) begin
+          tied_r[e] <= 1'b1;
+        end else if (ev.wr_valid && ev.wr_idx == tie_r[e]) begin
+          tied_r[e] <= 1'b0;
         end
+        if (i_block_valid && i_block_idx == RQ_IDX_W'(e)) begin
+          blocked_r[e] <= 1'b1;
+        end else if (unblock[e]) begin
+          blocked_r[e] <= 1'b0;
+        end
+        hit_r[e]  <= hit_nxt[e];
+        aged_r[e] <= aged_r[e] || age_hit[e];
       end
     end
-  end
 
-  // entry payload
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < RQ_DEPTH; e++) begin
+    // entry payload
+    always_ff @(posedge clk) begin
       if (alloc[e]) begin
         addr_r[e]     <= i_ins.req.addr;
         qos_high_r[e] <= i_ins.req.qos == QOS_W'(NUM_QOS - 1);
         port_r[e]     <= i_ins.req.port;
         slot_r[e]     <= i_ins.slot;
         tie_r[e]      <= ins_tie;
-        age_r[e]      <= i_age_cap;
-      end else if (age_r[e] != '0) begin
-        age_r[e] <= age_r[e] - 1'b1;
+        due_r[e]      <= i_age_due;
+      end else if (late_oh[e]) begin
+        tie_r[e] <= wins_prev_idx_r;
       end
+    end
+  end
+
+  // queue-wide control state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_r           <= '0;
+      scrub_r           <= '0;
+      inflight_r        <= '0;
+      col_rdy_r         <= '0;
+      row_rdy_r         <= '0;
+      count_r           <= '0;
+      ready_r           <= 1'b1;
+      wins_prev_valid_r <= 1'b0;
+      new_valid_r       <= 1'b0;
+    end else begin
+      valid_r <= (valid_r & ~done) | alloc;
+      inflight_r <= (i_col_take ? pick_oh[0] : '0) | (i_row_take ? pick_oh[1] : '0) |
+        (i_bypass_take ? alloc : '0);
+      col_rdy_r <= col_rdy_nxt;
+      row_rdy_r <= row_rdy_nxt;
+      // an error completion and a column command never meet, as the fence stops the column slot
+      count_r <= count_r + RQ_CNT_W'(i_ins_valid) - RQ_CNT_W'(err_load) - RQ_CNT_W'(col_rd_done);
+      scrub_r <= (scrub_r & ~done) | (i_ins_scrub ? alloc : '0);
+      ready_r <= |(~valid_r & ~alloc);
+      wins_prev_valid_r <= i_wins_valid;
+      new_valid_r <= i_ins_valid && !ins_tied && !i_ins_scrub;
     end
   end
 
@@ -292,51 +354,16 @@ module tmc_sched_rq
       wins_prev_idx_r  <= i_wins_idx;
       wins_prev_line_r <= i_wins_line;
     end
-  end
-
-  // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
-  // from the row pick, because the bank state that stage 1 and stage 2 see does not show it yet.
-  // An aged entry is not kept back by the column candidate's bank, or a stream of hits to the
-  // open row would hide it from the row pick for good.
-  always_comb begin
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      row_bank_busy[e] = i_chk_busy[CHK_ROW] && bank_index(addr_r[e]) == i_chk_bank[CHK_ROW];
-      col_bank_busy[e] = i_chk_busy[CHK_COL] && bank_index(addr_r[e]) == i_chk_bank[CHK_COL];
-    end
-  end
-
-  // stage 1: ready soon
-  always_comb begin
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      logic [BANK_IDX_W-1:0] bank;
-      logic                  col_blocked;
-      bank = bank_index(addr_r[e]);
-      col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
-        (i_drain_valid && addr_r[e].rank == i_drain_rank) || i_rd_block[addr_r[e].rank];
-      col_rdy_nxt[e] = valid_r[e] && !inflight_r[e] && !i_fence &&
-        (tied_r[e] ? (i_fwd_ok[tie_r[e]] && i_credit_ok) :
-                     (hit_r[e] && i_rd_soon[bank] && !col_blocked));
-      row_rdy_nxt[e] = valid_r[e] && !inflight_r[e] && !i_fence && !tied_r[e] && !hit_r[e] &&
-        i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
-        (i_row_allow || aged_r[e]) &&
-        !row_bank_busy[e] &&
-        !(col_bank_busy[e] && !aged_r[e]);
-    end
-  end
-
-  // stage 2: class select, then the oldest of that class; the row pick avoids the bank group
-  // of the ACT in stage 3, which tRRD_L would hold back
-  always_comb begin
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank && addr_r[e].bg == i_avoid_bg;
-      row_same_bg[e] = i_chk_busy[CHK_ROW] &&
-        bank_index(addr_r[e]) >> BA_W == i_chk_bank[CHK_ROW] >> BA_W;
+    if (i_ins_valid) begin
+      new_oh_r   <= alloc_oh;
+      new_line_r <= i_ins.req.line;
     end
   end
 
   assign col_base = col_rdy_r & valid_r & ~inflight_r;
   assign row_base = row_rdy_r & valid_r & ~inflight_r & ~row_bank_busy;
 
+  // stage 2: class select, then the oldest of that class
   always_comb begin
     if (|(col_base & aged_r)) begin
       pick_req[0] = col_base & aged_r;
@@ -382,25 +409,16 @@ module tmc_sched_rq
     tmc_daddr_t                 addr;
     logic       [ROB_IDX_W-1:0] slot;
     logic       [ WQ_IDX_W-1:0] tie;
-    logic                       aged;
-    logic                       scrub;
-    tied  = 1'b0;
-    idx   = '0;
-    addr  = '0;
-    slot  = '0;
-    tie   = '0;
-    aged  = 1'b0;
-    scrub = 1'b0;
+    tied = |(pick_oh[0] & tied_r);
+    idx  = '0;
+    addr = '0;
+    slot = '0;
+    tie  = '0;
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (pick_oh[0][e]) begin
-        tied |= tied_r[e];
-        idx |= RQ_IDX_W'(e);
-        addr |= addr_r[e];
-        slot |= slot_r[e];
-        tie |= tie_r[e];
-        aged |= aged_r[e];
-        scrub |= scrub_r[e];
-      end
+      idx |= pick_oh[0][e] ? RQ_IDX_W'(e) : '0;
+      addr |= pick_oh[0][e] ? addr_r[e] : '0;
+      slot |= pick_oh[0][e] ? slot_r[e] : '0;
+      tie |= pick_oh[0][e] ? tie_r[e] : '0;
     end
     o_col       = '0;
     o_col.valid = |pick_oh[0];
@@ -409,10 +427,11 @@ module tmc_sched_rq
     o_col.addr  = addr;
     o_col.slot  = slot;
     o_col.tie   = tie;
-    o_col.aged  = aged;
-    o_col.scrub = scrub;
+    o_col.aged  = |(pick_oh[0] & aged_r);
+    o_col.scrub = |(pick_oh[0] & scrub_r);
   end
 
+  // The row candidate needs no column address.
   always_comb begin
     logic       [RQ_IDX_W-1:0] idx;
     tmc_daddr_t                addr;
@@ -421,31 +440,27 @@ module tmc_sched_rq
     addr = '0;
     port = '0;
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (pick_oh[1][e]) begin
-        idx |= RQ_IDX_W'(e);
-        addr |= addr_r[e];
-        port |= port_r[e];
-      end
+      idx |= pick_oh[1][e] ? RQ_IDX_W'(e) : '0;
+      addr |= pick_oh[1][e] ? addr_r[e] : '0;
+      port |= pick_oh[1][e] ? port_r[e] : '0;
     end
-    o_row       = '0;
-    o_row.valid = |pick_oh[1];
-    o_row.idx   = idx;
-    o_row.addr  = addr;
-    o_row.port  = port;
-    o_row.prio  = row_prio;
+    o_row          = '0;
+    o_row.valid    = |pick_oh[1];
+    o_row.idx      = idx;
+    o_row.addr     = addr;
+    o_row.addr.col = '0;
+    o_row.port     = port;
+    o_row.prio     = row_prio;
   end
 
   // stage 3 checks: another read waits for the open row of a candidate's bank
+  assign hit_waiting = valid_r & hit_r & ~tied_now;
+
   always_comb begin
     for (int k = 0; k < NUM_CHK; k++) begin
-      o_chk_hit[k] = 1'b0;
-      for (int e = 0; e < RQ_DEPTH; e++) begin
-        if (valid_r[e] && hit_r[e] && !tied_r[e] && bank_index(
-            addr_r[e]
-          ) == i_chk_bank[k] && !(i_chk_self[k] && i_chk_idx[k] == RQ_IDX_W'(e))) begin
-          o_chk_hit[k] = 1'b1;
-        end
-      end
+      chk_self_oh[k]               = '0;
+      chk_self_oh[k][i_chk_idx[k]] = i_chk_self[k];
+      o_chk_hit[k]                 = |(hit_waiting & chk_match[k] & ~chk_self_oh[k]);
     end
   end
 
@@ -453,9 +468,7 @@ module tmc_sched_rq
   always_comb begin
     o_chk_aged_hit = 1'b0;
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (valid_r[e] && hit_r[e] && !tied_r[e] && aged_r[e] && bank_index(
-          addr_r[e]
-        ) == i_chk_bank[CHK_ROW]) begin
+      if (hit_waiting[e] && aged_r[e] && chk_match[CHK_ROW][e]) begin
         o_chk_aged_hit = 1'b1;
       end
     end
@@ -478,6 +491,11 @@ module tmc_sched_rq
   assert property (@(posedge clk) disable iff (!rst_n)
     i_ins_valid |-> ready_r && !valid_r[alloc_idx])
   else $error("read insert without a free entry");
+
+  a_lookup_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_ins_valid && lookup_ok |-> i_wq_line[i_ins.req.wq_idx] == i_ins.req.line)
+  else $error("read lookup hit names an entry of another line");
 
   a_done_valid :
   assert property (@(posedge clk) disable iff (!rst_n)

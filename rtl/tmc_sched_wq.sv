@@ -8,137 +8,161 @@ module tmc_sched_wq
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
 (
-  input  logic                                               clk,
-  input  logic                                               rst_n,
-  input  logic             [     AGE_W-1:0]                  i_age_cap,
-  // insert
-  input  logic                                               i_ins_valid,
-  // the lookup fields of a host write are checked here, a scrub write has none
+  input  logic                                                clk,
+  input  logic                                                rst_n,
+  input  logic             [      AGE_W-1:0]                  i_age_cap,
+  input  logic             [      AGE_W-1:0]                  i_now,
+  input  logic             [      AGE_W-1:0]                  i_age_due,
+  // insert, offered; the host write goes first
+  input  logic                                                i_ins_valid,
+  input  tmc_req_t                                            i_ins,
+  input  logic                                                i_scrub_valid,
+  // a scrub write has no lookup fields
   /* verilator lint_off UNUSEDSIGNAL */
-  input  tmc_req_t                                           i_ins,
-  input  logic                                               i_scrub_valid,
-  input  tmc_req_t                                           i_scrub,
+  input  tmc_req_t                                            i_scrub,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                               o_ready,
-  output logic                                               o_scrub_ready,
-  output logic                                               o_scrub_drop,
-  output logic                                               o_wbuf_ins_valid,
-  output logic             [  WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
-  output logic                                               o_wbuf_ins_merge,
-  output logic                                               o_wbuf_ins_scrub,
-  output logic                                               o_wins_valid,
-  output logic             [  WQ_IDX_W-1:0]                  o_wins_idx,
-  output logic                                               o_discard,
+  output logic                                                o_ready,
+  output logic                                                o_scrub_ready,
+  output logic                                                o_scrub_drop,
+  output logic                                                o_wbuf_ins_valid,
+  output logic             [   WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
+  output logic                                                o_wbuf_ins_merge,
+  output logic                                                o_wbuf_ins_scrub,
+  output logic                                                o_wins_valid,
+  output logic             [   WQ_IDX_W-1:0]                  o_wins_idx,
+  output logic             [LINE_ADDR_W-1:0]                  o_wins_line,
+  output logic                                                o_discard,
   // lookup state for the ports and the read queue
-  output logic             [  WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_line,
-  output logic             [  WQ_DEPTH-1:0]                  o_pending,
-  output logic             [  WQ_DEPTH-1:0]                  o_fwd_ok,
+  output logic             [   WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_line,
+  output logic             [   WQ_DEPTH-1:0]                  o_pending,
+  output logic             [   WQ_DEPTH-1:0]                  o_fwd_ok,
   // write buffer state and fill
-  input  logic             [  WQ_DEPTH-1:0]                  i_full,
-  input  logic                                               i_fill_valid,
-  input  logic             [  WQ_IDX_W-1:0]                  i_fill_idx,
-  input  logic                                               i_fill_ue,
+  input  logic             [   WQ_DEPTH-1:0]                  i_full,
+  input  logic                                                i_fill_valid,
+  input  logic             [   WQ_IDX_W-1:0]                  i_fill_idx,
+  input  logic                                                i_fill_ue,
   // stage 1 inputs
-  input  tmc_sched_event_t [ NUM_SLOTS-1:0]                  i_event,
-  input  logic             [ NUM_BANKS-1:0]                  i_rd_soon,
-  input  logic             [ NUM_BANKS-1:0]                  i_wr_soon,
-  input  logic             [ NUM_BANKS-1:0]                  i_miss_ok,
-  input  logic                                               i_fence,
-  input  logic                                               i_close_valid,
-  input  logic             [BANK_IDX_W-1:0]                  i_close_bank,
-  input  logic                                               i_drain_valid,
-  input  logic             [    RANK_W-1:0]                  i_drain_rank,
-  input  logic                                               i_row_allow,
-  input  logic             [ MAX_RANKS-1:0]                  i_rd_block,
-  input  logic             [ MAX_RANKS-1:0]                  i_wr_block,
-  input  logic             [ NUM_PORTS-1:0]                  i_port_act_block,
+  input  tmc_sched_event_t [  NUM_SLOTS-1:0]                  i_event,
+  input  logic             [  NUM_BANKS-1:0]                  i_rd_soon,
+  input  logic             [  NUM_BANKS-1:0]                  i_wr_soon,
+  input  logic             [  NUM_BANKS-1:0]                  i_miss_ok,
+  input  logic                                                i_fence,
+  input  logic                                                i_close_valid,
+  input  logic             [ BANK_IDX_W-1:0]                  i_close_bank,
+  input  logic                                                i_drain_valid,
+  input  logic             [     RANK_W-1:0]                  i_drain_rank,
+  input  logic                                                i_row_allow,
+  input  logic             [  MAX_RANKS-1:0]                  i_rd_block,
+  input  logic             [  MAX_RANKS-1:0]                  i_wr_block,
+  input  logic             [  NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
-  input  logic                                               i_write_mode,
-  input  logic                                               i_avoid_valid,
-  input  logic             [    RANK_W-1:0]                  i_avoid_rank,
-  input  logic             [      BG_W-1:0]                  i_avoid_bg,
-  output tmc_col_cand_t                                      o_col,
-  output tmc_row_cand_t                                      o_row,
-  input  logic                                               i_col_take,
-  input  logic                                               i_row_take,
+  input  logic                                                i_write_mode,
+  input  logic                                                i_avoid_valid,
+  input  logic             [     RANK_W-1:0]                  i_avoid_rank,
+  input  logic             [       BG_W-1:0]                  i_avoid_bg,
+  output tmc_col_cand_t                                       o_col,
+  output tmc_row_cand_t                                       o_row,
+  input  logic                                                i_col_take,
+  input  logic                                                i_row_take,
   // stage 3 results
-  input  tmc_col_done_t                                      i_col_done,
-  input  logic                                               i_block_valid,
-  input  logic             [  WQ_IDX_W-1:0]                  i_block_idx,
-  input  logic             [   NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
-  input  logic             [           1:0]                  i_chk_busy,
-  input  logic             [   NUM_CHK-1:0]                  i_chk_self,
-  input  logic             [   NUM_CHK-1:0][   WQ_IDX_W-1:0] i_chk_idx,
-  output logic             [   NUM_CHK-1:0]                  o_chk_hit,
-  output logic                                               o_chk_aged_hit,
-  output logic                                               o_rmw_stale,
+  input  tmc_col_done_t                                       i_col_done,
+  input  logic                                                i_block_valid,
+  input  logic             [   WQ_IDX_W-1:0]                  i_block_idx,
+  input  logic             [    NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
+  input  logic             [            1:0]                  i_chk_busy,
+  input  logic             [    NUM_CHK-1:0]                  i_chk_self,
+  input  logic             [    NUM_CHK-1:0][   WQ_IDX_W-1:0] i_chk_idx,
+  output logic             [    NUM_CHK-1:0]                  o_chk_hit,
+  output logic                                                o_chk_aged_hit,
+  output logic                                                o_rmw_stale,
   // status
-  output logic             [  WQ_CNT_W-1:0]                  o_count,
-  output logic                                               o_aged_any,
-  output logic             [ MAX_RANKS-1:0]                  o_rank_busy,
-  output logic                                               o_empty
+  output logic             [   WQ_CNT_W-1:0]                  o_count,
+  output logic                                                o_aged_any,
+  output logic             [  MAX_RANKS-1:0]                  o_rank_busy,
+  output logic                                                o_empty
 );
 
-  // entry state
-  logic       [   WQ_DEPTH-1:0]                  valid_r;
-  logic       [   WQ_DEPTH-1:0]                  pending_r;
-  logic       [   WQ_DEPTH-1:0]                  issued_r;
-  logic       [   WQ_DEPTH-1:0]                  fill_wait_r;
-  logic       [   WQ_DEPTH-1:0]                  poison_r;
-  logic       [   WQ_DEPTH-1:0][LINE_ADDR_W-1:0] line_r;
-  tmc_daddr_t [   WQ_DEPTH-1:0]                  addr_r;
-  logic       [   WQ_DEPTH-1:0]                  qos_high_r;
-  logic       [   WQ_DEPTH-1:0][     PORT_W-1:0] port_r;
-  logic       [   WQ_DEPTH-1:0]                  hit_r;
-  logic       [   WQ_DEPTH-1:0]                  blocked_r;
-  logic       [   WQ_DEPTH-1:0][      AGE_W-1:0] age_r;
-  logic       [   WQ_DEPTH-1:0]                  aged_r;
-  logic       [   WQ_DEPTH-1:0]                  inflight_r;
-  logic       [   WQ_DEPTH-1:0]                  col_rdy_r;
-  logic       [   WQ_DEPTH-1:0]                  row_rdy_r;
-  logic       [   WQ_DEPTH-1:0]                  full_kind_r;
-  logic       [   WQ_CNT_W-1:0]                  count_r;
-  logic                                          free_r;
+  // entry state; the wide fields are unpacked so that each entry is a word of its own
+  logic              [   WQ_DEPTH-1:0]               valid_r;
+  logic              [   WQ_DEPTH-1:0]               pending_r;
+  logic              [   WQ_DEPTH-1:0]               issued_r;
+  logic              [   WQ_DEPTH-1:0]               fill_wait_r;
+  logic              [   WQ_DEPTH-1:0]               poison_r;
+  logic              [LINE_ADDR_W-1:0]               line_r            [WQ_DEPTH];
+  tmc_daddr_t                                        addr_r            [WQ_DEPTH];
+  logic              [   WQ_DEPTH-1:0]               qos_high_r;
+  logic              [     PORT_W-1:0]               port_r            [WQ_DEPTH];
+  logic              [   WQ_DEPTH-1:0]               hit_r;
+  logic              [   WQ_DEPTH-1:0]               blocked_r;
+  logic              [      AGE_W-1:0]               due_r             [WQ_DEPTH];
+  logic              [   WQ_DEPTH-1:0]               aged_r;
+  logic              [   WQ_DEPTH-1:0]               inflight_r;
+  logic              [   WQ_DEPTH-1:0]               col_rdy_r;
+  logic              [   WQ_DEPTH-1:0]               row_rdy_r;
+  logic              [   WQ_DEPTH-1:0]               full_kind_r;
+  logic              [   WQ_CNT_W-1:0]               count_r;
+  logic                                              free_r;
 
-  logic                                          wins_prev_valid_r;
-  logic       [   WQ_IDX_W-1:0]                  wins_prev_idx_r;
-  logic       [LINE_ADDR_W-1:0]                  wins_prev_line_r;
+  logic                                              wins_prev_valid_r;
+  logic              [   WQ_IDX_W-1:0]               wins_prev_idx_r;
+  logic              [LINE_ADDR_W-1:0]               wins_prev_line_r;
 
-  logic       [   WQ_DEPTH-1:0]                  alloc_oh;
-  logic       [   WQ_IDX_W-1:0]                  alloc_idx;
-  logic       [   WQ_DEPTH-1:0]                  alloc;
-  logic                                          lookup_ok;
-  logic                                          prev_match;
-  logic                                          merge_hit;
-  logic       [   WQ_IDX_W-1:0]                  merge_idx;
-  logic                                          do_merge;
-  logic                                          do_alloc;
-  logic                                          host_alloc;
-  logic                                          scrub_match;
-  logic                                          scrub_alloc;
+  // scrub write-back, matched against the entries one cycle ahead
+  logic              [   WQ_DEPTH-1:0]               scrub_seen_r;
+  logic                                              scrub_checked_r;
+  logic              [LINE_ADDR_W-1:0]               scrub_line_r;
+
+  logic              [   WQ_DEPTH-1:0]               pend;
+  logic              [   WQ_DEPTH-1:0]               mergeable;
+  logic              [   WQ_DEPTH-1:0]               alloc_oh;
+  logic              [   WQ_IDX_W-1:0]               alloc_idx;
+  logic              [   WQ_DEPTH-1:0]               alloc;
+  logic                                              lookup_ok;
+  logic                                              lookup_closed;
+  logic                                              wr_prev_r;
+  logic              [   WQ_IDX_W-1:0]               wr_prev_idx_r;
+  logic                                              prev_match;
+  logic                                              merge_hit;
+  logic              [   WQ_IDX_W-1:0]               merge_idx;
+  logic                                              merge_open;
+  logic              [   WQ_DEPTH-1:0]               merge_oh;
+  logic                                              do_merge;
+  logic                                              do_alloc;
+  logic                                              host_alloc;
+  logic              [   WQ_DEPTH-1:0]               scrub_cmp;
+  logic                                              scrub_match;
+  logic                                              scrub_alloc;
   // the lookup fields are not needed once the insert is decided
   /* verilator lint_off UNUSEDSIGNAL */
-  tmc_req_t                                      alloc_req;
+  tmc_req_t                                          alloc_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          ins_hit;
+  logic                                              ins_hit;
+  tmc_event_decode_t                                 ev;
 
-  logic       [   WQ_DEPTH-1:0]                  wr_done;
-  logic       [   WQ_DEPTH-1:0]                  rmw_done;
-  logic       [   WQ_DEPTH-1:0]                  fill_done;
-  logic       [   WQ_DEPTH-1:0]                  discard;
-  logic       [   WQ_DEPTH-1:0]                  col_rdy_nxt;
-  logic       [   WQ_DEPTH-1:0]                  row_rdy_nxt;
+  logic                                              wr_issued;
+  logic              [   WQ_DEPTH-1:0]               wr_done;
+  logic              [   WQ_DEPTH-1:0]               rmw_done;
+  logic              [   WQ_DEPTH-1:0]               fill_done;
+  logic              [   WQ_DEPTH-1:0]               discard;
+  logic              [   WQ_DEPTH-1:0]               col_rdy_nxt;
+  logic              [   WQ_DEPTH-1:0]               row_rdy_nxt;
+  logic              [   WQ_DEPTH-1:0]               hit_nxt;
+  logic              [   WQ_DEPTH-1:0]               unblock;
+  logic              [   WQ_DEPTH-1:0]               age_hit;
 
-  logic       [   WQ_DEPTH-1:0]                  col_base;
-  logic       [   WQ_DEPTH-1:0]                  row_base;
-  logic       [   WQ_DEPTH-1:0]                  same_bg;
-  logic       [   WQ_DEPTH-1:0]                  row_same_bg;
-  logic       [   WQ_DEPTH-1:0]                  row_bank_busy;
-  logic       [   WQ_DEPTH-1:0]                  col_bank_busy;
-  logic       [   WQ_DEPTH-1:0]                  merged_r;
-  logic       [            1:0][   WQ_DEPTH-1:0] pick_req;
-  logic       [            1:0][   WQ_DEPTH-1:0] pick_oh;
-  tmc_class_e                                    row_prio;
+  logic              [   WQ_DEPTH-1:0]               col_base;
+  logic              [   WQ_DEPTH-1:0]               row_base;
+  logic              [   WQ_DEPTH-1:0]               same_bg;
+  logic              [   WQ_DEPTH-1:0]               row_same_bg;
+  logic              [   WQ_DEPTH-1:0]               row_bank_busy;
+  logic              [   WQ_DEPTH-1:0]               col_bank_busy;
+  logic              [    NUM_CHK-1:0][WQ_DEPTH-1:0] chk_match;
+  logic              [    NUM_CHK-1:0][WQ_DEPTH-1:0] chk_self_oh;
+  logic              [   WQ_DEPTH-1:0]               hit_waiting;
+  logic              [   WQ_DEPTH-1:0]               merged_r;
+  logic              [            1:0][WQ_DEPTH-1:0] pick_req;
+  logic              [            1:0][WQ_DEPTH-1:0] pick_oh;
+  tmc_class_e                                        row_prio;
 
   // allocation
   always_comb begin
@@ -153,50 +177,77 @@ module tmc_sched_wq
     end
   end
 
-  // insert checks: a lookup hit must still be pending with the same line, and a miss is
-  // checked against the write of the previous cycle, which the lookup could not see
-  assign lookup_ok = i_ins.wq_hit && valid_r[i_ins.wq_idx] && pending_r[i_ins.wq_idx] &&
-    line_r[i_ins.wq_idx] == i_ins.line;
+  // Insert checks. The port looked the line up in the previous cycle's table, and an entry is
+  // never reused while it stays valid, so a hit still holds unless that entry's WR issued in
+  // the previous cycle. The entry is closed while it is one of the two stage 3 candidates.
+  // Both are compares with registered indices rather than selects by the offered index. A miss
+  // is checked against the write of the previous cycle, which the lookup could not see.
+  assign pend = valid_r & pending_r;
+  assign mergeable = pend & ~inflight_r;
+  assign lookup_ok = i_ins.wq_hit && !(wr_prev_r && wr_prev_idx_r == i_ins.wq_idx);
+  assign lookup_closed =
+    (i_chk_self[CHK_COL] && i_chk_idx[CHK_COL] == i_ins.wq_idx) ||
+    (i_chk_self[CHK_ROW] && i_chk_idx[CHK_ROW] == i_ins.wq_idx);
   assign prev_match = wins_prev_valid_r && wins_prev_line_r == i_ins.line;
   assign merge_hit = lookup_ok || prev_match;
   assign merge_idx = lookup_ok ? i_ins.wq_idx : wins_prev_idx_r;
+  assign merge_open = lookup_ok ? !lookup_closed : mergeable[wins_prev_idx_r];
 
   // An entry picked by stage 2 is closed until stage 3 decides, so the write waits.
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
-  assign o_ready = rst_n && (i_fence || (merge_hit ? !inflight_r[merge_idx] : free_r));
+  assign o_ready = rst_n && (i_fence || (merge_hit ? merge_open : free_r));
 
-  assign do_merge = i_ins_valid && !i_fence && merge_hit;
-  assign host_alloc = i_ins_valid && !i_fence && !merge_hit;
+  assign do_merge = i_ins_valid && !i_fence && merge_hit && merge_open;
+  assign host_alloc = i_ins_valid && !i_fence && !merge_hit && free_r;
 
-  // Scrub write-back: taken only when no host write is, never merged, and dropped when any
-  // entry (issued or not) still holds the line, because that write is newer than the scrub read.
-  always_comb begin
-    scrub_match = 1'b0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      scrub_match |= valid_r[e] && line_r[e] == i_scrub.line;
-    end
+  // Scrub write-back: taken only in a cycle without a host write, never merged, and dropped
+  // when any entry (issued or not) still holds the line, because that write is newer than the
+  // scrub read. The 32 line compares are registered, so a write-back is answered in the cycle
+  // after it is first offered. An entry allocated in between shows up in the previous write.
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_scrub
+    assign scrub_cmp[e] = line_r[e] == i_scrub.line;
   end
 
-  assign o_scrub_ready = rst_n && !i_ins_valid && (i_fence || scrub_match || free_r);
+  assign scrub_match = |(scrub_seen_r & valid_r) ||
+    (wins_prev_valid_r && wins_prev_line_r == i_scrub.line);
+  assign o_scrub_ready = rst_n && !i_ins_valid && scrub_checked_r &&
+    scrub_line_r == i_scrub.line && (i_fence || scrub_match || free_r);
   assign o_scrub_drop = i_scrub_valid && o_scrub_ready && (i_fence || scrub_match);
   assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
 
-  assign do_alloc = host_alloc || scrub_alloc;
-  assign alloc = do_alloc ? alloc_oh : '0;
-  assign alloc_req = scrub_alloc ? i_scrub : i_ins;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_checked_r <= 1'b0;
+    end else begin
+      scrub_checked_r <= i_scrub_valid && !o_scrub_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scrub_seen_r <= scrub_cmp & ~alloc;
+    scrub_line_r <= i_scrub.line;
+  end
+
+  assign do_alloc         = host_alloc || scrub_alloc;
+  assign alloc            = do_alloc ? alloc_oh : '0;
+  assign alloc_req        = scrub_alloc ? i_scrub : i_ins;
+  assign merge_oh         = do_merge ? WQ_DEPTH'(1) << merge_idx : '0;
 
   assign o_wbuf_ins_valid = do_merge || do_alloc;
-  assign o_wbuf_ins_idx = do_merge ? merge_idx : alloc_idx;
+  assign o_wbuf_ins_idx   = i_ins_valid && merge_hit ? merge_idx : alloc_idx;
   assign o_wbuf_ins_merge = do_merge;
   assign o_wbuf_ins_scrub = scrub_alloc;
-  assign o_wins_valid = do_merge || do_alloc;
-  assign o_wins_idx = o_wbuf_ins_idx;
+  assign o_wins_valid     = do_merge || do_alloc;
+  assign o_wins_idx       = o_wbuf_ins_idx;
+  assign o_wins_line      = alloc_req.line;
 
-  assign ins_hit = event_hit(
-    i_event[1], alloc_req.addr, event_hit(i_event[0], alloc_req.addr, alloc_req.row_hit)
-  );
+  // broadcast commands, decoded once for all entries
+  assign ev               = event_decode(i_event);
+  assign ins_hit          = event_next_hit(ev, alloc_req.addr, alloc_req.row_hit);
 
   // stage 3 results
+  assign wr_issued        = i_col_done.valid && i_col_done.wq && i_col_done.kind == COL_WR;
+
   always_comb begin
     wr_done   = '0;
     rmw_done  = '0;
@@ -214,21 +265,94 @@ module tmc_sched_wq
   end
 
   assign discard   = i_fence ? (valid_r & pending_r) : '0;
-  assign o_discard = |discard || (i_ins_valid && i_fence);
+  assign o_discard = |discard || (i_ins_valid && i_fence && rst_n);
 
-  // control state
+  // Per entry: row-hit and block tracking, the age stamp, the bank compares against the
+  // stage 3 candidates and the stage 1 readiness.
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_entry
+    logic [BANK_IDX_W-1:0] bank;
+    logic                  col_blocked;
+    logic                  open;
+
+    assign bank       = bank_index(addr_r[e]);
+    assign hit_nxt[e] = event_next_hit(ev, addr_r[e], hit_r[e]);
+    assign unblock[e] = event_next_unblock(ev, addr_r[e]);
+    assign age_hit[e] = i_now == due_r[e];
+
+    // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
+    // from the row pick, because the bank state that stage 1 and stage 2 see does not show it
+    // yet. An aged entry is not kept back by the column candidate's bank, or a stream of hits
+    // to the open row would hide it from the row pick for good.
+    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
+      assign chk_match[k][e] = bank == i_chk_bank[k];
+    end
+    assign row_bank_busy[e] = i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e];
+    assign col_bank_busy[e] = i_chk_busy[CHK_COL] && chk_match[CHK_COL][e];
+
+    assign same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank &&
+      addr_r[e].bg == i_avoid_bg;
+    assign row_same_bg[e] = i_chk_busy[CHK_ROW] &&
+      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W];
+
+    // stage 1: ready soon
+    assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
+      (i_drain_valid && addr_r[e].rank == i_drain_rank) ||
+      (i_full[e] ? i_wr_block[addr_r[e].rank] : i_rd_block[addr_r[e].rank]);
+    assign open = valid_r[e] && pending_r[e] && !inflight_r[e] && !fill_wait_r[e] && !i_fence;
+    assign col_rdy_nxt[e] = open && hit_r[e] && !col_blocked &&
+      (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
+    assign row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] &&
+      (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
+      (i_row_allow || aged_r[e] || !i_full[e]) && !row_bank_busy[e] &&
+      !(col_bank_busy[e] && !aged_r[e]);
+
+    // per-entry control state
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        blocked_r[e]  <= 1'b0;
+        hit_r[e]      <= 1'b0;
+        aged_r[e]     <= 1'b0;
+        qos_high_r[e] <= 1'b0;
+      end else if (alloc[e]) begin
+        blocked_r[e]  <= 1'b0;
+        hit_r[e]      <= ins_hit;
+        aged_r[e]     <= i_age_cap == '0;
+        qos_high_r[e] <= alloc_req.qos == QOS_W'(NUM_QOS - 1);
+      end else begin
+        if (i_block_valid && i_block_idx == WQ_IDX_W'(e)) begin
+          blocked_r[e] <= 1'b1;
+        end else if (unblock[e]) begin
+          blocked_r[e] <= 1'b0;
+        end
+        hit_r[e]  <= hit_nxt[e];
+        aged_r[e] <= aged_r[e] || age_hit[e];
+        if (merge_oh[e] && i_ins.qos == QOS_W'(NUM_QOS - 1)) begin
+          qos_high_r[e] <= 1'b1;
+        end
+      end
+    end
+
+    // entry payload
+    always_ff @(posedge clk) begin
+      if (alloc[e]) begin
+        line_r[e] <= alloc_req.line;
+        addr_r[e] <= alloc_req.addr;
+        port_r[e] <= alloc_req.port;
+        due_r[e]  <= i_age_due;
+      end
+    end
+
+    assign o_line[e] = line_r[e];
+  end
+
+  // queue-wide control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_r           <= '0;
       pending_r         <= '0;
       issued_r          <= '0;
-      fill_wait_r       <= '0;
       poison_r          <= '0;
       inflight_r        <= '0;
-      blocked_r         <= '0;
-      hit_r             <= '0;
-      aged_r            <= '0;
-      qos_high_r        <= '0;
       col_rdy_r         <= '0;
       row_rdy_r         <= '0;
       full_kind_r       <= '0;
@@ -237,58 +361,43 @@ module tmc_sched_wq
       free_r            <= 1'b1;
       wins_prev_valid_r <= 1'b0;
     end else begin
-      valid_r <= (valid_r & ~issued_r & ~discard) | alloc;
-      pending_r <= (pending_r & ~wr_done & ~discard) | alloc;
-      issued_r <= wr_done;
-      fill_wait_r <= ((fill_wait_r & ~fill_done) | rmw_done) & ~discard & ~alloc;
-      poison_r <= (poison_r | (i_fill_ue ? fill_done : '0)) & ~alloc;
-      inflight_r <= (i_col_take ? pick_oh[0] : '0) | (i_row_take ? pick_oh[1] : '0);
-      col_rdy_r <= col_rdy_nxt;
-      row_rdy_r <= row_rdy_nxt;
-      full_kind_r <= i_full;
-      merged_r <= '0;
-      merged_r[merge_idx] <= do_merge;
-      count_r <= i_fence ? '0 : count_r + WQ_CNT_W'(do_alloc) - WQ_CNT_W'($countones(wr_done));
-      free_r <= |(~valid_r & ~alloc);
+      valid_r           <= (valid_r & ~issued_r & ~discard) | alloc;
+      pending_r         <= (pending_r & ~wr_done & ~discard) | alloc;
+      issued_r          <= wr_done;
+      count_r           <= i_fence ? '0 : count_r + WQ_CNT_W'(do_alloc) - WQ_CNT_W'(wr_issued);
+      free_r            <= |(~valid_r & ~alloc);
+
+      poison_r          <= (poison_r | (i_fill_ue ? fill_done : '0)) & ~alloc;
+      full_kind_r       <= i_full;
+      merged_r          <= merge_oh;
+
+      inflight_r        <= (i_col_take ? pick_oh[0] : '0) | (i_row_take ? pick_oh[1] : '0);
+      col_rdy_r         <= col_rdy_nxt;
+      row_rdy_r         <= row_rdy_nxt;
+
       wins_prev_valid_r <= do_merge || do_alloc;
-      for (int e = 0; e < WQ_DEPTH; e++) begin
-        if (alloc[e]) begin
-          blocked_r[e]  <= 1'b0;
-          hit_r[e]      <= ins_hit;
-          aged_r[e]     <= i_age_cap == '0;
-          qos_high_r[e] <= alloc_req.qos == QOS_W'(NUM_QOS - 1);
-        end else begin
-          if (i_block_valid && i_block_idx == WQ_IDX_W'(e)) begin
-            blocked_r[e] <= 1'b1;
-          end else if (event_unblock(
-              i_event[0], addr_r[e]
-            ) || event_unblock(
-              i_event[1], addr_r[e]
-            )) begin
-            blocked_r[e] <= 1'b0;
-          end
-          hit_r[e]  <= event_hit(i_event[1], addr_r[e], event_hit(i_event[0], addr_r[e], hit_r[e]));
-          aged_r[e] <= age_r[e] <= AGE_W'(1);
-          if (do_merge && merge_idx == WQ_IDX_W'(e) && i_ins.qos == QOS_W'(NUM_QOS - 1)) begin
-            qos_high_r[e] <= 1'b1;
-          end
-        end
-      end
     end
   end
 
-  // entry payload
+  // an RMW entry waits from its read until the fill
   always_ff @(posedge clk) begin
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      if (alloc[e]) begin
-        line_r[e] <= alloc_req.line;
-        addr_r[e] <= alloc_req.addr;
-        port_r[e] <= alloc_req.port;
-        age_r[e]  <= i_age_cap;
-      end else if (age_r[e] != '0) begin
-        age_r[e] <= age_r[e] - 1'b1;
-      end
+    if (!rst_n) begin
+      fill_wait_r <= '0;
+    end else begin
+      fill_wait_r <= ((fill_wait_r & ~fill_done) | rmw_done) & ~discard & ~alloc;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_prev_r <= 1'b0;
+    end else begin
+      wr_prev_r <= wr_issued;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_prev_idx_r <= i_col_done.idx[WQ_IDX_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -298,51 +407,10 @@ module tmc_sched_wq
     end
   end
 
-  assign o_line    = line_r;
   assign o_pending = valid_r & pending_r;
   // A poisoned line is never forwarded. Its readers stay tied until the WR issues and then
   // read the poisoned line back from DRAM, so they complete with an error.
-  assign o_fwd_ok  = valid_r & pending_r & i_full & ~fill_wait_r & ~poison_r;
-
-  // Banks that the stage 3 candidates may open or close in this cycle. Their entries are kept
-  // from the row pick, because the bank state that stage 1 and stage 2 see does not show it yet.
-  // An aged entry is not kept back by the column candidate's bank, or a stream of hits to the
-  // open row would hide it from the row pick for good.
-  always_comb begin
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      row_bank_busy[e] = i_chk_busy[CHK_ROW] && bank_index(addr_r[e]) == i_chk_bank[CHK_ROW];
-      col_bank_busy[e] = i_chk_busy[CHK_COL] && bank_index(addr_r[e]) == i_chk_bank[CHK_COL];
-    end
-  end
-
-  // stage 1: ready soon
-  always_comb begin
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      logic [BANK_IDX_W-1:0] bank;
-      logic                  col_blocked;
-      logic                  open;
-      bank = bank_index(addr_r[e]);
-      col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
-        (i_drain_valid && addr_r[e].rank == i_drain_rank) ||
-        (i_full[e] ? i_wr_block[addr_r[e].rank] : i_rd_block[addr_r[e].rank]);
-      open = valid_r[e] && pending_r[e] && !inflight_r[e] && !fill_wait_r[e] && !i_fence;
-      col_rdy_nxt[e] = open && hit_r[e] && !col_blocked &&
-        (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
-      row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] && (!blocked_r[e] || aged_r[e]) &&
-        !i_port_act_block[port_r[e]] && (i_row_allow || aged_r[e] || !i_full[e]) &&
-        !row_bank_busy[e] &&
-        !(col_bank_busy[e] && !aged_r[e]);
-    end
-  end
-
-  // stage 2: reads of the RMW kind also run outside a write batch
-  always_comb begin
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank && addr_r[e].bg == i_avoid_bg;
-      row_same_bg[e] = i_chk_busy[CHK_ROW] &&
-        bank_index(addr_r[e]) >> BA_W == i_chk_bank[CHK_ROW] >> BA_W;
-    end
-  end
+  assign o_fwd_ok = valid_r & pending_r & i_full & ~fill_wait_r & ~poison_r;
 
   // An entry merged in the previous cycle may have a full mask already that full_kind_r does not
   // show yet, so it is not picked for an RMW read in this cycle.
@@ -350,6 +418,7 @@ module tmc_sched_wq
     (i_write_mode ? '1 : ~full_kind_r);
   assign row_base = row_rdy_r & valid_r & pending_r & ~inflight_r & ~row_bank_busy;
 
+  // stage 2: reads of the RMW kind also run outside a write batch
   always_comb begin
     if (|(col_base & aged_r)) begin
       pick_req[0] = col_base & aged_r;
@@ -390,31 +459,24 @@ module tmc_sched_wq
 
   // field select of the picked entries
   always_comb begin
-    logic                      full_kind;
     logic       [WQ_IDX_W-1:0] idx;
     tmc_daddr_t                addr;
-    logic                      aged;
-    full_kind = 1'b0;
-    idx       = '0;
-    addr      = '0;
-    aged      = 1'b0;
+    idx  = '0;
+    addr = '0;
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      if (pick_oh[0][e]) begin
-        full_kind |= full_kind_r[e];
-        idx |= WQ_IDX_W'(e);
-        addr |= addr_r[e];
-        aged |= aged_r[e];
-      end
+      idx |= pick_oh[0][e] ? WQ_IDX_W'(e) : '0;
+      addr |= pick_oh[0][e] ? addr_r[e] : '0;
     end
     o_col       = '0;
     o_col.valid = |pick_oh[0];
     o_col.wq    = 1'b1;
-    o_col.kind  = full_kind ? COL_WR : COL_RMW;
+    o_col.kind  = |(pick_oh[0] & full_kind_r) ? COL_WR : COL_RMW;
     o_col.idx   = RQ_IDX_W'(idx);
     o_col.addr  = addr;
-    o_col.aged  = aged;
+    o_col.aged  = |(pick_oh[0] & aged_r);
   end
 
+  // The row candidate needs no column address.
   always_comb begin
     logic       [WQ_IDX_W-1:0] idx;
     tmc_daddr_t                addr;
@@ -423,53 +485,40 @@ module tmc_sched_wq
     addr = '0;
     port = '0;
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      if (pick_oh[1][e]) begin
-        idx |= WQ_IDX_W'(e);
-        addr |= addr_r[e];
-        port |= port_r[e];
-      end
+      idx |= pick_oh[1][e] ? WQ_IDX_W'(e) : '0;
+      addr |= pick_oh[1][e] ? addr_r[e] : '0;
+      port |= pick_oh[1][e] ? port_r[e] : '0;
     end
-    o_row       = '0;
-    o_row.valid = |pick_oh[1];
-    o_row.wq    = 1'b1;
-    o_row.idx   = RQ_IDX_W'(idx);
-    o_row.addr  = addr;
-    o_row.port  = port;
-    o_row.prio  = row_prio;
+    o_row          = '0;
+    o_row.valid    = |pick_oh[1];
+    o_row.wq       = 1'b1;
+    o_row.idx      = RQ_IDX_W'(idx);
+    o_row.addr     = addr;
+    o_row.addr.col = '0;
+    o_row.port     = port;
+    o_row.prio     = row_prio;
   end
 
   // stage 3 checks: another write waits for the open row of a candidate's bank
+  assign hit_waiting = valid_r & pending_r & hit_r;
+
   always_comb begin
     for (int k = 0; k < NUM_CHK; k++) begin
-      o_chk_hit[k] = 1'b0;
-      for (int e = 0; e < WQ_DEPTH; e++) begin
-        if (valid_r[e] && pending_r[e] && hit_r[e] && bank_index(
-            addr_r[e]
-          ) == i_chk_bank[k] && !(i_chk_self[k] && i_chk_idx[k] == WQ_IDX_W'(e))) begin
-          o_chk_hit[k] = 1'b1;
-        end
-      end
+      chk_self_oh[k]               = '0;
+      chk_self_oh[k][i_chk_idx[k]] = i_chk_self[k];
+      o_chk_hit[k]                 = |(hit_waiting & chk_match[k] & ~chk_self_oh[k]);
     end
   end
 
   // The column candidate was picked for an RMW read in the cycle a merge went into its entry.
-  assign o_rmw_stale = i_chk_self[CHK_COL] && merged_r[i_chk_idx[CHK_COL]];
+  assign o_rmw_stale    = i_chk_self[CHK_COL] && merged_r[i_chk_idx[CHK_COL]];
 
   // an aged entry waits for the open row of the row candidate's bank
-  always_comb begin
-    o_chk_aged_hit = 1'b0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      if (valid_r[e] && pending_r[e] && hit_r[e] && aged_r[e] && bank_index(
-          addr_r[e]
-        ) == i_chk_bank[CHK_ROW]) begin
-        o_chk_aged_hit = 1'b1;
-      end
-    end
-  end
+  assign o_chk_aged_hit = |(hit_waiting & aged_r & chk_match[CHK_ROW]);
 
-  assign o_count    = count_r;
-  assign o_aged_any = |(valid_r & pending_r & aged_r);
-  assign o_empty    = valid_r == '0;
+  assign o_count        = count_r;
+  assign o_aged_any     = |(valid_r & pending_r & aged_r);
+  assign o_empty        = valid_r == '0;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -490,6 +539,17 @@ module tmc_sched_wq
       else $error("two unissued write entries hold one line");
     end
   end
+
+  a_lookup_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_ins_valid && lookup_ok |-> line_r[i_ins.wq_idx] == i_ins.line)
+  else $error("write lookup hit names an entry of another line");
+
+  a_lookup_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_ins_valid && i_ins.wq_hit && !i_fence |->
+      lookup_ok == pend[i_ins.wq_idx] && (!lookup_ok || lookup_closed == inflight_r[i_ins.wq_idx]))
+  else $error("write lookup is older than the previous cycle's table");
 
   a_no_merge_closed :
   assert property (@(posedge clk) disable iff (!rst_n)

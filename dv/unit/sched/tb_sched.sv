@@ -785,6 +785,10 @@ module tb_sched;
     end
   endtask
 
+  // deadline of the running wait_idle, 0 when none runs
+  longint idle_deadline;
+  longint idle_limit;
+
   // cycle trace of the stage 3 candidates
   bit trace;
   longint trace_from;
@@ -1176,10 +1180,15 @@ module tb_sched;
 
       err_ready <= $urandom_range(99) < err_ready_pct;
 
-      if (cycle > max_cycles) begin
+      if (cycle > max_cycles || (idle_deadline != 0 && cycle > idle_deadline)) begin
         dump_state();
-        $display("TEST FAILED: watchdog at cycle %0d (reads busy %0d, rq %0d, wq %0d)", cycle,
-                 reads_busy(), rd_q.size(), wr_q.size());
+        if (cycle > max_cycles) begin
+          $display("TEST FAILED: watchdog at cycle %0d (reads busy %0d, rq %0d, wq %0d)", cycle,
+                   reads_busy(), rd_q.size(), wr_q.size());
+        end else begin
+          $display("TEST FAILED: not idle after %0d cycles (reads busy %0d, wq %b)", idle_limit,
+                   reads_busy(), wq_pending);
+        end
         $fatal(1);
       end
     end
@@ -1290,21 +1299,18 @@ module tb_sched;
     repeat (n) @(posedge clk);
   endtask
 
+  // The engine watches the deadline, so that the state dump is expanded once in the model
+  // rather than at every call of this task.
   task automatic wait_idle(longint limit = 100000);
-    longint start;
-    start = cycle;
+    idle_limit    = limit;
+    idle_deadline = cycle + limit;
     while (rd_q.size() != 0 || wr_q.size() != 0 || rd_cur_valid || wr_cur_valid ||
            reads_busy() != 0 || wq_pending != '0 || ret_q.size() != 0 || wexp_q.size() != 0 ||
            fill_valid || scrub_rd_q.size() != 0 || scrub_wr_q.size() != 0 ||
            scrub_pend.size() != 0 || scrub_rd_valid || scrub_wr_valid) begin
       @(posedge clk);
-      if (cycle - start > limit) begin
-        dump_state();
-        $display("TEST FAILED: not idle after %0d cycles (reads busy %0d, wq %b)", limit,
-                 reads_busy(), wq_pending);
-        $fatal(1);
-      end
     end
+    idle_deadline = 0;
     for (int k = 0; k < credit_delay + 8 && !sched_idle; k++) @(posedge clk);
     if (!sched_idle && !fence) fail("scheduler not idle with nothing queued");
   endtask
