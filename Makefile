@@ -51,26 +51,24 @@ formal:
 	@ls dv/formal/*.sby > /dev/null 2>&1 || { echo "formal: no proof is written yet"; exit 1; }
 	cd dv/formal && for f in *.sby; do sby -f -d $(BUILD)/formal/$${f%.sby} $$f || exit 1; done
 
-# Full-size synthesis and timing; pnr takes one unit at a time (UNIT=tmc_wbuf ...)
-SYN_OUT       = asap7/$(TOP)/$(TOP)
-
+# Synthesis and slow-corner timing of TOP, unit by unit below it (syn/synth.mk); pnr takes one
+# layout target at a time (UNIT=tmc_prac ...)
 synth:
 	mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  DESIGN_NAME=$(TOP) FLOW_VARIANT=$(TOP) synth
-	cd $(BUILD)/synth && PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=results/$(SYN_OUT) \
-	  REPORTS_DIR=reports/$(SYN_OUT) openroad -no_init -exit $(ROOT)/syn/timing.tcl
-	$(PYTHON) syn/report.py $(BUILD)/synth $(TOP)
+	$(MAKE) -f syn/synth.mk -j $(JOBS) TOP=$(TOP) OUT=$(BUILD)/synth PYTHON=$(PYTHON)
+
+# Layout of one unit by the stock flow, then setup at the slow and hold at the fast corner
+PNR_OUT = results/asap7/$(UNIT)/$(UNIT)
 
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a layout target (see README)"; exit 1; }
 	mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT)
-	cd $(BUILD)/pnr && STAGE=6_final PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	  RESULTS_DIR=results/asap7/$(UNIT)/$(UNIT) REPORTS_DIR=reports/asap7/$(UNIT)/$(UNIT) \
-	  openroad -no_init -exit $(ROOT)/syn/timing.tcl
-	$(PYTHON) syn/report.py $(BUILD)/pnr $(UNIT)
+	cd $(BUILD)/pnr && PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=$(PNR_OUT) \
+	  REPORTS_DIR=reports/asap7/$(UNIT)/$(UNIT) openroad -no_init -exit $(ROOT)/syn/signoff.tcl \
+	  > logs/asap7/$(UNIT)/$(UNIT)/signoff.log
+	$(PYTHON) syn/report.py layout $(BUILD)/pnr $(UNIT)
 
 # Netlist checks of one synthesized unit, after make synth TOP=<unit> with the same BUILD.
 # TEST names unit tests to run on the netlist (all for every one), default dv/gls/tests.txt.

@@ -1,67 +1,205 @@
 #!/usr/bin/env python3
-"""Cells and worst setup slack per unit of a synthesized design; fails on a missing report."""
+"""Figures of a synth run (cells and slack per unit, paths between units) or of a layout run"""
 import collections
+import json
 import pathlib
 import re
 import sys
 
-# levels of the hierarchy that only wire units together
-PASS_THROUGH = {"u_subch"}
+SLACK = r"-?\d+(?:\.\d+)?"
 
 
-def unit_of(path):
-    parts = [p for p in re.split(r"[./]", path) if p]
-    kept = []
-    for part in parts:
-        kept.append(part)
-        if part.startswith("u_") and part not in PASS_THROUGH:
-            break
-    return ".".join(kept) if kept and kept[-1].startswith("u_") else "(top)"
+def fail(message):
+    sys.exit(f"report: {message}")
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return path.read_text().splitlines()
+
+
+def parse_tabbed(path, fields):
+    rows = []
+    for number, line in enumerate(read(path), 1):
+        row = line.split("\t")
+        if len(row) != fields:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        rows.append(row)
+    return rows
+
+
+def parse_summary(path):
+    """Startpoint, endpoint and slack of the worst path to every endpoint"""
+    rows = []
+    lines = read(path)
+    if len(lines) < 2 or not lines[0].startswith("Startpoint") or not lines[1].startswith("---"):
+        fail(f"{path}: no path summary")
+    for number, line in enumerate(lines[2:], 3):
+        match = re.fullmatch(rf"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+({SLACK})", line.strip())
+        if match:
+            rows.append((match.group(1), match.group(2), float(match.group(3))))
+        elif line.strip():
+            fail(f"{path}:{number}: cannot parse '{line}'")
+    if not rows:
+        fail(f"{path}: no endpoint")
+    return rows
+
+
+def stat_cells(path):
+    totals = [int(m.group(1)) for m in
+              (re.match(r"\s+(\d+)\s+\S+\s+cells$", line) for line in read(path)) if m]
+    if not totals:
+        fail(f"{path}: no cell count")
+    return totals[-1]
+
+
+def synth(out, top, args):
+    runs = args[:args.index("--levels")] if "--levels" in args else args
+    levels = set(args[args.index("--levels") + 1:]) if "--levels" in args else set()
+    reports = out / "reports" / "asap7" / top / top
+
+    units = {}
+    for path, module, cells in parse_tabbed(reports / "units.txt", 3):
+        if not cells.isdigit():
+            fail(f"units.txt: bad cell count for {path}")
+        units[path] = (module, int(cells))
+    modules = {module for module, _ in units.values()}
+    for run in runs:
+        if run not in modules and run != top:
+            fail(f"unit {run} is not in the linked design")
+        stat = out / "reports" / "asap7" / run / run / "synth_stat.txt"
+        if run not in levels:
+            cells = stat_cells(stat)
+            linked = {count for module, count in units.values() if module == run}
+            if linked and linked != {cells}:
+                fail(f"{run}: {cells} cells in synthesis but {linked} linked")
+        elif not stat.is_file():
+            fail(f"{stat} is missing")
+
+    # unit of a pin is the longest unit path above it. A port of a wiring level stands alone.
+    def unit_of(pin):
+        if "/" not in pin:
+            return "(port)" if top in levels else top
+        above = [path for path in units if pin.startswith(path + "/")]
+        return max(above, key=len) if above else top
+
+    summary = parse_summary(reports / "timing_summary.txt")
+    worst = {}
+    cross = {}
+    for start, end, slack in summary:
+        end_unit = unit_of(end)
+        start_unit = unit_of(start)
+        if end_unit not in worst or slack < worst[end_unit][0]:
+            worst[end_unit] = (slack, start, end)
+        if start_unit != end_unit:
+            pair = (start_unit, end_unit)
+            if pair not in cross or slack < cross[pair][0]:
+                cross[pair] = (slack, start, end)
+    for path, (module, _) in units.items():
+        if path not in worst and module not in levels:
+            fail(f"no timed endpoint in {path} ({module})")
+
+    entering = {}
+    for path, start, end, slack in parse_tabbed(reports / "timing_inputs.txt", 4):
+        if path not in units or not re.fullmatch(SLACK, slack):
+            fail(f"timing_inputs.txt: cannot parse '{path} {start} {end} {slack}'")
+        entering[path] = (float(slack), start, end)
+
+    traced = collections.defaultdict(dict)
+    for bus, start, end, slack in parse_tabbed(reports / "timing_trace.txt", 4):
+        if not re.fullmatch(SLACK, slack):
+            fail(f"timing_trace.txt: cannot parse slack '{slack}'")
+        end_unit = unit_of(end)
+        if end_unit not in traced[bus] or float(slack) < traced[bus][end_unit][0]:
+            traced[bus][end_unit] = (float(slack), start, end)
+
+    print(f"Cells and worst setup slack per unit ({top}, ps)")
+    print(f"{'unit':34} {'module':14} {'cells':>8} {'worst':>8} {'entering':>9}  worst path")
+    for path in sorted(set(units) | set(worst)):
+        module, cells = units.get(path, ("", 0))
+        slack, start, end = worst.get(path, (None, "", ""))
+        shown = f"{slack:8.1f}" if slack is not None else f"{'-':>8}"
+        inward = f"{entering[path][0]:9.1f}" if path in entering else f"{'-':>9}"
+        route = f"{start} -> {end}" if end else ""
+        print(f"{path:34} {module:14} {cells:8d} {shown} {inward}  {route}")
+    print(f"{'total':34} {'':14} {sum(c for _, c in units.values()):8d} "
+          f"{min(s for s, _, _ in worst.values()):8.1f}")
+
+    if entering:
+        print("\nWorst path entering each unit through its inputs")
+    for path in sorted(entering):
+        slack, start, end = entering[path]
+        print(f"{path:34} {slack:8.1f}  from {unit_of(start)}: {start} -> {end}")
+
+    if top in levels:
+        print("\nWorst endpoint paths between units (start unit -> end unit)")
+    for (start_unit, end_unit), (slack, start, end) in sorted(
+            cross.items(), key=lambda item: item[1][0])[:30 if top in levels else 0]:
+        print(f"{start_unit:34} -> {end_unit:34} {slack:8.1f}  {start} -> {end}")
+
+    for bus in sorted(traced):
+        print(f"\nEndpoints reached through {bus}")
+        for end_unit, (slack, start, end) in sorted(traced[bus].items(), key=lambda i: i[1][0]):
+            print(f"{end_unit:34} {slack:8.1f}  {start} -> {end}")
+
+
+def layout(out, unit):
+    logs = out / "logs" / "asap7" / unit / unit
+    figures = {}
+    for number, line in enumerate(read(out / "reports" / "asap7" / unit / unit / "signoff.txt"), 1):
+        match = re.fullmatch(rf"(\w+) ({SLACK})", line)
+        if not match:
+            fail(f"signoff.txt:{number}: cannot parse '{line}'")
+        figures[match.group(1)] = float(match.group(2))
+    for log, key, name in (("5_2_route.json", "detailedroute__route__drc_errors", "drc_errors"),
+                           ("6_report.json", "finish__design__instance__count", "cells"),
+                           ("6_report.json", "finish__design__instance__area", "area_um2"),
+                           ("6_report.json", "finish__design__instance__utilization",
+                            "utilization")):
+        metrics = json.loads("\n".join(read(logs / log)))
+        if key not in metrics:
+            fail(f"{log} has no {key}")
+        figures[name] = float(metrics[key])
+
+    seconds = 0
+    peak = 0
+    for path in sorted(logs.glob("[0-9]_*.log")):
+        for line in read(path):
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+\[h:\]min:sec\..*"
+                             r"Peak memory: (\d+)KB", line)
+            if match:
+                hours, minutes, secs, kbytes = (int(g or 0) for g in match.groups())
+                seconds += 3600 * hours + 60 * minutes + secs
+                peak = max(peak, kbytes)
+    if not seconds:
+        fail(f"no step times in {logs}")
+    figures["run_minutes"] = round(seconds / 60, 1)
+    figures["peak_memory_gb"] = round(peak / 1024 ** 2, 1)
+
+    required = ("unrouted_nets", "drc_errors", "setup_wns_WC", "setup_tns_WC", "hold_wns_BC",
+                "hold_tns_BC", "cells", "area_um2", "utilization", "run_minutes",
+                "peak_memory_gb")
+    missing = [name for name in required if name not in figures]
+    if missing:
+        fail(f"missing {', '.join(missing)}")
+    print(f"Layout of {unit}")
+    for name in required:
+        print(f"  {name:16} {figures[name]:g}")
+    problems = [name for name in ("unrouted_nets", "drc_errors") if figures[name]]
+    problems += [name for name in ("setup_wns_WC", "hold_wns_BC") if figures[name] < 0]
+    if problems:
+        fail(f"{unit} fails on {', '.join(problems)}")
 
 
 def main():
-    run_dir = pathlib.Path(sys.argv[1])
-    design = sys.argv[2]
-    reports = run_dir / "reports" / "asap7" / design / design
-    stat = reports / "synth_stat.txt"
-    timing = reports / "timing_end.txt"
-    for path in (stat, timing):
-        if not path.is_file():
-            sys.exit(f"report: {path} is missing")
-
-    cells = collections.Counter()
-    module = None
-    for line in stat.read_text().splitlines():
-        head = re.match(r"=== (.+) ===", line)
-        if head:
-            module = head.group(1)
-            continue
-        count = re.match(r"\s+(\d+)\s+\S+\s+cells$", line)
-        if count and module and module != "design hierarchy":
-            instance = module.split("$", 1)[1] if "$" in module else design
-            instance = instance.split(".", 1)[1] if "." in instance else ""
-            cells[unit_of(instance)] += int(count.group(1))
-    if not cells:
-        sys.exit("report: no cell count found")
-
-    worst = {}
-    for line in timing.read_text().splitlines():
-        fields = [f for f in line.split() if f not in ("(VIOLATED)", "(MET)")]
-        if len(fields) < 4 or not re.match(r"-?[\d.]+$", fields[-1]):
-            continue
-        slack = float(fields[-1])
-        unit = unit_of(fields[0])
-        if unit not in worst or slack < worst[unit][0]:
-            worst[unit] = (slack, fields[0])
-    if not worst:
-        sys.exit("report: no endpoint slack found")
-
-    print(f"{'unit':40} {'cells':>8} {'worst slack ps':>15}  endpoint")
-    for unit in sorted(set(cells) | set(worst)):
-        slack, endpoint = worst.get(unit, (None, ""))
-        shown = f"{slack:15.1f}" if slack is not None else f"{'-':>15}"
-        print(f"{unit:40} {cells.get(unit, 0):8d} {shown}  {endpoint}")
-    print(f"{'total':40} {sum(cells.values()):8d}")
+    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "layout"):
+        fail("usage: report.py synth <dir> <top> <run>... [--levels <level>...] | "
+             "report.py layout <dir> <unit>")
+    if sys.argv[1] == "synth":
+        synth(pathlib.Path(sys.argv[2]), sys.argv[3], sys.argv[4:])
+    else:
+        layout(pathlib.Path(sys.argv[2]), sys.argv[3])
 
 
 if __name__ == "__main__":

@@ -26,6 +26,7 @@ mkdir -p "$work"
 
 # netlist
 netlist=$results/1_synth.v
+[ -e "$netlist" ] || netlist=$results/1_2_yosys.v
 if [ ! -e "$netlist" ]; then
   [ -e "$results/1_synth.odb" ] || fail "no netlist in $results (run make synth TOP=$unit)"
   netlist=$work/netlist.v

@@ -1,0 +1,57 @@
+# Bottom-up synthesis and linked timing, run from the repository root by make synth
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+TOP    ?= tmc_top
+OUT    ?= build/synth
+PYTHON ?= /usr/bin/python3
+ORFS   := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+DEFINES = -D SYNTHESIS -D TMC_SYNTH_MACROS
+
+# Each unit is synthesized on its own, and a level only wires its units, which it keeps as black
+# boxes. Units are listed longest run first, so make -j starts those first.
+LEVEL_tmc_subch := tmc_timing tmc_sched tmc_wbuf tmc_phy_if tmc_prac tmc_ecc_dec tmc_ecc_enc \
+                   tmc_refresh
+LEVEL_tmc_top   := tmc_subch tmc_rob tmc_regs tmc_init_seq tmc_host_arb tmc_ras
+
+runs_below = $(foreach unit,$(LEVEL_$(1)),$(call runs_below,$(unit))) $(1)
+RUNS    := $(call runs_below,$(TOP))
+netlist  = $(OUT)/results/asap7/$(1)/$(1)/1_2_yosys.v
+NETLISTS := $(foreach run,$(RUNS),$(call netlist,$(run)))
+LEVELS   := $(foreach run,$(RUNS),$(if $(LEVEL_$(run)),$(run)))
+REPORTS  := $(OUT)/reports/asap7/$(TOP)/$(TOP)
+
+# command slots of the issue stage
+TRACE    := tmc_sched/o_issue
+
+.DELETE_ON_ERROR:
+.PHONY: all
+all: $(REPORTS)/timing_summary.txt
+	$(PYTHON) syn/report.py synth $(OUT) $(TOP) $(RUNS) --levels $(LEVELS)
+
+# Source lists come from slang, so a unit depends only on the files below it. A level depends on
+# every file, because a port change of any unit changes its netlist. The macros have no source,
+# and slang's notes about them are dropped.
+$(OUT)/deps/%.d: syn/config.mk rtl/tmc.f
+	mkdir -p $(dir $@)
+	slang -q -f rtl/tmc.f --top $* $(DEFINES) --ignore-unknown-modules --Mmodule $@ \
+	  --depfile-trim --depfile-target '$(call netlist,$*) $@' 2>&1 | \
+	  { grep -v -e "'fake[a-z0-9_]*' not found" -e "referenced in file" || true; }
+
+# Run clean_synth first, because the stock flow does not see a change of the config. A level
+# keeps all of its modules, because the size threshold of the hierarchy cannot cost a black box.
+define synth_rule
+$(call netlist,$(1)): syn/config.mk syn/constraint.sdc
+	$(ORFS) -C $(OUT) DESIGN_NAME=$(1) FLOW_VARIANT=$(1) clean_synth > /dev/null
+	$(ORFS) -C $(OUT) DESIGN_NAME=$(1) FLOW_VARIANT=$(1) SYNTH_BLACKBOXES='$(LEVEL_$(1))' \
+	  $(if $(LEVEL_$(1)),SYNTH_MINIMUM_KEEP_SIZE=) results/asap7/$(1)/$(1)/1_2_yosys.v \
+	  > $(OUT)/$(1).log 2>&1 || { tail -20 $(OUT)/$(1).log; exit 1; }
+endef
+$(foreach run,$(RUNS),$(eval $(call synth_rule,$(run))))
+
+$(REPORTS)/timing_summary.txt: $(NETLISTS) syn/timing.tcl syn/constraint.sdc
+	mkdir -p $(REPORTS)
+	DESIGN_NAME=$(TOP) NETLISTS='$(NETLISTS)' LEVELS='$(LEVELS)' TRACE='$(TRACE)' \
+	  REPORTS_DIR=$(REPORTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(REPORTS)/timing.log
+
+-include $(foreach run,$(RUNS),$(OUT)/deps/$(run).d)
