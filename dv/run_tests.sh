@@ -13,20 +13,19 @@ for tool in verilator timeout; do
   command -v "$tool" > /dev/null || { echo "missing tool: $tool"; echo "0 passed, 1 failed"; exit 1; }
 done
 
-# The scheduler's pick logic keeps Verilator's DFG peephole pass busy for minutes, and that pass
-# buys the simulation little, so it is switched off.
-vflags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -fno-dfg-peephole
-        --x-assign unique --x-initial unique -O2 -CFLAGS -O1)
-
 selected() { [ -z "$filter" ] || [ "$filter" = all ] || grep -q "^$1" <<< "$filter"; }
 
-# benches, the top level first because it takes longest
+# benches, the slowest builds first so that two cores stay busy to the end
+slow_first=(sched top prac timing)
 declare -a benches=()
-[ -e dv/tb/files.f ] && selected top && benches+=("top:dv/tb/files.f:tb_top:dv/tests/tests.txt")
-for f in dv/unit/*/files.f; do
-  [ -e "$f" ] || continue
-  name=$(basename "$(dirname "$f")")
-  selected "$name" && benches+=("$name:$f:tb_$name:$(dirname "$f")/tests.txt")
+for name in "${slow_first[@]}" $(ls dv/unit); do
+  [[ " ${benches[*]} " == *" $name:"* ]] && continue
+  if [ "$name" = top ]; then
+    flist=dv/tb/files.f list=dv/tests/tests.txt
+  else
+    flist=dv/unit/$name/files.f list=dv/unit/$name/tests.txt
+  fi
+  [ -e "$flist" ] && selected "$name" && benches+=("$name:$flist:tb_$name:$list")
 done
 
 known=()
@@ -36,13 +35,12 @@ is_known() { local t; for t in "${known[@]}"; do [ "$t" = "$1" ] && return 0; do
 results=$build/results.txt
 : > "$results"
 
-# A build takes one core, except the top level, which compiles with all of them.
+# A build takes one core, except the top level, which compiles with all of them
 build_bench() {
   local name=$1 flist=$2 top=$3 threads=1
   [ "$name" = top ] && threads=$jobs
   echo "build $name"
-  if ! verilator "${vflags[@]}" -j "$threads" -f "$flist" --top-module "$top" \
-       -Mdir "$build/$name" -o sim > "$build/$name.build.log" 2>&1; then
+  if ! dv/build_bench.sh "$flist" "$top" "$build/$name" "$threads" > "$build/$name.build.log" 2>&1; then
     echo "BUILD FAILED $name (see $build/$name.build.log)"
     tail -20 "$build/$name.build.log"
     return 1

@@ -9,9 +9,8 @@ import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-VERILATOR = ["verilator", "--binary", "--assert", "--timing", "-j", "2", "-Wno-fatal",
-             "-Wno-lint", "-Wno-style", "-fno-dfg-peephole", "--x-assign", "unique",
-             "--x-initial", "unique", "-CFLAGS", "-O1"]
+# benches whose builds take longest, started first so that no long build is left for the end
+SLOW_FIRST = ["sched", "top", "prac", "timing"]
 
 
 def bench_paths(bench):
@@ -46,10 +45,11 @@ def run_row(row, build, timeout, skip):
     target.write_text("".join(lines))
 
     flist, top, tests, only = bench_paths(bench)
-    built = subprocess.run(VERILATOR + ["-f", flist, "--top-module", top, "-Mdir", "obj",
-                                        "-o", "sim"], cwd=work, capture_output=True, text=True)
+    # same options as the test stage, so ccache serves every generated file the fault leaves alone
+    built = subprocess.run(["bash", "dv/build_bench.sh", flist, top, "obj"], cwd=work,
+                           capture_output=True, text=True)
     if built.returncode != 0:
-        return ident, "NOBUILD", built.stderr[-400:]
+        return ident, "NOBUILD", (built.stdout + built.stderr)[-400:]
     for spec in (work / tests).read_text().splitlines():
         if not spec.strip() or spec.startswith("#"):
             continue
@@ -68,6 +68,7 @@ def run_row(row, build, timeout, skip):
         passed = (result.returncode == 0 and "\nTEST PASSED" in "\n" + output
                   and "TEST FAILED" not in output)
         if not passed:
+            shutil.rmtree(work / "obj")
             return ident, "KILLED", name
     return ident, "SURVIVED", ""
 
@@ -111,6 +112,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     skip = known_failures()
+    slowness = {name: rank for rank, name in enumerate(SLOW_FIRST)}
+    rows.sort(key=lambda r: slowness.get(r[5].partition(":")[0], len(SLOW_FIRST)))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda r: run_row(r, build, args.timeout, skip), rows))
     killed = failed = 0

@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Verilate and compile one testbench: build_bench.sh <files.f> <top module> <object dir> [jobs]
+set -u
+flist=$1
+top=$2
+obj=$3
+jobs=${4:-1}
+
+# The DFG peephole pass is slow on the scheduler pick logic and buys the simulation little
+flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg-peephole
+       --x-assign unique --x-initial unique --output-groups 0)
+
+opt=-O1
+make_flags="OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=-O1"
+
+# One .cpp per object and ccache let a rebuild after a one-line RTL change compile only the
+# generated files whose text changed.
+if command -v ccache > /dev/null; then
+  make_flags+=" OBJCACHE=ccache"
+fi
+
+exec verilator "${flags[@]}" -j "$jobs" -f "$flist" --top-module "$top" -Mdir "$obj" -o sim \
+  -MAKEFLAGS "$make_flags"
