@@ -288,14 +288,15 @@ Timing engine
 ``tmc_timing`` keeps every constraint as a timer holding the CK still to wait, counted from
 phase 0 of the current cycle. The low three bits are a phase and the rest whole cycles, so a
 cycle of waiting only decrements the upper bits. A command issued at phase p with a delay of d
-CK reloads a timer with ``p + d - 8``. These values are precomputed for all eight phases from
-the active timing set and registered, so a new set takes effect two cycles after it is
-written, and the issue path only selects one and takes the maximum with the running count. The
-legal phases of a timer in the next cycle are the phases q with q at least the count. Because
-the maximum of two counts gives the AND of their masks, the mask never waits for the
-comparison. The masks the scheduler sees are the AND of every timer that applies to the
-command (bank, bank group, rank, bus and CA), registered, and they already include the
-commands of the previous cycle.
+CK reloads a timer with ``p + d - 8``, or zero if that is negative. The engine registers the
+active timing set and then ``d - 8`` for every derived delay, so a new set takes effect two
+cycles after it is written. Each slot adds its own phase to the low three bits. The carry into
+the cycle part is at most one, so both cycle values and their flags come from the register,
+and the issue path holds only a three-bit add and a select. The legal phases of a timer in the
+next cycle are the phases q with q at least the count. Because the maximum of two counts gives
+the AND of their masks, the mask never waits for the comparison. The masks the scheduler sees
+are the AND of every timer that applies to the command (bank, bank group, rank, bus and CA),
+registered, and they already include the commands of the previous cycle.
 
 Take tRCD = 22 CK and an ACT at phase 5 of cycle c. The reload is 5 + 22 - 8 = 19, which is two
 whole cycles and phase 3. The RD mask of that bank is zero in cycles c+1 and c+2 and
@@ -306,8 +307,13 @@ mask of our bank in cycle c+3 is the AND, ``1100_0000``, and stage 3 places the 
 
 Timers are kept per bank (64 at two ranks of 32 banks), per bank group, per rank (tFAW keeps
 the times of the last four ACTs) and per subchannel (data bus, turnaround, rank switch and CA).
-Rank-wide commands have timers of their own, loaded by the same commands as the bank timers
-they cover. REFab, RFMab, PDE and SRE wait until every bank of the rank could be activated,
+Timers of one kind sit in a row (``tmc_timing_timer``): 64 per bank for ACT, for RD and WR,
+and for PRE, 16 per bank group for ACT, RD and WR, and one per rank for each rank rule. A slot
+holds one command, so its reload is picked once per slot and each timer sees only a select bit
+for its address. Where both slots can load one timer, the two reloads are compared once for
+the whole row. Timers that only take single fields are 12 bits wide. Rank-wide commands have
+no timers of their own. Every bank of such a group gets the same reload from a slot, so we AND
+the bank masks as they stand before this cycle's reloads and apply the group's reloads once. REFab, RFMab, PDE and SRE wait until every bank of the rank could be activated,
 leaving out tRRD and tFAW. PREab waits for tRAS, tRTP and write recovery of every bank, and
 REFsb waits for the banks of its bank address in every bank group plus tREFSBRD after any
 REFsb. Every command to a rank waits tMRW after MRW, tMRR after MRR, tXP after PDX, tXS after
@@ -319,8 +325,10 @@ done.
 The engine keeps its own copy of the power state of each rank from the PDE, PDX, SRE and SRX
 it sees. While a rank sleeps, every mask of the rank is zero except PDX in power-down and SRX
 in self-refresh, so neither the scheduler nor a maintenance source can reach a sleeping rank.
-``o_settled`` is the registered AND of bit 0 of every timer's next mask (each count is then
-zero), of the tFAW entries and of the CA spill. The init sequencer copies a new timing set only
+``o_settled`` is set when every count will be zero in the next cycle. We build it as a
+balanced AND of one flag per timer row (every count zero before this cycle's reloads), one
+term per slot and row (the slot loads nothing or a zero value), the tFAW entries and the CA
+spill, so the slot commands pass only a few gates on the way. The init sequencer copies a new timing set only
 while it is set, which is how a timing set change avoids timers that hold old-set values. The data bus rules between
 ranks and directions are listed in the Interface document, section Commands.
 

@@ -1,8 +1,9 @@
-// DDR5 timing engine: per-bank, bank-group, rank and bus timers as phase masks
+// DDR5 timing engine: per-bank, bank-group and rank timers folded into phase masks
 //
-// Every constraint is a timer holding the CK left to its earliest legal CK, reloaded from
-// per-phase tables by the commands of this cycle. The legal phases of each command next cycle
-// are the registered AND of its timers, and a sleeping rank accepts only its exit command.
+// Every constraint is a timer holding the CK left to its earliest legal CK. Each slot picks its
+// reload values once, from the derived delays and its own issue phase, and a timer only sees a
+// load enable for its address. The legal phases of each command next cycle are the registered
+// AND of its timers, and a sleeping rank accepts only its exit command.
 module tmc_timing
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
@@ -39,101 +40,174 @@ module tmc_timing
   localparam int FAW_ACTS = 4;
   localparam int SLOT_COL = 0;
   localparam int SLOT_ROW = 1;
+  localparam logic [NUM_SLOTS-1:0] FROM_COL = NUM_SLOTS'(1 << SLOT_COL);
+  localparam logic [NUM_SLOTS-1:0] FROM_ROW = NUM_SLOTS'(1 << SLOT_ROW);
+  localparam logic [NUM_SLOTS-1:0] FROM_BOTH = FROM_COL | FROM_ROW;
+
+  // the banks of rank 0 with bank address 0, one per bank group
+  localparam logic [NUM_BANKS-1:0] SET_BANKS = NUM_BANKS'({NUM_BGS_PER_RANK{NUM_BAS'(1)}});
+  localparam logic [NUM_BANKS-1:0] RANK_BANKS = NUM_BANKS'({BANKS_PER_RANK{1'b1}});
 
   typedef tmc_reload_pick_t [NUM_SLOTS-1:0] slot_reload_t;
 
-  tmc_reload_t                                                     reload;
-  tmc_reload_legal_t                                               reload_legal;
-  tmc_decoded_t      [   NUM_SLOTS-1:0]                            slot;
-  logic              [   NUM_SLOTS-1:0][NUM_DELAYS-1:0][CNT_W-1:0] slot_value;
-  tmc_legal_t        [   NUM_SLOTS-1:0][NUM_DELAYS-1:0]            slot_legal;
+  tmc_delay_t delay[NUM_DELAYS];
+  // verilator lint_off UNUSEDSIGNAL
+  // each slot reloads only from the commands it may carry
+  tmc_decoded_t col;
+  tmc_decoded_t row;
+  // verilator lint_on UNUSEDSIGNAL
+  tmc_reload_pick_t slot_pick[NUM_SLOTS][NUM_DELAYS];
 
-  // reloads per timer and slot
-  slot_reload_t      [   NUM_BANKS-1:0]                            bank_act_load;
-  slot_reload_t      [   NUM_BANKS-1:0]                            bank_col_load;
-  slot_reload_t      [   NUM_BANKS-1:0]                            bank_pre_load;
-  slot_reload_t      [NUM_RANK_BGS-1:0]                            bg_act_load;
-  slot_reload_t      [NUM_RANK_BGS-1:0]                            bg_rd_load;
-  slot_reload_t      [NUM_RANK_BGS-1:0]                            bg_wr_load;
-  slot_reload_t      [NUM_RANK_BAS-1:0]                            ba_idle_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_act_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_rd_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_wr_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_any_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_mode_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_idle_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_refsb_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_preall_load;
-  slot_reload_t      [   MAX_RANKS-1:0]                            rank_quiet_load;
+  // reloads picked once per slot
+  slot_reload_t bank_act_reload;
+  slot_reload_t bank_col_reload;
+  slot_reload_t bank_pre_reload;
+  slot_reload_t bg_act_reload;
+  slot_reload_t bg_rd_reload;
+  slot_reload_t bg_wr_reload;
+  slot_reload_t rank_act_reload;
+  slot_reload_t rank_any_reload;
+  slot_reload_t rank_mode_reload;
+  slot_reload_t rank_refsb_reload;
+  slot_reload_t rank_quiet_reload;
+  slot_reload_t rank_pden_reload;
+  tmc_reload_pick_t col_act;
+  tmc_reload_pick_t col_pre;
+  tmc_reload_pick_t row_act;
+  tmc_reload_pick_t row_pre;
+  tmc_reload_pick_t col_rd_same;
+  tmc_reload_pick_t col_rd_other;
+  tmc_reload_pick_t col_wr_same;
+  tmc_reload_pick_t col_wr_other;
+  tmc_reload_pick_t row_rd_same;
+  tmc_reload_pick_t row_rd_other;
+  tmc_reload_pick_t row_wr_same;
+  tmc_reload_pick_t row_wr_other;
+  logic row_opens_bank;
+  logic bank_act_first;
+  logic bank_pre_first;
+  logic quiet_first;
+  logic pden_first;
 
-  // legal phases of each timer for the coming cycle
-  tmc_legal_t        [   NUM_BANKS-1:0]                            bank_act_legal;
-  tmc_legal_t        [   NUM_BANKS-1:0]                            bank_col_legal;
-  tmc_legal_t        [   NUM_BANKS-1:0]                            bank_pre_legal;
-  tmc_legal_t        [NUM_RANK_BGS-1:0]                            bg_act_legal;
-  tmc_legal_t        [NUM_RANK_BGS-1:0]                            bg_rd_legal;
-  tmc_legal_t        [NUM_RANK_BGS-1:0]                            bg_wr_legal;
-  tmc_legal_t        [NUM_RANK_BAS-1:0]                            ba_idle_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_act_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_rd_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_wr_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_any_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_mode_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_idle_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_refsb_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_preall_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            rank_quiet_legal;
-  tmc_legal_t        [   MAX_RANKS-1:0]                            faw_legal;
-  tmc_legal_t                                                      ca_legal;
+  // timers each slot applies to
+  logic [NUM_BANKS-1:0] col_bank_hit;
+  logic [NUM_BANKS-1:0] row_bank_hit;
+  logic [NUM_BANKS-1:0] row_act_hit;
+  logic [NUM_RANK_BGS-1:0] col_bg_hit;
+  logic [NUM_RANK_BGS-1:0] row_bg_hit;
+  logic [MAX_RANKS-1:0] col_rank_hit;
+  logic [MAX_RANKS-1:0] row_rank_hit;
+  logic [NUM_BANKS-1:0] bank_act_select[NUM_SLOTS];
+  logic [NUM_BANKS-1:0] bank_col_select[NUM_SLOTS];
+  logic [NUM_BANKS-1:0] bank_pre_select[NUM_SLOTS];
+  logic [NUM_RANK_BGS-1:0] bg_act_select[NUM_SLOTS];
+  logic [NUM_RANK_BGS-1:0] bg_col_select[NUM_SLOTS];
+  logic [MAX_RANKS-1:0] rank_select[NUM_SLOTS];
+
+  // reloads of the rank data bus timers and of the idle groups
+  slot_reload_t ba_idle_load[NUM_RANK_BAS];
+  slot_reload_t rank_rd_load[MAX_RANKS];
+  slot_reload_t rank_wr_load[MAX_RANKS];
+  slot_reload_t rank_idle_load[MAX_RANKS];
+  slot_reload_t rank_preall_load[MAX_RANKS];
+  logic [MAX_RANKS-1:0] rank_rd_first;
+  logic [MAX_RANKS-1:0] rank_wr_first;
+
+  // legal phases of the timers for the coming cycle
+  tmc_legal_t bank_act_aged[NUM_BANKS];
+  tmc_legal_t bank_pre_aged[NUM_BANKS];
+  tmc_legal_t bank_act_legal[NUM_BANKS];
+  tmc_legal_t bank_col_legal[NUM_BANKS];
+  tmc_legal_t bank_pre_legal[NUM_BANKS];
+  tmc_legal_t bg_act_legal[NUM_RANK_BGS];
+  tmc_legal_t bg_rd_legal[NUM_RANK_BGS];
+  tmc_legal_t bg_wr_legal[NUM_RANK_BGS];
+  tmc_legal_t ba_idle_legal[NUM_RANK_BAS];
+  tmc_legal_t rank_act_legal[MAX_RANKS];
+  tmc_legal_t rank_rd_legal[MAX_RANKS];
+  tmc_legal_t rank_wr_legal[MAX_RANKS];
+  tmc_legal_t rank_any_legal[MAX_RANKS];
+  tmc_legal_t rank_mode_legal[MAX_RANKS];
+  tmc_legal_t rank_idle_legal[MAX_RANKS];
+  tmc_legal_t rank_refsb_legal[MAX_RANKS];
+  tmc_legal_t rank_preall_legal[MAX_RANKS];
+  tmc_legal_t rank_quiet_legal[MAX_RANKS];
+  tmc_legal_t rank_pden_legal[MAX_RANKS];
+  tmc_legal_t faw_legal[MAX_RANKS];
+  tmc_legal_t ca_legal;
+
+  // every timer of a row at zero before this cycle's reloads
+  logic bank_act_settled;
+  logic bank_pre_settled;
+  logic bank_col_settled;
+  logic bg_act_settled;
+  logic bg_rd_settled;
+  logic bg_wr_settled;
+  logic rank_act_settled;
+  logic rank_any_settled;
+  logic rank_mode_settled;
+  logic rank_refsb_settled;
+  logic rank_quiet_settled;
+  logic rank_pden_settled;
+  logic [MAX_RANKS-1:0] bus_settled;
+
+  // partial folds shared by the banks of a rank or bank group
+  tmc_legal_t rank_act_part[MAX_RANKS];
+  tmc_legal_t rank_rd_part[MAX_RANKS];
+  tmc_legal_t rank_wr_part[MAX_RANKS];
+  tmc_legal_t rank_pre_part[MAX_RANKS];
+  tmc_legal_t bg_act_part[NUM_RANK_BGS];
+  tmc_legal_t bg_rd_part[NUM_RANK_BGS];
+  tmc_legal_t bg_wr_part[NUM_RANK_BGS];
 
   // tFAW: earliest next ACT allowed by each of the last four ACTs, newest first
-  logic              [   MAX_RANKS-1:0][  FAW_ACTS-1:0][CNT_W-1:0] faw_r;
-  logic              [   MAX_RANKS-1:0][  FAW_ACTS-1:0][CNT_W-1:0] faw_nxt;
+  logic [MAX_RANKS-1:0][FAW_ACTS-1:0][CNT_W-1:0] faw_r;
+  logic [MAX_RANKS-1:0][FAW_ACTS-1:0][CNT_W-1:0] faw_nxt;
 
-  logic              [   MAX_RANKS-1:0]                            rank_on;
-  logic              [   NUM_BANKS-1:0]                            bank_on;
-  logic              [   NUM_BANKS-1:0][NUM_PHASES-1:0]            act_mask_nxt;
-  logic              [   NUM_BANKS-1:0][NUM_PHASES-1:0]            rd_mask_nxt;
-  logic              [   NUM_BANKS-1:0][NUM_PHASES-1:0]            wr_mask_nxt;
-  logic              [   NUM_BANKS-1:0][NUM_PHASES-1:0]            pre_mask_nxt;
-  logic              [   NUM_BANKS-1:0]                            act_soon_nxt;
-  logic              [   NUM_BANKS-1:0]                            rd_soon_nxt;
-  logic              [   NUM_BANKS-1:0]                            wr_soon_nxt;
-  logic              [   NUM_BANKS-1:0]                            pre_soon_nxt;
-  tmc_rank_mask_t    [   MAX_RANKS-1:0]                            rank_mask_nxt;
-  logic              [   MAX_RANKS-1:0]                            quiet_nxt;
+  logic [MAX_RANKS-1:0] rank_on;
+  logic [MAX_RANKS-1:0] rank_live;
+  logic [NUM_BANKS-1:0][NUM_PHASES-1:0] act_mask_nxt;
+  logic [NUM_BANKS-1:0][NUM_PHASES-1:0] rd_mask_nxt;
+  logic [NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask_nxt;
+  logic [NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask_nxt;
+  logic [NUM_BANKS-1:0] act_soon_nxt;
+  logic [NUM_BANKS-1:0] rd_soon_nxt;
+  logic [NUM_BANKS-1:0] wr_soon_nxt;
+  logic [NUM_BANKS-1:0] pre_soon_nxt;
+  tmc_rank_mask_t [MAX_RANKS-1:0] rank_mask_nxt;
+  logic [MAX_RANKS-1:0] quiet_nxt;
 
   tmc_timing_table u_table (
-    .clk           (clk),
-    .i_tim         (i_tim),
-    .o_reload      (reload),
-    .o_reload_legal(reload_legal)
+    .clk    (clk),
+    .i_tim  (i_tim),
+    .o_delay(delay)
   );
 
-  // decode and phase select
+  // decode and phase add
   always_comb begin
+    col = decode(i_issue[SLOT_COL].cmd);
+    row = decode(i_issue[SLOT_ROW].cmd);
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot[s] = decode(i_issue[s].cmd);
+      /*verilator unroll_disable*/
       for (int k = 0; k < NUM_DELAYS; k++) begin
-        slot_value[s][k] = reload[k][i_issue[s].cmd.phase];
-        slot_legal[s][k] = reload_legal[k][i_issue[s].cmd.phase];
+        slot_pick[s][k] = reload_at(delay[k], i_issue[s].cmd.phase);
       end
     end
   end
 
-  function automatic tmc_reload_pick_t col_reload(logic cond, tmc_delay_e delay);
+  function automatic tmc_reload_pick_t col_reload(logic cond, tmc_delay_e kind);
     tmc_reload_pick_t pick;
     pick.load  = cond;
-    pick.value = cond ? slot_value[SLOT_COL][delay] : '0;
-    pick.legal = cond ? slot_legal[SLOT_COL][delay] : '0;
+    pick.value = cond ? slot_pick[SLOT_COL][kind].value : '0;
+    pick.legal = cond ? slot_pick[SLOT_COL][kind].legal : '0;
     return pick;
   endfunction
 
-  function automatic tmc_reload_pick_t row_reload(logic cond, tmc_delay_e delay);
+  function automatic tmc_reload_pick_t row_reload(logic cond, tmc_delay_e kind);
     tmc_reload_pick_t pick;
     pick.load  = cond;
-    pick.value = cond ? slot_value[SLOT_ROW][delay] : '0;
-    pick.legal = cond ? slot_legal[SLOT_ROW][delay] : '0;
+    pick.value = cond ? slot_pick[SLOT_ROW][kind].value : '0;
+    pick.legal = cond ? slot_pick[SLOT_ROW][kind].legal : '0;
     return pick;
   endfunction
 
@@ -144,109 +218,107 @@ module tmc_timing
     return gated;
   endfunction
 
+  // legal phases of a group of timers, with the group's own reloads ANDed in
+  function automatic tmc_legal_t applied(tmc_legal_t aged, slot_reload_t loads);
+    tmc_legal_t legal;
+    legal = aged;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (loads[s].load) begin
+        legal = legal & loads[s].legal;
+      end
+    end
+    return legal;
+  endfunction
+
   // Slot 0 carries only column commands and slot 1 only row and maintenance commands, so each
   // reload is decoded from the one slot that can hold its command. A slot holds one command, so
-  // its reload value for a kind of timer is the same for every timer of that kind. We pick it
-  // once per slot and give each timer only a load enable for its address.
+  // its reload value for a kind of timer is the same for every timer of that kind.
   always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    // each slot reloads only from the commands it may carry
-    tmc_decoded_t     col;
-    tmc_decoded_t     row;
-    // verilator lint_on UNUSEDSIGNAL
-    tmc_reload_pick_t col_act;
-    tmc_reload_pick_t col_pre;
-    tmc_reload_pick_t col_bg_rd;
-    tmc_reload_pick_t col_bg_wr;
-    tmc_reload_pick_t col_rd_same;
-    tmc_reload_pick_t col_rd_other;
-    tmc_reload_pick_t col_wr_same;
-    tmc_reload_pick_t col_wr_other;
-    tmc_reload_pick_t col_quiet;
-    tmc_reload_pick_t row_act;
-    tmc_reload_pick_t row_col;
-    tmc_reload_pick_t row_pre;
-    tmc_reload_pick_t row_bg_act;
-    tmc_reload_pick_t row_rank_act;
-    tmc_reload_pick_t row_rd_same;
-    tmc_reload_pick_t row_rd_other;
-    tmc_reload_pick_t row_wr_same;
-    tmc_reload_pick_t row_wr_other;
-    tmc_reload_pick_t row_any;
-    tmc_reload_pick_t row_mode;
-    tmc_reload_pick_t row_refsb;
-    tmc_reload_pick_t row_quiet;
-    logic             row_opens_bank;
-
-    col = slot[SLOT_COL];
-    row = slot[SLOT_ROW];
-
     // column slot
     col_act = col_reload(col.rda, DLY_RDA_ACT) | col_reload(col.wra, DLY_WRA_ACT);
     col_pre = col_reload(col.rd, DLY_RTP) | col_reload(col.wr, DLY_WR_PRE);
-    col_bg_rd = col_reload(col.rd, DLY_CCD_L) | col_reload(col.wr, DLY_WTR_L);
-    col_bg_wr = col_reload(col.wr, DLY_CCD_L_WR);
+    bank_act_reload[SLOT_COL] = col_act;
+    bank_pre_reload[SLOT_COL] = col_pre;
+    bank_col_reload[SLOT_COL] = '0;
+    bg_act_reload[SLOT_COL] = '0;
+    bg_rd_reload[SLOT_COL] = col_reload(col.rd, DLY_CCD_L) | col_reload(col.wr, DLY_WTR_L);
+    bg_wr_reload[SLOT_COL] = col_reload(col.wr, DLY_CCD_L_WR);
     col_rd_same = col_reload(col.rd, DLY_CCD_S) | col_reload(col.wr, DLY_WTR_S);
     col_rd_other = col_reload(col.rd, DLY_RR_RANK) | col_reload(col.wr, DLY_WTR_RANK);
     col_wr_same = col_reload(col.wr, DLY_CCD_S) | col_reload(col.rd, DLY_RTW);
     col_wr_other = col_reload(col.wr, DLY_RR_RANK) | col_reload(col.rd, DLY_RTW_RANK);
-    col_quiet = col_reload(col.rda, DLY_QUIET_RDA) | col_reload(col.wra, DLY_QUIET_WRA);
+    rank_act_reload[SLOT_COL] = '0;
+    rank_any_reload[SLOT_COL] = '0;
+    rank_mode_reload[SLOT_COL] = '0;
+    rank_refsb_reload[SLOT_COL] = '0;
+    rank_quiet_reload[SLOT_COL] = col_reload(col.rda, DLY_QUIET_RDA) |
+      col_reload(col.wra, DLY_QUIET_WRA);
+    rank_pden_reload[SLOT_COL] = col_reload(col.rd, DLY_RDPDEN) | col_reload(col.wr, DLY_WRPDEN);
 
     // row slot
     row_act = row_reload(row.act, DLY_RC) | row_reload(row.prepb || row.preab, DLY_RP) |
       row_reload(row.refsb, DLY_RFCSB);
-    row_col = row_reload(row.act, DLY_RCD);
     row_pre = row_reload(row.act, DLY_RAS);
-    row_bg_act = row_reload(row.act, DLY_RRD_L);
-    row_rank_act = row_reload(row.act, DLY_RRD_S) | row_reload(row.refsb, DLY_REFSBRD);
+    bank_act_reload[SLOT_ROW] = row_act;
+    bank_col_reload[SLOT_ROW] = row_reload(row.act, DLY_RCD);
+    bank_pre_reload[SLOT_ROW] = row_pre;
+    bg_act_reload[SLOT_ROW] = row_reload(row.act, DLY_RRD_L);
+    bg_rd_reload[SLOT_ROW] = '0;
+    bg_wr_reload[SLOT_ROW] = '0;
     row_rd_same = row_reload(row.mrr, DLY_CCD_S);
     row_rd_other = row_reload(row.mrr, DLY_RR_RANK);
     row_wr_same = row_reload(row.mrr, DLY_RTW);
     row_wr_other = row_reload(row.mrr, DLY_RTW_RANK);
-    row_any = row_reload(row.mrw, DLY_MRW) | row_reload(row.mrr, DLY_MRR) | row_reload(
-      row.pdx, DLY_XP) | row_reload(row.srx, DLY_XS) | row_reload(row.pde || row.sre, DLY_CPDED) |
-      row_reload(row.refab, DLY_RFC) | row_reload(row.rfm, DLY_RFM);
-    row_mode = row_reload(row.mrw || row.mpc, DLY_MRD);
-    row_refsb = row_reload(row.refsb, DLY_REFSBRD);
-    row_quiet = row_reload(row.act || row.prepb || row.preab, DLY_QUIET);
+    rank_act_reload[SLOT_ROW] = row_reload(row.act, DLY_RRD_S) | row_reload(row.refsb, DLY_REFSBRD);
+    rank_any_reload[SLOT_ROW] = row_reload(row.mrw, DLY_MRW) | row_reload(row.mrr, DLY_MRR) |
+      row_reload(row.pdx, DLY_XP) | row_reload(row.srx, DLY_XS) |
+      row_reload(row.pde || row.sre, DLY_CPDED) | row_reload(row.refab, DLY_RFC) |
+      row_reload(row.rfm, DLY_RFM);
+    rank_mode_reload[SLOT_ROW] = row_reload(row.mrw || row.mpc, DLY_MRD);
+    rank_refsb_reload[SLOT_ROW] = row_reload(row.refsb, DLY_REFSBRD);
+    rank_quiet_reload[SLOT_ROW] = row_reload(row.act || row.prepb || row.preab, DLY_QUIET);
+    rank_pden_reload[SLOT_ROW] = row_reload(row.mrr, DLY_RDPDEN);
     row_opens_bank = row.act || row.prepb;
 
-    // per bank
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic col_bank;
-      logic row_bank;
-      logic row_rank;
-      logic row_ba;
-      col_bank = {col.rank, col.bg, col.ba} == BANK_IDX_W'(b);
-      row_bank = {row.rank, row.bg, row.ba} == BANK_IDX_W'(b);
-      row_rank = row.rank == RANK_W'(b >> (BG_W + BA_W));
-      row_ba = row_rank && row.ba == BA_W'(b);
+    // larger reload where both slots load the same timer
+    bank_act_first = col_act.value >= row_act.value;
+    bank_pre_first = col_pre.value >= row_pre.value;
+    quiet_first = rank_quiet_reload[SLOT_COL].value >= rank_quiet_reload[SLOT_ROW].value;
+    pden_first = rank_pden_reload[SLOT_COL].value >= rank_pden_reload[SLOT_ROW].value;
+  end
 
-      bank_act_load[b][SLOT_COL] = gate(col_act, col_bank);
-      bank_act_load[b][SLOT_ROW] = gate(
-        row_act, (row_opens_bank && row_bank) || (row.preab && row_rank) || (row.refsb && row_ba));
-      bank_col_load[b][SLOT_COL] = '0;
-      bank_col_load[b][SLOT_ROW] = gate(row_col, row_bank);
-      bank_pre_load[b][SLOT_COL] = gate(col_pre, col_bank);
-      bank_pre_load[b][SLOT_ROW] = gate(row_pre, row_bank);
+  // the banks and bank groups each slot addresses
+  always_comb begin
+    col_bank_hit = NUM_BANKS'(1) << {col.rank, col.bg, col.ba};
+    row_bank_hit = NUM_BANKS'(1) << {row.rank, row.bg, row.ba};
+    col_bg_hit   = NUM_RANK_BGS'(1) << {col.rank, col.bg};
+    row_bg_hit   = NUM_RANK_BGS'(1) << {row.rank, row.bg};
+
+    // PREab closes the rank and REFsb one bank address in every bank group
+    row_act_hit  = row_opens_bank ? row_bank_hit : '0;
+    if (row.preab) begin
+      row_act_hit |= RANK_BANKS << (row.rank * BANKS_PER_RANK);
+    end
+    if (row.refsb) begin
+      row_act_hit |= SET_BANKS << (row.rank * BANKS_PER_RANK + int'(row.ba));
     end
 
-    // per bank group
-    for (int g = 0; g < NUM_RANK_BGS; g++) begin
-      logic col_bg;
-      logic row_bg;
-      col_bg                   = {col.rank, col.bg} == (RANK_W + BG_W)'(g);
-      row_bg                   = {row.rank, row.bg} == (RANK_W + BG_W)'(g);
+    bank_act_select[SLOT_COL] = col_bank_hit;
+    bank_act_select[SLOT_ROW] = row_act_hit;
+    bank_col_select[SLOT_COL] = '0;
+    bank_col_select[SLOT_ROW] = row_bank_hit;
+    bank_pre_select[SLOT_COL] = col_bank_hit;
+    bank_pre_select[SLOT_ROW] = row_bank_hit;
+    bg_act_select[SLOT_COL]   = '0;
+    bg_act_select[SLOT_ROW]   = row_bg_hit;
+    bg_col_select[SLOT_COL]   = col_bg_hit;
+    bg_col_select[SLOT_ROW]   = '0;
+    rank_select[SLOT_COL]     = col_rank_hit;
+    rank_select[SLOT_ROW]     = row_rank_hit;
+  end
 
-      bg_act_load[g][SLOT_COL] = '0;
-      bg_act_load[g][SLOT_ROW] = gate(row_bg_act, row_bg);
-      bg_rd_load[g][SLOT_COL]  = gate(col_bg_rd, col_bg);
-      bg_rd_load[g][SLOT_ROW]  = '0;
-      bg_wr_load[g][SLOT_COL]  = gate(col_bg_wr, col_bg);
-      bg_wr_load[g][SLOT_ROW]  = '0;
-    end
-
-    // per bank address across the bank groups of a rank, for REFsb
+  // per bank address across the bank groups of a rank, for REFsb
+  always_comb begin
     for (int i = 0; i < NUM_RANK_BAS; i++) begin
       logic col_set;
       logic row_set;
@@ -259,16 +331,17 @@ module tmc_timing
       ba_idle_load[i][SLOT_ROW] =
         gate(row_act, ((row_opens_bank || row.refsb) && row_set) || (row.preab && row_rank));
     end
+  end
 
-    // per rank
+  // per rank
+  always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic col_same;
       logic row_same;
       col_same                      = col.rank == RANK_W'(r);
       row_same                      = row.rank == RANK_W'(r);
-
-      rank_act_load[r][SLOT_COL]    = '0;
-      rank_act_load[r][SLOT_ROW]    = gate(row_rank_act, row_same);
+      col_rank_hit[r]               = col_same;
+      row_rank_hit[r]               = row_same;
 
       // column and data bus, with rank switch and turnaround
       rank_rd_load[r][SLOT_COL]     = col_same ? col_rd_same : col_rd_other;
@@ -276,151 +349,298 @@ module tmc_timing
       rank_wr_load[r][SLOT_COL]     = col_same ? col_wr_same : col_wr_other;
       rank_wr_load[r][SLOT_ROW]     = row_same ? row_wr_same : row_wr_other;
 
-      // maintenance and power
-      rank_any_load[r][SLOT_COL]    = '0;
-      rank_any_load[r][SLOT_ROW]    = gate(row_any, row_same);
-      rank_mode_load[r][SLOT_COL]   = '0;
-      rank_mode_load[r][SLOT_ROW]   = gate(row_mode, row_same);
-
       // every bank of the rank, for the all-bank commands
       rank_idle_load[r][SLOT_COL]   = gate(col_act, col_same);
       rank_idle_load[r][SLOT_ROW]   = gate(row_act, row_same);
-      rank_refsb_load[r][SLOT_COL]  = '0;
-      rank_refsb_load[r][SLOT_ROW]  = gate(row_refsb, row_same);
       rank_preall_load[r][SLOT_COL] = gate(col_pre, col_same);
       rank_preall_load[r][SLOT_ROW] = gate(row_pre, row_same);
+    end
+  end
 
-      // alert quiet time, from every row open and close
-      rank_quiet_load[r][SLOT_COL]  = gate(col_quiet, col_same);
-      rank_quiet_load[r][SLOT_ROW]  = gate(row_quiet, row_same);
+  // larger data bus reload where both slots load a rank
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_rd_first[r] = rank_rd_load[r][SLOT_COL].value >= rank_rd_load[r][SLOT_ROW].value;
+      rank_wr_first[r] = rank_wr_load[r][SLOT_COL].value >= rank_wr_load[r][SLOT_ROW].value;
     end
   end
 
   // timers
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    tmc_timing_timer u_act (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bank_act_load[b]),
-      .o_legal_nxt(bank_act_legal[b])
-    );
-    tmc_timing_timer u_col (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bank_col_load[b]),
-      .o_legal_nxt(bank_col_legal[b])
-    );
-    tmc_timing_timer u_pre (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bank_pre_load[b]),
-      .o_legal_nxt(bank_pre_legal[b])
-    );
-  end
+  tmc_timing_timer #(
+    .COUNT(NUM_BANKS),
+    .WIDTH(CNT_W),
+    .LOADS(FROM_BOTH)
+  ) u_bank_act (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bank_act_reload),
+    .i_select      (bank_act_select),
+    .i_first_wins  (bank_act_first),
+    .o_legal_aged  (bank_act_aged),
+    .o_legal_nxt   (bank_act_legal),
+    .o_settled_aged(bank_act_settled)
+  );
 
-  for (genvar g = 0; g < NUM_RANK_BGS; g++) begin : g_bg
-    tmc_timing_timer u_act (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bg_act_load[g]),
-      .o_legal_nxt(bg_act_legal[g])
-    );
-    tmc_timing_timer u_rd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bg_rd_load[g]),
-      .o_legal_nxt(bg_rd_legal[g])
-    );
-    tmc_timing_timer u_wr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (bg_wr_load[g]),
-      .o_legal_nxt(bg_wr_legal[g])
-    );
-  end
+  tmc_timing_timer #(
+    .COUNT(NUM_BANKS),
+    .WIDTH(CNT_W),
+    .LOADS(FROM_BOTH)
+  ) u_bank_pre (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bank_pre_reload),
+    .i_select      (bank_pre_select),
+    .i_first_wins  (bank_pre_first),
+    .o_legal_aged  (bank_pre_aged),
+    .o_legal_nxt   (bank_pre_legal),
+    .o_settled_aged(bank_pre_settled)
+  );
 
-  for (genvar i = 0; i < NUM_RANK_BAS; i++) begin : g_ba
-    tmc_timing_timer u_idle (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (ba_idle_load[i]),
-      .o_legal_nxt(ba_idle_legal[i])
-    );
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  // only the bank ACT and PRE timers are grouped
+  tmc_timing_timer #(
+    .COUNT(NUM_BANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_bank_col (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bank_col_reload),
+    .i_select      (bank_col_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (bank_col_legal),
+    .o_settled_aged(bank_col_settled)
+  );
 
-  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
-    tmc_timing_timer u_act (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_act_load[r]),
-      .o_legal_nxt(rank_act_legal[r])
+  tmc_timing_timer #(
+    .COUNT(NUM_RANK_BGS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_bg_act (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bg_act_reload),
+    .i_select      (bg_act_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (bg_act_legal),
+    .o_settled_aged(bg_act_settled)
+  );
+
+  tmc_timing_timer #(
+    .COUNT(NUM_RANK_BGS),
+    .WIDTH(CNT_W),
+    .LOADS(FROM_COL)
+  ) u_bg_rd (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bg_rd_reload),
+    .i_select      (bg_col_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (bg_rd_legal),
+    .o_settled_aged(bg_rd_settled)
+  );
+
+  tmc_timing_timer #(
+    .COUNT(NUM_RANK_BGS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_COL)
+  ) u_bg_wr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (bg_wr_reload),
+    .i_select      (bg_col_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (bg_wr_legal),
+    .o_settled_aged(bg_wr_settled)
+  );
+
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_rank_act (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_act_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_act_legal),
+    .o_settled_aged(rank_act_settled)
+  );
+
+  // maintenance and power
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_rank_any (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_any_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_any_legal),
+    .o_settled_aged(rank_any_settled)
+  );
+
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_rank_mode (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_mode_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_mode_legal),
+    .o_settled_aged(rank_mode_settled)
+  );
+
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_ROW)
+  ) u_rank_refsb (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_refsb_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (1'b0),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_refsb_legal),
+    .o_settled_aged(rank_refsb_settled)
+  );
+
+  // alert quiet time, from every row open and close
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(CNT_W),
+    .LOADS(FROM_BOTH)
+  ) u_rank_quiet (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_quiet_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (quiet_first),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_quiet_legal),
+    .o_settled_aged(rank_quiet_settled)
+  );
+
+  // power-down entry after RD, MRR and WR
+  tmc_timing_timer #(
+    .COUNT(MAX_RANKS),
+    .WIDTH(FIELD_CNT_W),
+    .LOADS(FROM_BOTH)
+  ) u_rank_pden (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_reload      (rank_pden_reload),
+    .i_select      (rank_select),
+    .i_first_wins  (pden_first),
+    .o_legal_aged  (),
+    .o_legal_nxt   (rank_pden_legal),
+    .o_settled_aged(rank_pden_settled)
+  );
+
+  // Column commands load the data bus timers of both ranks with different values, so each rank
+  // has its own row of one.
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank_bus
+    logic       [0:0] every      [NUM_SLOTS];
+    tmc_legal_t       rd_legal   [        1];
+    tmc_legal_t       wr_legal   [        1];
+    logic             rd_settled;
+    logic             wr_settled;
+
+    assign every = '{default: 1'b1};
+
+    tmc_timing_timer #(
+      .COUNT(1),
+      .WIDTH(CNT_W),
+      .LOADS(FROM_BOTH)
+    ) u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_reload      (rank_rd_load[r]),
+      .i_select      (every),
+      .i_first_wins  (rank_rd_first[r]),
+      .o_legal_aged  (),
+      .o_legal_nxt   (rd_legal),
+      .o_settled_aged(rd_settled)
     );
-    tmc_timing_timer u_rd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_rd_load[r]),
-      .o_legal_nxt(rank_rd_legal[r])
+
+    tmc_timing_timer #(
+      .COUNT(1),
+      .WIDTH(CNT_W),
+      .LOADS(FROM_BOTH)
+    ) u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_reload      (rank_wr_load[r]),
+      .i_select      (every),
+      .i_first_wins  (rank_wr_first[r]),
+      .o_legal_aged  (),
+      .o_legal_nxt   (wr_legal),
+      .o_settled_aged(wr_settled)
     );
-    tmc_timing_timer u_wr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_wr_load[r]),
-      .o_legal_nxt(rank_wr_legal[r])
-    );
-    tmc_timing_timer u_any (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_any_load[r]),
-      .o_legal_nxt(rank_any_legal[r])
-    );
-    tmc_timing_timer u_mode (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_mode_load[r]),
-      .o_legal_nxt(rank_mode_legal[r])
-    );
-    tmc_timing_timer u_idle (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_idle_load[r]),
-      .o_legal_nxt(rank_idle_legal[r])
-    );
-    tmc_timing_timer u_refsb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_refsb_load[r]),
-      .o_legal_nxt(rank_refsb_legal[r])
-    );
-    tmc_timing_timer u_preall (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_preall_load[r]),
-      .o_legal_nxt(rank_preall_legal[r])
-    );
-    tmc_timing_timer u_quiet (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_quiet_load[r]),
-      .o_legal_nxt(rank_quiet_legal[r])
-    );
+
+    assign rank_rd_legal[r] = rd_legal[0];
+    assign rank_wr_legal[r] = wr_legal[0];
+    assign bus_settled[r]   = rd_settled && wr_settled;
+  end
+  // verilator lint_on PINCONNECTEMPTY
+
+  // All banks of a set or a rank see the same reload from a slot, so a group timer would only
+  // repeat the largest of its bank timers. We AND the bank masks before this cycle's reloads and
+  // apply the group's reloads once.
+  always_comb begin
+    for (int i = 0; i < NUM_RANK_BAS; i++) begin
+      tmc_legal_t aged;
+      aged = LEGAL_ALL;
+      for (int g = 0; g < NUM_BGS_PER_RANK; g++) begin
+        aged = aged & bank_act_aged[(i>>BA_W)*BANKS_PER_RANK+g*NUM_BAS+i%NUM_BAS];
+      end
+      ba_idle_legal[i] = applied(aged, ba_idle_load[i]);
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      tmc_legal_t idle_aged;
+      tmc_legal_t preall_aged;
+      idle_aged   = LEGAL_ALL;
+      preall_aged = LEGAL_ALL;
+      /*verilator unroll_disable*/
+      for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) begin
+        idle_aged   = idle_aged & bank_act_aged[b];
+        preall_aged = preall_aged & bank_pre_aged[b];
+      end
+      rank_idle_legal[r]   = applied(idle_aged, rank_idle_load[r]);
+      rank_preall_legal[r] = applied(preall_aged, rank_preall_load[r]);
+    end
   end
 
   // tFAW window: a new ACT pushes the list, and the fourth newest gates the next ACT
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic act_here;
-      act_here = slot[SLOT_ROW].act && slot[SLOT_ROW].rank == RANK_W'(r);
+      act_here = row.act && row.rank == RANK_W'(r);
       for (int i = 0; i < FAW_ACTS; i++) begin
         faw_nxt[r][i] = count_after_cycle(faw_r[r][i]);
       end
       if (act_here) begin
-        faw_nxt[r][0] = slot_value[SLOT_ROW][DLY_FAW];
+        faw_nxt[r][0] = slot_pick[SLOT_ROW][DLY_FAW].value;
         for (int i = 1; i < FAW_ACTS; i++) begin
           faw_nxt[r][i] = count_after_cycle(faw_r[r][i-1]);
         end
       end
-      faw_legal[r] = act_here ? legal_of(count_after_cycle(faw_r[r][FAW_ACTS-2])) :
-        legal_of(count_after_cycle(faw_r[r][FAW_ACTS-1]));
+      faw_legal[r] = act_here ? legal_after_cycle(faw_r[r][FAW_ACTS-2]) :
+        legal_after_cycle(faw_r[r][FAW_ACTS-1]);
     end
   end
 
@@ -430,31 +650,6 @@ module tmc_timing
     end else begin
       faw_r <= faw_nxt;
     end
-  end
-
-  // power-down entry after RD, MRR and WR
-  slot_reload_t [MAX_RANKS-1:0] rank_pden_load;
-  tmc_legal_t   [MAX_RANKS-1:0] rank_pden_legal;
-
-  always_comb begin
-    tmc_reload_pick_t col_pden;
-    tmc_reload_pick_t row_pden;
-    col_pden = col_reload(slot[SLOT_COL].rd, DLY_RDPDEN) |
-      col_reload(slot[SLOT_COL].wr, DLY_WRPDEN);
-    row_pden = row_reload(slot[SLOT_ROW].mrr, DLY_RDPDEN);
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      rank_pden_load[r][SLOT_COL] = gate(col_pden, slot[SLOT_COL].rank == RANK_W'(r));
-      rank_pden_load[r][SLOT_ROW] = gate(row_pden, slot[SLOT_ROW].rank == RANK_W'(r));
-    end
-  end
-
-  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_pden
-    tmc_timing_timer u_pden (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_reload   (rank_pden_load[r]),
-      .o_legal_nxt(rank_pden_legal[r])
-    );
   end
 
   // power state of each rank after this cycle
@@ -468,17 +663,17 @@ module tmc_timing
     down_nxt = down_r;
     self_nxt = self_r;
     for (int r = 0; r < MAX_RANKS; r++) begin
-      if (slot[SLOT_ROW].rank == RANK_W'(r)) begin
-        if (slot[SLOT_ROW].pde) begin
+      if (row.rank == RANK_W'(r)) begin
+        if (row.pde) begin
           down_nxt[r] = 1'b1;
         end
-        if (slot[SLOT_ROW].pdx) begin
+        if (row.pdx) begin
           down_nxt[r] = 1'b0;
         end
-        if (slot[SLOT_ROW].sre) begin
+        if (row.sre) begin
           self_nxt[r] = 1'b1;
         end
-        if (slot[SLOT_ROW].srx) begin
+        if (row.srx) begin
           self_nxt[r] = 1'b0;
         end
       end
@@ -497,30 +692,80 @@ module tmc_timing
   end
 
   // every count at zero once this cycle's reloads are in
-  logic settled_nxt;
+  //
+  // A timer's count is zero after the cycle when it was zero before and every reload that applies
+  // to it is zero. A slot's reload is the same for the whole row and always selects at least one
+  // timer, so one check per slot and row stands for all of them. This keeps the issue phase a few
+  // gates from o_settled.
+  localparam int NUM_ROWS = 12;
+  localparam int NUM_RANK_TERMS = 3 + 2 * NUM_SLOTS;
+
+  logic [ NUM_ROWS-1:0]                     rows_settled;
+  logic [NUM_SLOTS-1:0][      NUM_ROWS-1:0] reloads_zero;
+  logic [MAX_RANKS-1:0][NUM_RANK_TERMS-1:0] rank_terms;
+  logic                                     settled_nxt;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // only the load and phase 0 matter here
+  function automatic logic zero_reload(tmc_reload_pick_t pick);
+    return !pick.load || pick.legal.mask[0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    settled_nxt = ca_legal.mask[0];
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      settled_nxt &= bank_act_legal[b].mask[0] & bank_col_legal[b].mask[0]
-                   & bank_pre_legal[b].mask[0];
+    rows_settled = {
+      bank_act_settled,
+      bank_pre_settled,
+      bank_col_settled,
+      bg_act_settled,
+      bg_rd_settled,
+      bg_wr_settled,
+      rank_act_settled,
+      rank_any_settled,
+      rank_mode_settled,
+      rank_refsb_settled,
+      rank_quiet_settled,
+      rank_pden_settled
+    };
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      reloads_zero[s] = {
+        zero_reload(bank_act_reload[s]),
+        zero_reload(bank_pre_reload[s]),
+        zero_reload(bank_col_reload[s]),
+        zero_reload(bg_act_reload[s]),
+        zero_reload(bg_rd_reload[s]),
+        zero_reload(bg_wr_reload[s]),
+        zero_reload(rank_act_reload[s]),
+        zero_reload(rank_any_reload[s]),
+        zero_reload(rank_mode_reload[s]),
+        zero_reload(rank_refsb_reload[s]),
+        zero_reload(rank_quiet_reload[s]),
+        zero_reload(rank_pden_reload[s])
+      };
     end
-    for (int g = 0; g < NUM_RANK_BGS; g++) begin
-      settled_nxt &= bg_act_legal[g].mask[0] & bg_rd_legal[g].mask[0] & bg_wr_legal[g].mask[0];
-    end
-    for (int i = 0; i < NUM_RANK_BAS; i++) begin
-      settled_nxt &= ba_idle_legal[i].mask[0];
-    end
+
+    // data bus and tFAW of each rank
     for (int r = 0; r < MAX_RANKS; r++) begin
-      settled_nxt &= rank_act_legal[r].mask[0] & rank_rd_legal[r].mask[0]
-                   & rank_wr_legal[r].mask[0] & rank_any_legal[r].mask[0]
-                   & rank_mode_legal[r].mask[0] & rank_idle_legal[r].mask[0]
-                   & rank_refsb_legal[r].mask[0] & rank_preall_legal[r].mask[0]
-                   & rank_quiet_legal[r].mask[0] & rank_pden_legal[r].mask[0];
+      logic                act_here;
+      logic [FAW_ACTS-1:0] faw_zero;
+      act_here = row.act && row.rank == RANK_W'(r);
       for (int i = 0; i < FAW_ACTS; i++) begin
-        settled_nxt &= faw_nxt[r][i] == '0;
+        faw_zero[i] = count_after_cycle(faw_r[r][i]) == '0;
       end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        rank_terms[r][2*s]   = zero_reload(rank_rd_load[r][s]);
+        rank_terms[r][2*s+1] = zero_reload(rank_wr_load[r][s]);
+      end
+      rank_terms[r][2*NUM_SLOTS] = bus_settled[r];
+
+      // an ACT pushes its own entry and drops the oldest
+      rank_terms[r][2*NUM_SLOTS+1] = &faw_zero[FAW_ACTS-2:0];
+      rank_terms[r][2*NUM_SLOTS+2] = act_here ? slot_pick[SLOT_ROW][DLY_FAW].value == '0 :
+        faw_zero[FAW_ACTS-1];
     end
+
+    settled_nxt = ca_legal.mask[0] && &rows_settled && &reloads_zero && &rank_terms;
   end
 
   always_ff @(posedge clk) begin
@@ -543,70 +788,85 @@ module tmc_timing
     end
   end
 
-  // present ranks and banks
+  // present and awake ranks
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_on[r] = (r == 0) || i_cfg.two_ranks;
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_on[b] = rank_on[b>>(BG_W+BA_W)] && (i_cfg.banks32 || !b[BA_W-1]);
-    end
+    rank_live = rank_on & awake_nxt;
   end
 
-  // fold per command
+  // fold per rank and command
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      int         r;
-      int         g;
-      tmc_legal_t act;
-      tmc_legal_t rd;
-      tmc_legal_t wr;
-      tmc_legal_t pre;
-      logic       live;
-      r = b >> (BG_W + BA_W);
-      g = b >> BA_W;
-      act             = bank_act_legal[b] & bg_act_legal[g] & rank_act_legal[r] & faw_legal[r]
-                      & rank_any_legal[r] & ca_legal;
-      rd = bank_col_legal[b] & bg_rd_legal[g] & rank_rd_legal[r] & rank_any_legal[r] & ca_legal;
-      wr = bank_col_legal[b] & bg_wr_legal[g] & rank_wr_legal[r] & rank_any_legal[r] & ca_legal;
-      pre = bank_pre_legal[b] & rank_any_legal[r] & ca_legal;
-      live = bank_on[b] && awake_nxt[r];
-      act_mask_nxt[b] = live ? act.mask : '0;
-      rd_mask_nxt[b] = live ? rd.mask : '0;
-      wr_mask_nxt[b] = live ? wr.mask : '0;
-      pre_mask_nxt[b] = live ? pre.mask : '0;
-      act_soon_nxt[b] = live && act.soon;
-      rd_soon_nxt[b] = live && rd.soon;
-      wr_soon_nxt[b] = live && wr.soon;
-      pre_soon_nxt[b] = live && pre.soon;
-    end
-
     for (int r = 0; r < MAX_RANKS; r++) begin
-      logic [NUM_PHASES-1:0] exit;
-      logic [NUM_PHASES-1:0] any;
-      logic [NUM_PHASES-1:0] idle;
-      logic [NUM_PHASES-1:0] sleep;
-      exit                   = rank_on[r] ? rank_any_legal[r].mask & ca_legal.mask : '0;
-      any                    = awake_nxt[r] ? exit : '0;
-      idle                   = any & rank_idle_legal[r].mask;
+      tmc_legal_t                  live;
+      tmc_legal_t                  any;
+      logic       [NUM_PHASES-1:0] exit;
+      logic       [NUM_PHASES-1:0] awake;
+      logic       [NUM_PHASES-1:0] idle;
+      logic       [NUM_PHASES-1:0] sleep;
+      live                   = rank_live[r] ? LEGAL_ALL : '0;
+      any                    = rank_any_legal[r] & ca_legal;
+
+      // shared by every bank of the rank
+      rank_act_part[r]       = rank_act_legal[r] & faw_legal[r] & any & live;
+      rank_rd_part[r]        = rank_rd_legal[r] & any & live;
+      rank_wr_part[r]        = rank_wr_legal[r] & any & live;
+      rank_pre_part[r]       = any & live;
+
+      exit                   = rank_on[r] ? any.mask : '0;
+      awake                  = awake_nxt[r] ? exit : '0;
+      idle                   = awake & rank_idle_legal[r].mask;
 
       // REF, PDE and SRE wait for the alert quiet time, and the entries for the end of the bursts
       sleep                  = idle & rank_quiet_legal[r].mask & rank_pden_legal[r].mask;
-      rank_mask_nxt[r].prea  = any & rank_preall_legal[r].mask;
+      rank_mask_nxt[r].prea  = awake & rank_preall_legal[r].mask;
       rank_mask_nxt[r].refab = idle & rank_quiet_legal[r].mask;
       rank_mask_nxt[r].rfm   = idle;
       rank_mask_nxt[r].pde   = sleep;
       rank_mask_nxt[r].sre   = sleep;
-      rank_mask_nxt[r].mrw   = any & rank_mode_legal[r].mask;
-      rank_mask_nxt[r].mrr   = any & rank_rd_legal[r].mask & rank_mode_legal[r].mask;
-      rank_mask_nxt[r].mpc   = any & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].mrw   = awake & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].mrr   = awake & rank_rd_legal[r].mask & rank_mode_legal[r].mask;
+      rank_mask_nxt[r].mpc   = awake & rank_mode_legal[r].mask;
       rank_mask_nxt[r].pdx   = down_nxt[r] ? exit : '0;
       rank_mask_nxt[r].srx   = self_nxt[r] ? exit : '0;
       for (int a = 0; a < NUM_BAS; a++) begin
-        rank_mask_nxt[r].refsb[a] = any & ba_idle_legal[r*NUM_BAS+a].mask
+        rank_mask_nxt[r].refsb[a] = awake & ba_idle_legal[r*NUM_BAS+a].mask
                                   & rank_refsb_legal[r].mask & rank_quiet_legal[r].mask;
       end
       quiet_nxt[r] = rank_quiet_legal[r].mask[0];
+    end
+  end
+
+  // fold per bank group and bank
+  always_comb begin
+    for (int g = 0; g < NUM_RANK_BGS; g++) begin
+      bg_act_part[g] = bg_act_legal[g] & rank_act_part[g>>BG_W];
+      bg_rd_part[g]  = bg_rd_legal[g] & rank_rd_part[g>>BG_W];
+      bg_wr_part[g]  = bg_wr_legal[g] & rank_wr_part[g>>BG_W];
+    end
+    /*verilator unroll_disable*/
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tmc_legal_t present;
+      tmc_legal_t act;
+      tmc_legal_t rd;
+      tmc_legal_t wr;
+      tmc_legal_t pre;
+
+      // the upper half of the bank addresses is absent with 16 banks
+      present         = (i_cfg.banks32 || !b[BA_W-1]) ? LEGAL_ALL : '0;
+      act             = bank_act_legal[b] & bg_act_part[b>>BA_W] & present;
+      rd              = bank_col_legal[b] & bg_rd_part[b>>BA_W] & present;
+      wr              = bank_col_legal[b] & bg_wr_part[b>>BA_W] & present;
+      pre             = bank_pre_legal[b] & rank_pre_part[b>>(BG_W+BA_W)] & present;
+      act_mask_nxt[b] = act.mask;
+      rd_mask_nxt[b]  = rd.mask;
+      wr_mask_nxt[b]  = wr.mask;
+      pre_mask_nxt[b] = pre.mask;
+      act_soon_nxt[b] = act.soon;
+      rd_soon_nxt[b]  = rd.soon;
+      wr_soon_nxt[b]  = wr.soon;
+      pre_soon_nxt[b] = pre.soon;
     end
   end
 

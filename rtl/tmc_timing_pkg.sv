@@ -7,6 +7,13 @@ package tmc_timing_pkg;
   localparam int DLY_W = 16;
   localparam int BURST_CK = 8;
 
+  // A timer loaded only from single fields holds at most a field value less one CK. Sums of
+  // fields (write recovery, turnaround and the auto-precharge delays) need the full CNT_W.
+  localparam int FIELD_CNT_W = TIM_W;
+
+  // count bits above the phase, in whole cycles
+  localparam int CYC_W = CNT_W - PHASE_W;
+
   // a command is "soon" when it is legal at phase 7 of the cycle after next
   localparam int SOON_CK = 3 * NUM_PHASES - 1;
 
@@ -21,7 +28,7 @@ package tmc_timing_pkg;
 
   localparam tmc_legal_t LEGAL_ALL = '1;
 
-  // reload tables, one per derived delay
+  // derived delays of the active timing set
   typedef enum logic [5:0] {
     DLY_RC,
     DLY_RP,
@@ -62,7 +69,19 @@ package tmc_timing_pkg;
 
   localparam int NUM_DELAYS = int'(DLY_WRPDEN) + 1;
 
-  typedef logic [NUM_DELAYS-1:0][NUM_PHASES-1:0][CNT_W-1:0] tmc_reload_t;
+  // A delay less one cycle, split at the phase bits. Adding the issue phase carries at most one
+  // into the cycle part, so both cycle values and their flags are ready before the phase is.
+  typedef struct packed {
+    logic [CYC_W-1:0]   cycles;
+    logic [CYC_W-1:0]   cycles_carry;
+    logic [PHASE_W-1:0] ck;
+    logic               neg;
+    logic               neg_carry;
+    logic               zero;
+    logic               zero_carry;
+    logic               soon;
+    logic               soon_carry;
+  } tmc_delay_t;
 
   // the reload one slot applies to one timer
   typedef struct packed {
@@ -70,7 +89,6 @@ package tmc_timing_pkg;
     logic [CNT_W-1:0] value;
     tmc_legal_t       legal;
   } tmc_reload_pick_t;
-  typedef tmc_legal_t [NUM_DELAYS-1:0][NUM_PHASES-1:0] tmc_reload_legal_t;
 
   // one issued command, decoded once per slot
   typedef struct packed {
@@ -96,18 +114,50 @@ package tmc_timing_pkg;
     logic [BA_W-1:0]   ba;
   } tmc_decoded_t;
 
+  // Phases from a thermometer rather than a compare per phase, which keeps the simulation model
+  // small. Phase q is legal once the count is at most q.
   function automatic tmc_legal_t legal_of(logic [CNT_W-1:0] count);
     tmc_legal_t legal;
-    for (int q = 0; q < NUM_PHASES; q++) begin
-      legal.mask[q] = count <= CNT_W'(q);
-    end
+    legal.mask = (count[CNT_W-1:PHASE_W] != '0) ? '0 : '1 << count[PHASE_W-1:0];
     legal.soon = count <= CNT_W'(SOON_CK);
+    return legal;
+  endfunction
+
+  // legal_of the count one cycle on, taken straight from the count
+  function automatic tmc_legal_t legal_after_cycle(logic [CNT_W-1:0] count);
+    tmc_legal_t legal;
+    if (count[CNT_W-1:PHASE_W+1] != '0) begin
+      legal.mask = '0;
+    end else if (count <= CNT_W'(NUM_PHASES)) begin
+      legal.mask = '1;
+    end else begin
+      legal.mask = '1 << count[PHASE_W-1:0];
+    end
+    legal.soon = count <= CNT_W'(SOON_CK + NUM_PHASES);
     return legal;
   endfunction
 
   // one cycle later: eight CK less, never below zero
   function automatic logic [CNT_W-1:0] count_after_cycle(logic [CNT_W-1:0] count);
-    return (count > CNT_W'(NUM_PHASES)) ? count - CNT_W'(NUM_PHASES) : '0;
+    return (count[CNT_W-1:PHASE_W] == '0) ? '0 : count - CNT_W'(NUM_PHASES);
+  endfunction
+
+  // reload for a command at the given phase: the delay less (8 - phase), never below zero
+  function automatic tmc_reload_pick_t reload_at(tmc_delay_t delay, logic [PHASE_W-1:0] phase);
+    tmc_reload_pick_t             pick;
+    logic             [PHASE_W:0] sum;
+    logic                         carry;
+    logic                         neg;
+    logic                         zero;
+    sum             = {1'b0, delay.ck} + {1'b0, phase};
+    carry           = sum[PHASE_W];
+    neg             = carry ? delay.neg_carry : delay.neg;
+    zero            = carry ? delay.zero_carry : delay.zero;
+    pick.load       = 1'b1;
+    pick.value      = neg ? '0 : {carry ? delay.cycles_carry : delay.cycles, sum[PHASE_W-1:0]};
+    pick.legal.mask = neg ? '1 : zero ? '1 << sum[PHASE_W-1:0] : '0;
+    pick.legal.soon = carry ? delay.soon_carry : delay.soon;
+    return pick;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL

@@ -1,28 +1,31 @@
-// Reload values of the timing engine, per derived delay and issue phase
+// Derived delays of the timing engine, split for the per-slot phase add
 //
 // A command at phase p with a delay of d CK makes the next command legal from CK p + d of the
-// issue cycle, which is p + d - 8 counted from the start of the following cycle. We compute that
-// value for every delay and phase in two register stages from the active timing set, so that the
-// issue path only selects it. A timing set change takes effect two cycles later.
+// issue cycle, which is p + d - 8 counted from the start of the following cycle. We register the
+// timing set, then d - 8 for every derived delay, so a timing set change takes effect two cycles
+// later. The cycle part and its flags come from that register for both carries of the phase add,
+// which leaves only a three-bit add on the issue path.
 module tmc_timing_table
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
 (
-  input  logic              clk,
+  input  logic        clk,
   // verilator lint_off UNUSEDSIGNAL
   // tREFI and the ABO window belong to the refresh engine and the PRAC manager
-  input  tmc_timing_t       i_tim,
+  input  tmc_timing_t i_tim,
   // verilator lint_on UNUSEDSIGNAL
-  output tmc_reload_t       o_reload,
-  output tmc_reload_legal_t o_reload_legal
+  output tmc_delay_t  o_delay[NUM_DELAYS]
 );
 
   typedef logic signed [DLY_W-1:0] delay_t;
+  typedef logic signed [DLY_W-PHASE_W-1:0] cycles_t;
 
-  delay_t      [NUM_DELAYS-1:0] delay_nxt;
-  delay_t      [NUM_DELAYS-1:0] delay_r;
-  tmc_reload_t                  reload_nxt;
-  tmc_reload_t                  reload_r;
+  // verilator lint_off UNUSEDSIGNAL
+  tmc_timing_t tim_r;
+  // verilator lint_on UNUSEDSIGNAL
+  delay_t      delay_nxt[NUM_DELAYS];
+  delay_t      early_nxt[NUM_DELAYS];
+  delay_t      early_r  [NUM_DELAYS];
 
   function automatic delay_t ck(logic [TIM_W-1:0] value);
     return delay_t'({1'b0, value});
@@ -36,78 +39,87 @@ module tmc_timing_table
   always_comb begin
     delay_t write_end;
     delay_t rtw_rank_bus;
-    write_end = ck(i_tim.cwl) + delay_t'(BURST_CK);
-    rtw_rank_bus = ((ck(i_tim.cl) + delay_t'(BURST_CK)) + ck(i_tim.t_rtrs)) - ck(i_tim.cwl);
+    write_end = ck(tim_r.cwl) + delay_t'(BURST_CK);
+    rtw_rank_bus = ((ck(tim_r.cl) + delay_t'(BURST_CK)) + ck(tim_r.t_rtrs)) - ck(tim_r.cwl);
 
-    delay_nxt = '0;
-    delay_nxt[DLY_RC] = ck(i_tim.t_rc);
-    delay_nxt[DLY_RP] = ck(i_tim.t_rp);
-    delay_nxt[DLY_RDA_ACT] = ck(i_tim.t_rtp) + ck(i_tim.t_rp);
-    delay_nxt[DLY_WRA_ACT] = (write_end + ck(i_tim.t_wr)) + ck(i_tim.t_rp);
-    delay_nxt[DLY_RFCSB] = ck(i_tim.t_rfcsb);
-    delay_nxt[DLY_REFSBRD] = ck(i_tim.t_refsbrd);
-    delay_nxt[DLY_RCD] = ck(i_tim.t_rcd);
-    delay_nxt[DLY_RAS] = ck(i_tim.t_ras);
-    delay_nxt[DLY_RTP] = ck(i_tim.t_rtp);
-    delay_nxt[DLY_WR_PRE] = write_end + ck(i_tim.t_wr);
-    delay_nxt[DLY_RRD_S] = ck(i_tim.t_rrd_s);
-    delay_nxt[DLY_RRD_L] = ck(i_tim.t_rrd_l);
-    delay_nxt[DLY_FAW] = ck(i_tim.t_faw);
-    delay_nxt[DLY_CCD_S] = at_least_burst(i_tim.t_ccd_s);
-    delay_nxt[DLY_CCD_L] = at_least_burst(i_tim.t_ccd_l);
-    delay_nxt[DLY_CCD_L_WR] = at_least_burst(i_tim.t_ccd_l_wr);
-    delay_nxt[DLY_WTR_S] = write_end + ck(i_tim.t_wtr_s);
-    delay_nxt[DLY_WTR_L] = write_end + ck(i_tim.t_wtr_l);
-    delay_nxt[DLY_RR_RANK] = delay_t'(BURST_CK) + ck(i_tim.t_rtrs);
-    delay_nxt[DLY_WTR_RANK] = (write_end + ck(i_tim.t_rtrs)) - ck(i_tim.cl);
-    delay_nxt[DLY_RTW] = ck(i_tim.t_rtw);
-    delay_nxt[DLY_RTW_RANK] = (ck(i_tim.t_rtw) > rtw_rank_bus) ? ck(i_tim.t_rtw) : rtw_rank_bus;
-    delay_nxt[DLY_MRD] = ck(i_tim.t_mrd);
-    delay_nxt[DLY_MRR] = ck(i_tim.t_mrr);
-    delay_nxt[DLY_MRW] = ck(i_tim.t_mrw);
-    delay_nxt[DLY_XP] = ck(i_tim.t_xp);
-    delay_nxt[DLY_XS] = ck(i_tim.t_xs);
-    delay_nxt[DLY_CPDED] = ck(i_tim.t_cpded);
-    delay_nxt[DLY_RFC] = ck(i_tim.t_rfc);
-    delay_nxt[DLY_RFM] = ck(i_tim.t_rfm);
-    delay_nxt[DLY_QUIET] = ck(i_tim.t_alert_quiet);
-    delay_nxt[DLY_QUIET_RDA] = ck(i_tim.t_rtp) + ck(i_tim.t_alert_quiet);
-    delay_nxt[DLY_QUIET_WRA] = (write_end + ck(i_tim.t_wr)) + ck(i_tim.t_alert_quiet);
-    delay_nxt[DLY_RDPDEN] = ck(i_tim.t_rdpden);
-    delay_nxt[DLY_WRPDEN] = ck(i_tim.t_wrpden);
-  end
+    delay_nxt = '{default: '0};
+    delay_nxt[DLY_RC] = ck(tim_r.t_rc);
+    delay_nxt[DLY_RP] = ck(tim_r.t_rp);
+    delay_nxt[DLY_RDA_ACT] = ck(tim_r.t_rtp) + ck(tim_r.t_rp);
+    delay_nxt[DLY_WRA_ACT] = (write_end + ck(tim_r.t_wr)) + ck(tim_r.t_rp);
+    delay_nxt[DLY_RFCSB] = ck(tim_r.t_rfcsb);
+    delay_nxt[DLY_REFSBRD] = ck(tim_r.t_refsbrd);
+    delay_nxt[DLY_RCD] = ck(tim_r.t_rcd);
+    delay_nxt[DLY_RAS] = ck(tim_r.t_ras);
+    delay_nxt[DLY_RTP] = ck(tim_r.t_rtp);
+    delay_nxt[DLY_WR_PRE] = write_end + ck(tim_r.t_wr);
+    delay_nxt[DLY_RRD_S] = ck(tim_r.t_rrd_s);
+    delay_nxt[DLY_RRD_L] = ck(tim_r.t_rrd_l);
+    delay_nxt[DLY_FAW] = ck(tim_r.t_faw);
+    delay_nxt[DLY_CCD_S] = at_least_burst(tim_r.t_ccd_s);
+    delay_nxt[DLY_CCD_L] = at_least_burst(tim_r.t_ccd_l);
+    delay_nxt[DLY_CCD_L_WR] = at_least_burst(tim_r.t_ccd_l_wr);
+    delay_nxt[DLY_WTR_S] = write_end + ck(tim_r.t_wtr_s);
+    delay_nxt[DLY_WTR_L] = write_end + ck(tim_r.t_wtr_l);
+    delay_nxt[DLY_RR_RANK] = delay_t'(BURST_CK) + ck(tim_r.t_rtrs);
+    delay_nxt[DLY_WTR_RANK] = (write_end + ck(tim_r.t_rtrs)) - ck(tim_r.cl);
+    delay_nxt[DLY_RTW] = ck(tim_r.t_rtw);
+    delay_nxt[DLY_RTW_RANK] = (ck(tim_r.t_rtw) > rtw_rank_bus) ? ck(tim_r.t_rtw) : rtw_rank_bus;
+    delay_nxt[DLY_MRD] = ck(tim_r.t_mrd);
+    delay_nxt[DLY_MRR] = ck(tim_r.t_mrr);
+    delay_nxt[DLY_MRW] = ck(tim_r.t_mrw);
+    delay_nxt[DLY_XP] = ck(tim_r.t_xp);
+    delay_nxt[DLY_XS] = ck(tim_r.t_xs);
+    delay_nxt[DLY_CPDED] = ck(tim_r.t_cpded);
+    delay_nxt[DLY_RFC] = ck(tim_r.t_rfc);
+    delay_nxt[DLY_RFM] = ck(tim_r.t_rfm);
+    delay_nxt[DLY_QUIET] = ck(tim_r.t_alert_quiet);
+    delay_nxt[DLY_QUIET_RDA] = ck(tim_r.t_rtp) + ck(tim_r.t_alert_quiet);
+    delay_nxt[DLY_QUIET_WRA] = (write_end + ck(tim_r.t_wr)) + ck(tim_r.t_alert_quiet);
+    delay_nxt[DLY_RDPDEN] = ck(tim_r.t_rdpden);
+    delay_nxt[DLY_WRPDEN] = ck(tim_r.t_wrpden);
 
-  // per-phase reload values, clamped at zero
-  always_comb begin
+    /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        delay_t from_next_cycle;
-        from_next_cycle  = delay_r[k] + delay_t'(p - NUM_PHASES);
-        reload_nxt[k][p] = (from_next_cycle > 0) ? from_next_cycle[CNT_W-1:0] : '0;
-      end
+      early_nxt[k] = delay_nxt[k] - delay_t'(NUM_PHASES);
     end
   end
 
   always_ff @(posedge clk) begin
-    delay_r  <= delay_nxt;
-    reload_r <= reload_nxt;
-  end
-
-  always_comb begin
+    tim_r <= i_tim;
+    /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        o_reload_legal[k][p] = legal_of(reload_r[k][p]);
-      end
+      early_r[k] <= early_nxt[k];
     end
   end
 
-  assign o_reload = reload_r;
+  // cycle part and flags for a phase add without and with carry
+  always_comb begin
+    /*verilator unroll_disable*/
+    for (int k = 0; k < NUM_DELAYS; k++) begin
+      delay_t  early;
+      cycles_t cycles;
+      cycles_t cycles_carry;
+      early                   = early_r[k];
+      cycles                  = cycles_t'(early >>> PHASE_W);
+      cycles_carry            = cycles + cycles_t'(1);
+      o_delay[k].cycles       = cycles[CYC_W-1:0];
+      o_delay[k].cycles_carry = cycles_carry[CYC_W-1:0];
+      o_delay[k].ck           = early_r[k][PHASE_W-1:0];
+      o_delay[k].neg          = cycles < 0;
+      o_delay[k].neg_carry    = cycles_carry < 0;
+      o_delay[k].zero         = cycles == '0;
+      o_delay[k].zero_carry   = cycles_carry == '0;
+      o_delay[k].soon         = cycles <= cycles_t'(2);
+      o_delay[k].soon_carry   = cycles_carry <= cycles_t'(2);
+    end
+  end
 
 `ifndef SYNTHESIS
   // the widest sum of four fields must still fit a timer
   a_reload_fits :
-  assert property (@(posedge clk) delay_r[DLY_WRA_ACT] < delay_t'(1 << CNT_W)
-    && delay_r[DLY_QUIET_WRA] < delay_t'(1 << CNT_W))
+  assert property (@(posedge clk) early_r[DLY_WRA_ACT] + delay_t'(NUM_PHASES) < delay_t'(1 << CNT_W)
+    && early_r[DLY_QUIET_WRA] + delay_t'(NUM_PHASES) < delay_t'(1 << CNT_W))
   else $error("reload value does not fit the timer width");
 `endif
 
