@@ -47,8 +47,9 @@ Init and power                tmc_init_seq,           Init program, power-down, 
 
 Shared types and widths live in ``tmc_pkg``. RAMs, synchronizers, FIFOs and the age matrix sit
 behind the wrappers ``tmc_ram_1r1w``, ``tmc_sync``, ``tmc_fifo`` and ``tmc_age_matrix``.
-Every unit is its own layout target and must stay under about 60,000 cells, which is why the
-write buffer is a module of its own.
+Every layout target must stay under about 60,000 cells. Units past that size are laid out by
+their parts (the README lists the targets), which is also why the write buffer is a module of
+its own.
 
 
 Host front end
@@ -887,8 +888,9 @@ Reorder buffer                    One line written and one read per bank per cyc
 ABO window                        180 ns is 684 CK (85 cycles) at DDR5-7600 and 288 CK (36
                                   cycles) at DDR5-3200. The drain takes at most tRAS plus tRP
                                   (68 ns), or CWL plus burst plus tWR plus tRP
-Layout                            tmc_sched and tmc_wbuf are separate targets, each under
-                                  about 60,000 cells
+Layout                            every layout target under about 60,000 cells, with the
+                                  scheduler, timing engine, reorder buffer and PHY interface
+                                  laid out by their parts
 ================================= ===========================================================
 
 The paths to watch are the 64-entry age-matrix pick with its field select (marginal), the

@@ -115,9 +115,10 @@ test or run that covers it.
      - Timers are cycle counts with registered 8-bit phase masks and per-phase reload values.
        Stage 2 preselects the candidates' masks with a same-cycle bypass. The row-hit
        broadcast is registered.
-     - make synth of tmc_sched and tmc_timing at 480 MHz. tmc_timing meets the clock
-       (+294 ps). tmc_sched misses it by 1,008 ps, mostly in the write-insert handshake and
-       the stage-3 phase select (README, Known issues)
+     - make synth of the whole design at 480 MHz. Alone, tmc_sched misses by 483 ps on
+       input-to-output paths and tmc_timing by 17 ps. Linked, the command slots from the issue
+       stage to the timing engine, PRAC manager, refresh engine and sequencer miss by up to
+       861 ps (README, Known issues)
    * - 13
      - The idle page-hit budget of 4 plus 5 cycles had no slack, and the insert stage as
        implied (4-way arbitration, 32-entry compare, entry write) takes about 2.4 ns.
@@ -136,7 +137,7 @@ test or run that covers it.
      - tmc_wbuf is a layout target of its own, built as per-entry registers in four
        byte-lane slices.
      - make pnr of tmc_wbuf and tmc_sched (not run). make synth gives tmc_wbuf 128,783 cells,
-       over the 60,000-cell target
+       over the 60,000-cell target, with no split planned yet
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight
 fakeregfile_128x64 macros, the RS(10,8) locate and correct fits in one stage, and the host side

@@ -399,8 +399,7 @@ Running
 
 The testbench is built like every other bench, from the repository root::
 
-   verilator --binary --assert --timing -j 4 -Wno-fatal -Wno-lint -Wno-style \
-     -f dv/tb/files.f --top-module tb_top -Mdir build/top -o sim
+   dv/build_bench.sh dv/tb/files.f tb_top build/top 4
    build/top/sim +test=random_mix +timing=dv/tests/cases/timing/ddr5_7600_x4_1r_32b.txt
 
 ``dv/run_tests.sh`` builds it and runs every line of ``dv/tests/tests.txt``. A seed is given

@@ -166,9 +166,14 @@ def layout(out, unit):
     peak = 0
     for path in sorted(logs.glob("[0-9]_*.log")):
         for line in read(path):
-            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+\[h:\]min:sec\..*"
+            if not line.startswith("Elapsed time:"):
+                continue
+            # under an hour the time reads m:ss.cc, from an hour on h:mm:ss
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\..*"
                              r"Peak memory: (\d+)KB", line)
-            if match:
+            if not match:
+                fail(f"{path.name}: unparsed step time: {line}")
+            else:
                 hours, minutes, secs, kbytes = (int(g or 0) for g in match.groups())
                 seconds += 3600 * hours + 60 * minutes + secs
                 peak = max(peak, kbytes)
