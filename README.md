@@ -81,8 +81,9 @@ Built and tested at the top level:
 | `make mutants` | runs the mutant table of the units listed in `dv/mutants/ci_units.txt` |
 | `make formal` | SymbiYosys proofs of the ABO window and the refresh debt (outside CI) |
 | `make model` | runs the two Murphi models with rumur (outside CI) |
-| `make synth TOP=<module>` | synthesizes one module with the flow and times it at the slow corner (outside CI) |
-| `make pnr UNIT=<module>` | takes one unit through the flow from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
+| `make synth` | synthesizes the design unit by unit with the flow and times the linked netlists at the slow corner; `TOP=<unit>` times one unit alone (outside CI) |
+| `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup at the slow and hold at the fast corner (outside CI) |
+| `make gls UNIT=<module>` | runs a synthesized unit from an unknown state through reset in Icarus and one of its unit tests on the netlist in Verilator (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
 
@@ -96,21 +97,23 @@ is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.898 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.896 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.907, bound 0.924 (98%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.410, bound 0.513 (80% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.622, bound 0.851 (73% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.414, bound 0.513 (81% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.602, bound 0.851 (71% of the bound) | at least 85% of the bound | missed |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
 The mix tests also print command statistics. In both bins there is one ACT per column command
 and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
 were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (860 cycles over 142 changes of direction
-at DDR5-7600, 587 cycles over 140 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
+data-bus turnaround between read and write batches (13,395 CK of data-bus gap over 146 changes
+of direction at DDR5-7600, 3,984 CK over 138 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
 candidate fails at the issue stage on bank-group or rank timing. The tests program the
 write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
-32. They come from these measurements only, no sweep of the settings has been run.
+32. They come from these measurements only, no sweep of the settings has been run. The
+reorder buffer now reports a burst's first line to its port one cycle after the line is
+written, which took the DDR5-3200 mix from 0.622 to 0.602.
 
 ### PRAC and refresh
 
@@ -120,65 +123,104 @@ the device models' row counters and at random from the PHY models, refresh on.
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
 | prac_random_7600_l0 | 0 | 0 | 627 (684) | 1 (4) |
-| prac_random_7600_l1 | 1 | 1 | 627 (684) | 2 (4) |
+| prac_random_7600_l1 | 1 | 1 | 615 (684) | 2 (4) |
 | prac_random_7600_l2 | 2 | 2 | 632 (684) | 2 (4) |
-| prac_random_7600_l3 | 3 | 3 | 617 (684) | 1 (4) |
+| prac_random_7600_l3 | 3 | 3 | 604 (684) | 1 (4) |
 | prac_random_3200_l0 | 0 | 0 | 210 (288) | 1 (4) |
 | prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
-| prac_random_3200_l2 | 2 | 2 | 226 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 206 (288) | 1 (4) |
 | prac_random_3200_l3 | 3 | 3 | 210 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
 and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
 progress there, as the specification states, and counted from the reference cycle itself the
-first RFMab came at most 1,115 CK (DDR5-7600) and 536 CK (DDR5-3200) later. Each run saw 9 to
-67 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
+first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each run saw 16 to
+80 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
 window, bounded to depth 36, and the refresh debt limits, bounded to depth 96 (Verification
 document, Formal). Both bounded proofs pass.
 
 ### Synthesis
 
-`make synth TOP=<unit>` for each unit on its own: the flow's synthesis on ASAP7, then OpenROAD
-timing at the slow corner with the 480 MHz clock (2,080 ps) and the SDC's I/O budgets of 40% of
-the period, before placement, data pins only. Cells are ASAP7 standard cells.
+`make synth` synthesizes the design bottom-up with the flow on ASAP7. Every unit is synthesized
+on its own from `syn/config.mk` and `syn/constraint.sdc`, the two levels that only wire units
+together (tmc_subch and tmc_top) are synthesized with those units as black boxes, and the four
+host ports are synthesized inside the tmc_top run because each has its own `PORT` parameter.
+OpenSTA then links every netlist and times the whole design at the slow corner with the 480 MHz
+clock (2,080 ps), so paths between units are timed as they will be in the chip. Before
+placement the reset net is one unbuffered net, so data pins only are timed. A unit runs again
+only when a file below it changes. `make synth TOP=<unit>` times one unit alone, with the
+SDC's I/O budgets of 40% of the period on its ports.
 
-| unit | cells | worst setup slack |
-|---|---|---|
-| tmc_sched | 138,687 | −1,008 ps (4,218 failing endpoints) |
-| tmc_timing | 126,446 | +294 ps |
-| tmc_wbuf | 128,783 | +743 ps |
-| tmc_rob | 126,261 and 44 register-file macros | +118 ps |
-| tmc_phy_if | 90,308 | +171 ps |
-| tmc_axi_port (each of four) | 38,832 | +276 ps |
-| tmc_regs | 31,687 | +264 ps |
-| tmc_prac | 21,896 | +43 ps |
-| tmc_ecc_dec (each of two) | 10,599 | +649 ps |
-| tmc_host_arb | 10,500 | +177 ps |
-| tmc_ras | 8,099 | +311 ps |
-| tmc_init_seq | 7,733 | +89 ps |
-| tmc_refresh | 1,579 | +133 ps |
+The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
+the linked run comes from the RTL of this version.
 
-The figures were taken on the integrated design during its last changes: tmc_prac after its
-final change, the other units before the last small edits of the scheduler (reset values of
-its ready flags) and of the RAS scrubber. The whole design (`make synth TOP=tmc_top`) has not
-completed: its first attempt was stopped by the machine's memory limit after two hours, with
-every small timer of the timing engine synthesized on its own, and tmc_subch was not run to
-the end either. Layout (`make pnr`) has not been run.
+| unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
+|---|---|---|---|---|
+| tmc_wbuf | 2 | 128,783 | +743 ps | +681 ps |
+| tmc_sched | 2 | 127,058 | −483 ps (input-to-output paths only) | +209 ps |
+| tmc_phy_if | 2 | 90,308 | +171 ps | +84 ps |
+| tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps | +468 ps |
+| tmc_timing | 2 | 83,335 | −17 ps (input to register) | −861 ps (command slots) |
+| tmc_axi_port | 4 | 38,855 to 38,955 | not run | +414 ps |
+| tmc_regs | 1 | 31,687 | +264 ps | +264 ps (APB read data) |
+| tmc_prac | 2 | 21,896 | +43 ps | −833 ps (command slots) |
+| tmc_ecc_dec | 2 | 10,599 | +649 ps | +1,100 ps |
+| tmc_host_arb | 1 | 10,500 | +177 ps | +1,094 ps |
+| tmc_ras | 1 | 8,054 | +226 ps | +674 ps |
+| tmc_init_seq | 1 | 7,733 | +89 ps | −112 ps (command slots) |
+| tmc_ecc_enc | 2 | 4,724 | +847 ps | +1,554 ps |
+| tmc_subch (wiring) | 2 | 3,535 | | |
+| tmc_refresh | 2 | 1,579 | +133 ps | −453 ps (command slots) |
 
-Layout plan. Every unit that is a layout target of its own is to stay under about 60,000
-cells. tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_host_arb, tmc_ras, tmc_init_seq and
-tmc_refresh are laid out whole. tmc_sched, tmc_timing, tmc_wbuf, tmc_rob and tmc_phy_if are
-over the limit. tmc_rob is to be laid out by its sub-blocks (each bank about 11,000 cells,
-each port's fetch and beat sides 12,000 to 14,000), tmc_wbuf by byte-lane slice, tmc_timing by
-bank group, and tmc_sched by its read queue, write queue and issue stage, each from the same
-config and SDC. The boundary paths of such splits are not timed yet.
+The linked design fails setup at 13,700 endpoints, all in the four units that follow the
+command slots of the issue stage (`o_issue` of tmc_sched, which reaches them without a
+register). The worst paths start at the write queue's valid flags, run through the issue
+stage's column and row decisions to the slot valid bits and end in the timing engine's bank
+timers (−861 ps), the RAA counters of tmc_prac (−833 ps), the refresh engine's wake flags
+(−453 ps) and the sequencer's power units (−112 ps). The PHY interface registers the same
+slots with +84 ps. Every other path of the design has positive slack.
+
+Alone, the scheduler fails only on paths from its input ports (given 832 ps by the SDC) to its
+output ports, the worst from the timing masks through the 64-way mask select and the phase
+choice to `o_issue`. The timing engine alone fails by 17 ps at seven endpoints of its bank PRE
+timers, from the slot phase through the comparison of the two slots' reloads, which drives 64
+timers.
+
+The host ports were synthesized only inside the tmc_top run, so they have no figure alone.
+
+### Layout
+
+`make pnr UNIT=<unit>` lays out one unit with the stock flow from the same config and SDC, then
+times the routed design with its extracted parasitics, setup at the slow corner (WC) and hold at
+the fast corner (BC), counts nets without wires and reads the router's DRC count. It fails when
+a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative.
+
+| unit | cells | area | utilization | unrouted nets | DRC | setup WNS (WC) | hold WNS (BC) | run time, peak memory |
+|---|---|---|---|---|---|---|---|---|
+| tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB |
+
+The layout ran on an 8-core machine shared with other jobs. No other unit has been laid out yet. Every layout
+target is to stay under about 60,000 cells, the size a 24 GB machine routes. The plan per unit:
+
+| unit | layout |
+|---|---|
+| tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh | whole |
+| tmc_sched | by its read queue (52,407 cells), the read queue's age matrix (12,607), the write queue with its age matrix (34,758) and the issue stage (21,342) |
+| tmc_rob | by bank (about 9,900 cells and 21 macros each), fetch side per port (about 7,700 and 4 macros) and beat side per port (about 8,500) |
+| tmc_timing | by timer row: bank ACT (21,302), bank PRE (21,978), bank column (11,735) and the rest (24,330) |
+| tmc_phy_if | by its read side (38,722) and write side (43,433) |
+| tmc_wbuf | not planned yet: its four byte-lane slices are not modules of their own and its size is not a parameter |
+
+The paths between split targets are timed by `make synth`. Targets whose instances take
+parameters other than their defaults need them in the flow's top parameters, which has not been
+checked for each target.
 
 ### Verification
 
 `make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
-benches of their own), of which the three listed under Known issues fail. `checker_selftest` breaks every rule of the device model and checker
-once and requires each to fire. Expected ECC values come from vector files built with galois
-and cross-checked with reedsolo.
+benches of their own), of which the two listed under Known issues fail. `checker_selftest`
+breaks every rule of the device model and checker once and requires each to fire. Expected ECC
+values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
@@ -190,10 +232,37 @@ became the mutant's own text when both queues were made to take an insert in the
 after reset. The register block's three rows stay out of CI because M44 survives (see Known
 issues).
 
-CI time: `.ci/run` on a fresh clone with an empty HOME took 52 minutes of wall time on
-this 8-core machine (177 minutes of processor time), with the mutant stage about 25 of them.
-It was not measured with `JOBS=2` on two cores. From the processor time it would exceed the
-45-minute aim there.
+Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
+folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
+for 16 cycles with every input at 0, and requires every output bit to be known on each of the
+next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
+is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
+`TEST=all` for every test). Results on the netlists of the previous version of these units,
+whose RTL has not changed since:
+
+| unit | reset check | unit tests on the netlist |
+|---|---|---|
+| tmc_refresh | pass | 23 of 23 |
+| tmc_init_seq | pass | 24 of 24 |
+| tmc_ras | pass, with the scrub address and write-back line as payload | 17 of 17 |
+| tmc_prac | pass | 48 of 48 |
+| tmc_regs | pass | 12 of 12 |
+| tmc_phy_if | pass, with the returned read's address and tag as payload | 2 of 2 |
+
+The checks were shown to fail on a netlist with one flop made to hold its value, on a netlist
+with one reset gate removed (the unit test fails), and on a module with a register without
+reset. The whole design and the units over 60,000 cells have not been run through `make gls`.
+
+CI time: `.ci/run` on a fresh clone with an empty HOME, held to two cores (`taskset -c 0,1`)
+with `JOBS=2`, took 44 minutes 27 seconds of wall time (78 minutes of user and 6 of system
+time): lint and elab side by side 1 minute, the tests 18 minutes and the mutants 25 minutes.
+This was measured on the version before the timing engine's rework, which shrank the engine's
+part of the top-level and scheduler benches, and with the other six cores busy with other jobs.
+Every bench is built by `dv/build_bench.sh` with one object file per generated file and
+ccache, so a mutant rebuild compiles only the generated files that its fault changes. The
+scheduler bench went from 70 MB to 30 MB of generated C++, most of it by expanding the
+testbench's state dump once instead of at every wait of the test program, and the top-level
+bench from 121 MB to 83 MB.
 
 ## Known issues
 
@@ -201,29 +270,33 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
-- alert_sleep: an Alert raised while the sequencer owns the slots after a speed-bin change
-  (self-refresh exit and the speed-change program) is not answered within its window, and the
-  PRAC manager's own assertion fires. See below.
 
 Missed targets and open weaknesses:
 
-- perf_mix_7600 and perf_mix_3200 miss 85% of the bound (see Results). Two reworks of the
-  scheduler's row rules were made. The host arbiter, which now picks a cycle ahead to meet the
-  clock, lets each port insert at most every other cycle per direction, which costs some of the
-  DDR5-3200 figure.
-- tmc_sched misses 480 MHz by 1,008 ps. The worst paths run from the write-insert lookup through
-  the write queue's ready and the scrub write-back choice into the read queue's tie compare and
-  the stage-2 bank decode, and from the 64-way mask select of the issue stage through the phase
-  fit into the slots. The fixes (ready from registered state, parallel bank decode, masks
-  preselected by the timing engine) are not made yet.
-- Sizes: tmc_sched, tmc_timing, tmc_wbuf, tmc_rob and tmc_phy_if are over the 60,000-cell layout
-  target (see Synthesis). Whole-design synthesis and layout have not been run.
-- The commands on the slots go unregistered from the issue stage to the PRAC manager, the
-  refresh engine, the timing engine and the sequencer. Their sums were estimated from unit
-  figures at about 0 ps of slack, not measured.
-- An Alert raised while the sequencer owns the slots after a speed change (SRX and the
-  speed-change program) cannot be answered within its window, because no RFMab can issue then
-  and tXS is longer than the window at DDR5-3200 (alert_sleep).
+- The whole design misses 480 MHz by 861 ps on the paths through the command slots (see
+  Synthesis). The slots go from the issue stage to the timing engine, the PRAC manager, the
+  refresh engine and the sequencer without a register, because each of them must see the
+  commands of cycle t in its state for cycle t+1 (the timing masks and the exact ACT gate rest
+  on this). Two rounds of restructuring brought the scheduler alone from −1,008 ps to −483 ps
+  but did not close the linked paths: into the PRAC manager they went from −557 ps (previous
+  scheduler, subchannel linked alone) to −833 ps. The fix we plan is to register the slots once for
+  these units and have each unit correct its next state for the commands of the previous cycle,
+  which the issue stage can give them a cycle early. It is not made.
+- tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
+  from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
+  row of 64 timers is the path to take off.
+- Sizes: tmc_wbuf (128,783 cells), tmc_sched (127,058), tmc_phy_if (90,308), tmc_rob (84,718)
+  and tmc_timing (83,335) are over the 60,000-cell layout size and are to be laid out by their
+  parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
+  apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
+- The sign-off after layout uses the one typical RC extraction for both corners.
+- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
+  it was written for, so we take the pass to come from the changed traffic timing at its seed.
+  An Alert raised while the sequencer owns
+  the slots after a speed change (SRX and the speed-change program) still cannot be answered
+  within its window, because no RFMab can issue then and tXS is longer than the window at
+  DDR5-3200. The test stays listed in `dv/known_issues.txt`.
+- The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
   refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
   sequencer command written while a sequence runs is dropped.
@@ -239,7 +312,9 @@ Missed targets and open weaknesses:
   it excuses a pull-in past its limit when the rank's next command is SRE, and it checks a
   shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
   has not been run. Coverage is not collected by `make test`. The proofs are bounded (depth 36
-  and 96) and the ABO proof covers one rank without power-down.
+  and 96) and the ABO proof covers one rank without power-down. The timing engine's rework was
+  checked against the previous engine by random co-simulation (5 million cycles, outputs
+  compared every cycle) in a bench outside the repository, not by a formal equivalence proof.
 - A multi-line WRAP write that starts in the middle of a line inserts its first line in two
   pieces. The Murphi models leave out exact timer failures at the issue stage and bound the
   number of writes per line (dv/model/README.rst).
