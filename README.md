@@ -67,9 +67,9 @@ Built and tested at the top level:
 |---|---|
 | `rtl/` | SystemVerilog sources, `rtl/tmc.f` file list, register description and generator in `rtl/regs/` |
 | `sw/` | `tmc_regs.h`, the C register header (generated) |
-| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`) |
+| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`), netlist checks (`dv/gls/`) |
 | `doc/` | specification (`interface.rst`), design, design review, verification |
-| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, timing and report scripts |
+| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, the unit-by-unit synthesis make file, timing, sign-off and report scripts |
 
 ## Running
 
@@ -262,7 +262,10 @@ Every bench is built by `dv/build_bench.sh` with one object file per generated f
 ccache, so a mutant rebuild compiles only the generated files that its fault changes. The
 scheduler bench went from 70 MB to 30 MB of generated C++, most of it by expanding the
 testbench's state dump once instead of at every wait of the test program, and the top-level
-bench from 121 MB to 83 MB.
+bench from 121 MB to 83 MB. On this version, `.ci/run` on a fresh clone with all eight cores
+took 15 minutes 13 seconds (89 minutes of user and 6 of system time), with 289 passed and 0
+failed. Its processor time is about that of the two-core run, so on two cores it should again
+take about 44 minutes, close to the 45-minute aim, but that was not measured.
 
 ## Known issues
 
