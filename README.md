@@ -264,8 +264,9 @@ scheduler bench went from 70 MB to 30 MB of generated C++, most of it by expandi
 testbench's state dump once instead of at every wait of the test program, and the top-level
 bench from 121 MB to 83 MB. On this version, `.ci/run` on a fresh clone with all eight cores
 took 15 minutes 13 seconds (89 minutes of user and 6 of system time), with 289 passed and 0
-failed. Its processor time is about that of the two-core run, so on two cores it should again
-take about 44 minutes, close to the 45-minute aim, but that was not measured.
+failed. That run used 95 minutes of processor time against 84 in the two-core run. The
+two-core time of this version was not measured, and with about 44 minutes before it, it may
+land on either side of the 45-minute aim.
 
 ## Known issues
 
