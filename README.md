@@ -174,10 +174,14 @@ the linked run comes from the RTL of this version.
 
 The linked design fails setup at 13,700 endpoints, all in the four units that follow the
 command slots of the issue stage (`o_issue` of tmc_sched, which reaches them without a
-register). The worst paths start at the write queue's valid flags, run through the issue
-stage's column and row decisions to the slot valid bits and end in the timing engine's bank
-timers (−861 ps), the RAA counters of tmc_prac (−833 ps), the refresh engine's wake flags
-(−453 ps) and the sequencer's power units (−112 ps). The PHY interface registers the same
+register). The worst endpoints are in the timing engine's bank timers (−861 ps), the RAA
+counters of tmc_prac (−833 ps), the refresh engine's wake flags (−453 ps) and the sequencer's
+power units (−112 ps). The two worst paths we traced (into the bank ACT and bank PRE timers)
+also pass through the sequencer before they reach the issue stage: they start at the write
+queue's valid flags, leave the scheduler as its per-rank pending flags, go through the
+sequencer's maintenance pick (which drops a PDE to a rank with a pending entry in the same
+cycle) and the subchannel's maintenance mux into the issue stage, and leave it through the
+slot valid bits. The PHY interface registers the same
 slots with +84 ps. Every other path of the design has positive slack.
 
 Alone, the scheduler fails only on paths from its input ports (given 832 ps by the SDC) to its
@@ -281,7 +285,9 @@ Missed targets and open weaknesses:
   Synthesis). The slots go from the issue stage to the timing engine, the PRAC manager, the
   refresh engine and the sequencer without a register, because each of them must see the
   commands of cycle t in its state for cycle t+1 (the timing masks and the exact ACT gate rest
-  on this). Two rounds of restructuring brought the scheduler alone from −1,008 ps to −483 ps
+  on this). The two worst paths traced also run from the scheduler's per-rank pending flags through the
+  sequencer's same-cycle PDE check back into the issue stage, so that check must come off the
+  path as well. Two rounds of restructuring brought the scheduler alone from −1,008 ps to −483 ps
   but did not close the linked paths: into the PRAC manager they went from −557 ps (previous
   scheduler, subchannel linked alone) to −833 ps. The fix we plan is to register the slots once for
   these units and have each unit correct its next state for the commands of the previous cycle,
