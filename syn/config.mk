@@ -32,5 +32,14 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION   ?= 40
+# Pin-bound units: the host arbiter moves four 512-bit lines and their masks, and its 5,004 pins
+# need a die perimeter of about 480 um at the pin placer's two-track spacing.
+# The reorder buffer's beat side, with 2,404 pins, just misses at 40%.
+ifeq ($(DESIGN_NAME),tmc_host_arb)
+export CORE_UTILIZATION    = 6
+endif
+ifeq ($(DESIGN_NAME),tmc_rob_beat)
+export CORE_UTILIZATION    = 30
+endif
 export PLACE_DENSITY      ?= 0.55
 export SKIP_LAST_GASP      = 1
