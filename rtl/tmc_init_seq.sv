@@ -21,6 +21,7 @@ module tmc_init_seq
   input  tmc_issue_t      [   NUM_SC-1:0][NUM_SLOTS-1:0] i_issue,
   output tmc_maint_req_t  [   NUM_SC-1:0]                o_seq_maint,
   output logic            [   NUM_SC-1:0]                o_seq_own,
+  output logic            [   NUM_SC-1:0]                o_seq_yield,
   input  logic            [   NUM_SC-1:0]                i_seq_maint_ack,
   output tmc_pwr_e        [   NUM_SC-1:0][MAX_RANKS-1:0] o_pwr,
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_wake,
@@ -131,6 +132,10 @@ module tmc_init_seq
   logic                                          all_quiet;
   logic                                          auto_busy;
   logic                                          any_obligation;
+  logic                                          wait_quiet;
+  logic                                          wait_hit;
+  logic           [   NUM_SC-1:0]                yield_r;
+  logic           [   NUM_SC-1:0]                yield_nxt;
   logic                                          load;
   target_t                                       load_targets;
 
@@ -172,6 +177,20 @@ module tmc_init_seq
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (present[r] && !i_quiet[sc][r]) begin
           all_quiet = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A WAIT with targets is a quiet wait, and a command to one of its targets restarts it
+  always_comb begin
+    wait_quiet = instr_r.op == SEQ_WAIT && |instr_r.sc_mask && |(instr_r.rank_mask & present);
+    wait_hit   = 1'b0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (i_issue[sc][s].cmd.valid && instr_r.sc_mask[sc]
+            && instr_r.rank_mask[i_issue[sc][s].cmd.rank]) begin
+          wait_hit = wait_quiet;
         end
       end
     end
@@ -262,14 +281,15 @@ module tmc_init_seq
       ST_HOLD: begin
         if (step_r != STEP_W'(HOLD_CYCLES)) begin
           step_nxt = step_r + 1'b1;
-        end else if (&i_idle && !auto_busy) begin
+        end else if (&i_idle && !auto_busy && !any_obligation) begin
           pass_nxt   = PASS_PDX;
           start_pass = 1'b1;
         end
       end
 
+      // The next step waits while an obligation is open, as an instruction does.
       ST_PASS: begin
-        if (todo_r == '0) begin
+        if (todo_r == '0 && !any_obligation) begin
           unique case (pass_r)
             PASS_PDX: begin
               pass_nxt   = (kind_r == KIND_COLD) ? PASS_SRX : PASS_PREA;
@@ -332,12 +352,12 @@ module tmc_init_seq
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
+        end else if (any_obligation) begin
+          state_nxt = ST_SETTLE;
         end else if (&i_settled) begin
           copy_nxt  = 1'b1;
           step_nxt  = '0;
           state_nxt = ST_COPY;
-        end else if (any_obligation) begin
-          state_nxt = ST_SETTLE;
         end
       end
 
@@ -352,35 +372,44 @@ module tmc_init_seq
         end
       end
 
+      // Instruction boundary. An open obligation pre-empts the program here, and the
+      // subchannels it is open on are yielded until it is met.
       ST_FETCH: begin
-        instr_nxt = fetched;
-        state_nxt = ST_EXEC;
-        wait_nxt  = fetched.wait_cycles;
-        unique case (fetched.op)
-          SEQ_MRW, SEQ_MRR, SEQ_MPC: begin
-            load = 1'b1;
-            for (int sc = 0; sc < NUM_SC; sc++) begin
-              load_targets[sc] = fetched.sc_mask[sc] ? fetched.rank_mask & present : '0;
+        if (!any_obligation) begin
+          instr_nxt = fetched;
+          state_nxt = ST_EXEC;
+          wait_nxt  = fetched.wait_cycles;
+          unique case (fetched.op)
+            SEQ_MRW, SEQ_MRR, SEQ_MPC: begin
+              load = 1'b1;
+              for (int sc = 0; sc < NUM_SC; sc++) begin
+                load_targets[sc] = fetched.sc_mask[sc] ? fetched.rank_mask & present : '0;
+              end
+              cmd_nxt = (fetched.op == SEQ_MRW) ? CMD_MRW : (fetched.op == SEQ_MRR) ? CMD_MRR :
+                CMD_MPC;
+              mra_nxt = (fetched.op == SEQ_MPC) ? '0 : fetched.mra;
+              mrd_nxt = (fetched.op == SEQ_MRR) ? '0 : fetched.mrd;
             end
-            cmd_nxt   = (fetched.op == SEQ_MRW) ? CMD_MRW : (fetched.op == SEQ_MRR) ? CMD_MRR :
-              CMD_MPC;
-            mra_nxt = (fetched.op == SEQ_MPC) ? '0 : fetched.mra;
-            mrd_nxt = (fetched.op == SEQ_MRR) ? '0 : fetched.mrd;
-          end
-          SEQ_WAIT:  ;
-          SEQ_RESET: reset_hold_nxt = fetched.sc_mask;
-          default:   finish = 1'b1;
-        endcase
+            SEQ_WAIT:  ;
+            SEQ_RESET: reset_hold_nxt = fetched.sc_mask;
+            default:   finish = 1'b1;
+          endcase
+        end
       end
 
+      // A wait keeps counting while the RFMab of a pre-emption go out. A quiet wait starts
+      // again after every command to its targets and does not end while an obligation is open,
+      // so its full time always follows the last such command.
       ST_EXEC: begin
         unique case (instr_r.op)
           SEQ_WAIT, SEQ_RESET: begin
-            if (wait_r == '0) begin
+            if (wait_hit) begin
+              wait_nxt = instr_r.wait_cycles;
+            end else if (wait_r != '0) begin
+              wait_nxt = wait_r - 1'b1;
+            end else if (!(wait_quiet && any_obligation)) begin
               reset_hold_nxt = '0;
               advance        = 1'b1;
-            end else begin
-              wait_nxt = wait_r - 1'b1;
             end
           end
           default: advance = todo_r == '0;
@@ -450,6 +479,18 @@ module tmc_init_seq
     end
   end
 
+  // An owned subchannel is yielded to the PRAC manager while an obligation is open on it and
+  // nothing of the current instruction or SRX step is left to issue there. A RESET is never
+  // yielded, because no command may reach a rank whose DRAM reset is held.
+  always_comb begin
+    logic preempt_point;
+    preempt_point = state_nxt == ST_FETCH || (state_nxt == ST_EXEC && instr_nxt.op != SEQ_RESET)
+      || (state_nxt == ST_PASS && pass_nxt == PASS_WAKE);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      yield_nxt[sc] = preempt_point && |i_obligation[sc] && todo_nxt[sc] == '0;
+    end
+  end
+
   // Entries to sleep and refreshes step aside while an Alert obligation is open on the
   // subchannel, because our request would otherwise hold the slot that its RFMs need.
   always_comb begin
@@ -491,6 +532,7 @@ module tmc_init_seq
       mra_r        <= '0;
       mrd_r        <= '0;
       eng_req_r    <= '0;
+      yield_r      <= '0;
       reset_hold_r <= '0;
       chg_req_r    <= '0;
       chg_ack_r    <= '0;
@@ -510,6 +552,7 @@ module tmc_init_seq
       mra_r        <= mra_nxt;
       mrd_r        <= mrd_nxt;
       eng_req_r    <= eng_req_nxt;
+      yield_r      <= yield_nxt;
       reset_hold_r <= reset_hold_nxt;
       chg_req_r    <= chg_req_nxt;
       chg_ack_r    <= chg_ack_nxt;
@@ -543,7 +586,8 @@ module tmc_init_seq
     logic own;
     own = state_r inside {ST_UNINIT, ST_OWN, ST_COPY, ST_FETCH, ST_EXEC}
       || (state_r == ST_PASS && pass_r == PASS_WAKE);
-    o_seq_own = {NUM_SC{own}};
+    o_seq_own = {NUM_SC{own}} & ~yield_r;
+    o_seq_yield = yield_r;
     o_host_hold = state_r != ST_RUN;
     o_seq_maint = req;
     o_pwr = pwr;
@@ -589,6 +633,16 @@ module tmc_init_seq
   assert property (@(posedge clk) disable iff (!rst_n)
     |o_phy_clk_chg_req |-> state_r == ST_CLOCK && !any_obligation)
   else $error("clock-change request outside the clock-change step");
+
+  a_yield_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (yield_r & req_valid) == '0)
+  else $error("sequencer request on a yielded subchannel");
+
+  a_no_start_under_obligation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(any_obligation && state_r != ST_COPY
+      && (load || (state_r == ST_FETCH && state_nxt != ST_FETCH))))
+  else $error("instruction or quiesce step started while an obligation is open");
 
   a_no_request_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)

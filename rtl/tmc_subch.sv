@@ -14,6 +14,7 @@ module tmc_subch
   input  tmc_pwr_e          [MAX_RANKS-1:0]                  i_pwr,
   input  tmc_maint_req_t                                     i_seq_maint,
   input  logic                                               i_seq_own,
+  input  logic                                               i_seq_yield,
   output logic                                               o_seq_maint_ack,
   output tmc_issue_t        [NUM_SLOTS-1:0]                  o_issue,
   output logic              [MAX_RANKS-1:0]                  o_wake,
@@ -148,6 +149,7 @@ module tmc_subch
   tmc_maint_req_t                                   ref_maint;
   tmc_maint_req_t                                   maint;
   tmc_maint_req_t                                   maint_pick;
+  tmc_maint_req_t                                   yield_req;
   logic            [ MAX_RANKS-1:0]                 abo_start;
   logic                                             maint_ack;
   logic                                             seq_sel;
@@ -201,9 +203,16 @@ module tmc_subch
   );
 
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
-  // subchannel, which holds the PRAC and refresh requests back.
+  // subchannel, which holds the PRAC and refresh requests back. While it yields the subchannel
+  // to an open obligation, only the RFMab of that obligation may take the slot.
+  always_comb begin
+    yield_req = prac_req.req;
+    yield_req.valid = prac_req.req.valid && prac_req.req.cmd == CMD_RFMAB
+      && o_obligation[prac_req.req.rank];
+  end
+
   assign seq_sel         = i_seq_own || i_seq_maint.valid;
-  assign maint_pick      = seq_sel ? i_seq_maint : ref_maint;
+  assign maint_pick      = seq_sel ? i_seq_maint : i_seq_yield ? yield_req : ref_maint;
   assign o_seq_maint_ack = seq_sel && maint_ack;
 
   // A REFab on the pins in cycle R would not postpone the new window but still keep the rank

@@ -92,6 +92,7 @@ module tmc_top
   // init and power sequencer
   tmc_maint_req_t    [   NUM_SC-1:0]                                 seq_maint;
   logic              [   NUM_SC-1:0]                                 seq_own;
+  logic              [   NUM_SC-1:0]                                 seq_yield;
   logic              [   NUM_SC-1:0]                                 seq_maint_ack;
   tmc_pwr_e          [   NUM_SC-1:0][MAX_RANKS-1:0]                  pwr;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  wake;
@@ -250,6 +251,7 @@ module tmc_top
     .i_issue            (issue),
     .o_seq_maint        (seq_maint),
     .o_seq_own          (seq_own),
+    .o_seq_yield        (seq_yield),
     .i_seq_maint_ack    (seq_maint_ack),
     .o_pwr              (pwr),
     .i_wake             (wake),
@@ -423,6 +425,7 @@ module tmc_top
       .i_pwr             (pwr[s]),
       .i_seq_maint       (seq_maint[s]),
       .i_seq_own         (seq_own[s]),
+      .i_seq_yield       (seq_yield[s]),
       .o_seq_maint_ack   (seq_maint_ack[s]),
       .o_issue           (issue[s]),
       .o_wake            (wake[s]),

@@ -9,6 +9,8 @@ module tb_init_seq;
   localparam int WAKE_LIMIT = 12;
   localparam int COPY_QUIET_CYCLES = 4;
   localparam int MAX_ERRORS = 20;
+  // cycles from the end of a wait or of a pre-emption to the next program command
+  localparam int RESUME_SLACK = 8;
 
   typedef enum int {
     SEQ_NONE,
@@ -35,6 +37,7 @@ module tb_init_seq;
   tmc_issue_t      [   NUM_SC-1:0][NUM_SLOTS-1:0]        issue;
   tmc_maint_req_t  [   NUM_SC-1:0]                       seq_maint;
   logic            [   NUM_SC-1:0]                       seq_own;
+  logic            [   NUM_SC-1:0]                       seq_yield;
   logic            [   NUM_SC-1:0]                       seq_ack;
   tmc_pwr_e        [   NUM_SC-1:0][MAX_RANKS-1:0]        pwr_out;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        wake;
@@ -62,6 +65,7 @@ module tb_init_seq;
     .i_issue            (issue),
     .o_seq_maint        (seq_maint),
     .o_seq_own          (seq_own),
+    .o_seq_yield        (seq_yield),
     .i_seq_maint_ack    (seq_ack),
     .o_pwr              (pwr_out),
     .i_wake             (wake),
@@ -223,6 +227,19 @@ module tb_init_seq;
     prog[43] = instr(SEQ_END, 0, 0, 0, 0, 0);
   endtask
 
+  localparam int PREEMPT_WAIT = 40;
+
+  // Cold start with a quiet wait for tZQCAL (entry 7, targets on both subchannels) and a plain
+  // wait (entry 9), both long enough for a pre-emption to fit inside
+  task automatic load_preempt_programs();
+    load_fixed_programs();
+    prog[7]  = instr(SEQ_WAIT, 3, 3, 0, 0, PREEMPT_WAIT);
+    prog[9]  = instr(SEQ_WAIT, 0, 0, 0, 0, PREEMPT_WAIT);
+    prog[10] = instr(SEQ_MRR, 2, 2, 8'h10, 8'h77, 0);
+    prog[11] = instr(SEQ_MRR, 3, 1, 8'h11, 0, 0);
+    prog[12] = instr(SEQ_END, 0, 0, 0, 0, 0);
+  endtask
+
   // random instructions from the cold entry, ending at a random END or at the last entry
   task automatic load_random_program(bit full);
     int last;
@@ -287,6 +304,9 @@ module tb_init_seq;
       instr_left[i] = 0;
       wait_gap[i]   = 0;
     end
+    for (int i = 0; i < SEQ_DEPTH; i++) instr_started[i] = 1'b0;
+    prea_started     = 1'b0;
+    extra_last       = NEVER;
     pre_count        = 0;
     ref_count        = 0;
     sre_count        = 0;
@@ -317,9 +337,11 @@ module tb_init_seq;
         sleep_want_at[sc][r] = NEVER;
         wake_want_at[sc][r]  = NEVER;
         wake_last_at[sc][r]  = NEVER;
+        target_last[sc][r]   = NEVER;
         for (int a = 0; a < 256; a++) mode_reg[sc][r][a] = MR_W'(a ^ (sc * 16 + r * 4 + 1));
       end
       settle_until[sc] = NEVER;
+      prev_obligation[sc] = 1'b0;
       mrr_due[sc].delete();
       mrr_value[sc].delete();
       mrr_last[sc] = '0;
@@ -456,6 +478,7 @@ module tb_init_seq;
     // the oldest obligation first, with ACTs to obligated ranks held back
     for (int r = 0; r < num_ranks; r++) begin
       if (obligation_at[sc][r] != NEVER && pwr_m[sc][r] == PWR_AWAKE
+          && cycle >= obligation_at[sc][r] + rfm_delay
           && (!q.valid || obligation_at[sc][r] < obligation_at[sc][q.rank])) begin
         q.valid = 1'b1;
         q.cmd   = CMD_RFMAB;
@@ -463,6 +486,8 @@ module tb_init_seq;
         q.drain = 1'b1;
       end
     end
+    // a yielded subchannel takes nothing but the RFMab of its obligation
+    if (seq_yield[sc]) return q;
     for (int r = 0; r < num_ranks && !q.valid; r++) begin
       if (refresh_want[sc][r] && pwr_m[sc][r] == PWR_AWAKE) begin
         q.valid = 1'b1;
@@ -477,6 +502,18 @@ module tb_init_seq;
   // test scenario knobs
   bit          pd_on;
   bit          trace;
+  int          rfm_delay;
+  bit          preempt_test;
+  bit          instr_started [SEQ_DEPTH];
+  bit          prea_started;
+  bit          prev_obligation[NUM_SC];
+  int          target_last   [NUM_SC] [MAX_RANKS];
+  int          extra_last;
+  int          preempts;
+  // pre-emption triggers: the obligation opens on inject_sc in cycle inject_at
+  int          inject_at;
+  int          inject_sc;
+  bit          fired         [8];
   bit          pulse_all;
   bit          stray_pulses;
   int          pd_idle;
@@ -593,7 +630,7 @@ module tb_init_seq;
       end
     end
     if (prev_hold && !host_hold) end_sequence();
-    if (!first_done && (seq_own !== '1 || host_hold !== 1'b1)) begin
+    if (!first_done && ((seq_own | seq_yield) !== '1 || host_hold !== 1'b1)) begin
       error("slots or host ports released before the first cold start ended");
     end
     if (first_done && status.busy !== host_hold) error("busy differs from the host hold");
@@ -604,6 +641,37 @@ module tb_init_seq;
     if (host_hold && !prev_hold && seq_kind == SEQ_NONE) error("host hold without a sequence");
     if (seq_kind != SEQ_NONE && first_done && cycle == seq_start + 1 && !host_hold) begin
       error("command pulse ignored in normal operation");
+    end
+
+    // Yield follows the obligations of the previous cycle, and no instruction or precharge step
+    // starts in the cycle after an obligation was open.
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (seq_yield[sc] && (seq_own[sc] || seq_maint[sc].valid)) begin
+        error($sformatf("subchannel %0d yielded while owned or requested", sc));
+      end
+      if (seq_yield[sc] && !prev_obligation[sc]) begin
+        error($sformatf("subchannel %0d yielded with no obligation open", sc));
+      end
+    end
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      tmc_maint_req_t q;
+      bit             start;
+      q     = seq_maint[sc];
+      start = 1'b0;
+      if (!q.valid || !host_hold || seq_kind == SEQ_NONE) continue;
+      if (q.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC} && expect_q[sc].size() != 0
+          && !instr_started[expect_q[sc][0].instr]) begin
+        instr_started[expect_q[sc][0].instr] = 1'b1;
+        start = 1'b1;
+      end
+      if (q.cmd == CMD_PREAB && !prea_started) begin
+        prea_started = 1'b1;
+        start        = 1'b1;
+      end
+      if (start && (prev_obligation[0] || prev_obligation[1])) begin
+        error($sformatf("%s step started on subchannel %0d under an open obligation",
+                        q.cmd.name(), sc));
+      end
     end
 
     // timing set copy
@@ -686,6 +754,7 @@ module tb_init_seq;
       error($sformatf("entry %0d issued %0d cycles after the last command, waits need %0d",
                       e.instr, cycle - last_cmd_cycle, gap));
     end
+    if (e.instr != last_instr) check_resume(e.instr, gap);
     if (seq_kind == SEQ_SPEED && (copies != 1 || srx_count != NUM_SC * num_ranks)) begin
       error("speed-change program before every rank left self-refresh");
     end
@@ -698,6 +767,43 @@ module tb_init_seq;
       last_cmd_cycle = cycle;
     end else begin
       last_cmd_cycle = cycle;
+    end
+  endfunction
+
+  // A quiet wait ends only after its full time without a command to its targets. Plain waits
+  // keep running through a pre-emption, so in the pre-emption test the next instruction
+  // follows the later of the wait and the end of the pre-emption closely.
+  function automatic void check_resume(int next, int gap);
+    int latest;
+    latest = last_cmd_cycle + gap;
+    for (int k = last_instr + 1; k < next; k++) begin
+      tmc_seq_instr_t i;
+      int             hit;
+      i = prog[k];
+      if (i.op != SEQ_WAIT || i.sc_mask == '0 || (i.rank_mask & MAX_RANKS'(num_ranks == 2 ? 3 : 1))
+          == '0) begin
+        continue;
+      end
+      hit = NEVER;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int r = 0; r < num_ranks; r++) begin
+          if (i.sc_mask[sc] && i.rank_mask[r] && target_last[sc][r] > last_cmd_cycle) begin
+            hit = imax(hit, target_last[sc][r]);
+          end
+        end
+      end
+      if (hit == NEVER) continue;
+      if (cycle - hit < int'(i.wait_cycles)) begin
+        error($sformatf("entry %0d issued %0d cycles after a command to a target of quiet wait %0d",
+                        next, cycle - hit, k));
+      end
+      latest = imax(latest, hit + int'(i.wait_cycles));
+    end
+    if (!preempt_test || last_instr < (seq_kind == SEQ_SPEED ? SPEED_ENTRY : COLD_ENTRY)) return;
+    if (extra_last > last_cmd_cycle) latest = imax(latest, extra_last);
+    if (cycle > latest + RESUME_SLACK) begin
+      error($sformatf("entry %0d issued %0d cycles after the end of the waits and pre-emptions",
+                      next, cycle - latest));
     end
   endfunction
 
@@ -773,6 +879,19 @@ module tb_init_seq;
 
   // inputs of this cycle: traffic, Alerts, refresh needs, returns and acknowledges
   task automatic drive_inputs();
+    if (preempt_test && seq_kind == SEQ_APPLY && cycle == seq_start + 3 && !fired[7]) begin
+      fired[7]  = 1'b1;
+      inject_at = cycle;
+      inject_sc = 0;
+    end
+    if (preempt_test && cycle == inject_at) begin
+      for (int r = 0; r < num_ranks; r++) begin
+        if (pwr_m[inject_sc][r] != PWR_SR && obligation_at[inject_sc][r] == NEVER) begin
+          obligation_at[inject_sc][r] = cycle;
+          preempts++;
+        end
+      end
+    end
     // host inserts stop while the host hold is high
     if (!host_hold && traffic_pct > 0 && (cycle % 600) < 300 && rnd_below(100) < traffic_pct) begin
       int sc;
@@ -882,6 +1001,49 @@ module tb_init_seq;
     end
   endtask
 
+  // Pre-emption points of the directed test, each taken once: the boundary after entry 4, inside
+  // the quiet wait after entry 6 and the plain wait after entry 8, the precharge, SRE and SRX
+  // steps of a speed change and the boundary after the first instruction of its program.
+  function automatic void trigger(int sc, tmc_phy_cmd_t c);
+    int point;
+    int delay;
+    int target;
+    point  = -1;
+    delay  = 1;
+    target = sc;
+    if (c.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC}) begin
+      if (last_instr == 4 && instr_left[4] == 0) begin
+        point  = 0;
+        target = 1;
+      end
+      if (last_instr == 6 && instr_left[6] == 0) begin
+        point  = 1;
+        delay  = 8;
+        target = 0;
+      end
+      if (last_instr == 8 && instr_left[8] == 0) begin
+        point  = 2;
+        delay  = 8;
+        target = 1;
+      end
+      if (last_instr == SPEED_ENTRY && instr_left[SPEED_ENTRY] == 0) begin
+        point  = 6;
+        target = 1 - sc;
+      end
+    end else if (seq_kind == SEQ_SPEED) begin
+      if (c.cmd == CMD_PREAB) point = 3;
+      if (c.cmd == CMD_SRE) begin
+        point  = 4;
+        target = (num_ranks == 2) ? sc : 1 - sc;
+      end
+      if (c.cmd == CMD_SRX && copies == 1) point = 5;
+    end
+    if (point < 0 || fired[point]) return;
+    fired[point] = 1'b1;
+    inject_at    = cycle + delay;
+    inject_sc    = target;
+  endfunction
+
   // checks on the commands of this cycle, then their effects on the model
   function automatic void record_cycle();
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -904,7 +1066,11 @@ module tb_init_seq;
           end else begin
             check_power_cmd(sc, c);
           end
+          if (preempt_test) trigger(sc, c);
+        end else if (host_hold && seq_kind != SEQ_NONE) begin
+          extra_last = imax(extra_last, cycle + ((c.cmd == CMD_REFAB) ? t_rfc : t_rfm));
         end
+        target_last[sc][int'(c.rank)] = cycle;
       end
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -970,6 +1136,7 @@ module tb_init_seq;
         mrr_valid_m   = 1'b1;
       end
     end
+    for (int sc = 0; sc < NUM_SC; sc++) prev_obligation[sc] = |obligation[sc];
     prev_hold       = host_hold;
     prev_req        = clk_chg_req;
     prev_ack        = clk_chg_ack;
@@ -1043,17 +1210,32 @@ module tb_init_seq;
     sequences_done = 0;
     sequences_started = 0;
     clk_chg_ack    = '0;
+    rfm_delay    = 0;
+    preempt_test = test_name == "preempt";
+    inject_at    = NEVER;
+    inject_sc    = 0;
+    preempts     = 0;
+    foreach (fired[k]) fired[k] = 1'b0;
     case (test_name)
       "prog_random": load_random_program(1'b0);
       "prog_full":   load_random_program(1'b1);
+      "preempt":     load_preempt_programs();
       default:       load_fixed_programs();
     endcase
     if (test_name == "reset_prog") reset_in_prog = 1'b1;
-    if (test_name inside {"power", "selfref", "speed", "apply", "cold_rerun"}) begin
+    if (test_name inside {"power", "selfref", "speed", "apply", "cold_rerun", "preempt"}) begin
       traffic_pct    = 35;
       alert_permil   = 6;
       refresh_permil = 4;
       pd_on          = 1'b1;
+    end
+    // The RFMab of a pre-emption goes out some cycles late, as after a drain, so that a wait
+    // that stopped counting would end visibly late.
+    if (preempt_test) begin
+      alert_permil = 0;
+      rfm_delay    = 12;
+      pulse_cycle  = '{1500, 3000};
+      pulse_kind   = '{SEQ_SPEED, SEQ_APPLY};
     end
     if (test_name inside {"selfref", "speed", "cold_rerun"}) sr_toggle = 1'b1;
     if (test_name == "speed") begin
@@ -1157,6 +1339,11 @@ module tb_init_seq;
     end
     if (sequences_done != sequences_started) error("sequences started but not done");
     if (test_name inside {"speed", "apply"} && sequences_done < 3) error("too few sequences");
+    if (preempt_test) begin
+      foreach (fired[k]) if (!fired[k]) error($sformatf("pre-emption point %0d never reached", k));
+      if (sequences_done < 3) error("too few sequences");
+      $display("%0d obligations opened by the pre-emption points", preempts);
+    end
     foreach (counts[c]) $display("  %-9s %0d", c.name(), counts[c]);
     $display("%0d cycles, %0d sequences", cycle, sequences_done);
     if (errors != 0) begin
