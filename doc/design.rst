@@ -618,7 +618,9 @@ Maintenance
 Each subchannel has one maintenance request (command, rank, bank, drain, block-ACT) into
 slot 1. ``tmc_subch`` picks the init sequencer's request whenever it is valid or the sequencer
 owns the subchannel, and the refresh engine's otherwise. The refresh engine has already set its
-own REF request against the PRAC manager's request. Requests are served in this order:
+own REF request against the PRAC manager's request. While the sequencer yields the subchannel to
+an open obligation, the PRAC manager's request is taken directly, and only if it is an RFMab to
+a rank with an obligation, so that an urgent REF cannot slip into a pre-empted program. Requests are served in this order:
 
 1. Alert obligations (N RFMab per awake rank, first one inside the ABO window)
 2. Urgent refresh (debt at the postponement limit)
@@ -799,7 +801,8 @@ SETTLE         Wait for quiet ranks and no obligation, and before a clock change
 CLOCK          Clock-change request and acknowledge
 OWN            Slots owned, ``i_settled`` read from the third cycle on
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
-FETCH, EXEC    One program instruction each, fetched into a register
+FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
+               an obligation is open
 ============== ======================================================================
 
 Command engine
@@ -838,6 +841,28 @@ longer matches ``sr_req`` is withdrawn. These cover the cycle between computing 
 presenting it. We do not gate on the quiet time, because dropping a drain request would let
 host ACTs reopen the rank after each PREab. The timing engine holds the command back instead.
 
+Pre-emption
+~~~~~~~~~~~
+
+An open obligation stops the state machine at its next boundary. FETCH does not fetch, and HOLD
+and PASS do not start the next step, while any obligation is open on either subchannel. We stop
+both subchannels because a program instruction may target both, and keeping one order of
+instructions is simpler to specify than letting the subchannels drift apart. The command engine
+needs no change for this, since a step that has started simply finishes.
+
+Ownership is given back per subchannel through ``yield_r``, a register computed from the next
+state. A subchannel is yielded when it has an obligation, nothing of the current target set is
+left on it, and the next state is FETCH, EXEC of anything but RESET, or the final SRX step. Our
+request on a yielded subchannel is invalid by construction, because the target set is empty,
+and an assertion checks it. The register keeps the obligation flags off the path into the
+issue stage. It costs nothing, since the PRAC manager's RFMab request is itself one cycle behind
+the obligation.
+
+A WAIT counts on during a pre-emption. A WAIT with targets is reloaded by any command on either
+slot to one of its targets and does not finish while an obligation is open, so its full length
+always follows the last RFMab to its ranks. The alternative, letting a quiet wait run to its end
+before the RFMab, would hold an Alert for up to tZQCAL, which is several ABO windows.
+
 Timing set change
 ~~~~~~~~~~~~~~~~~
 
@@ -859,9 +884,10 @@ a few gates behind registers, so nothing here is near the clock. The unit has no
 
 Known limits:
 
-* While a program owns the slots no RFMab can issue. The sequencer starts a program only once no
-  obligation is open and every rank is quiet, so an Alert can arise during it only from another
-  source than our own commands.
+* The four owned cycles from the copy pulse are not pre-empted, and neither is a RESET
+  instruction, so an obligation that opens in them waits for their end.
+* Refresh waits while a program runs, also while the program is pre-empted, so a long WAIT
+  postpones refresh.
 * Host requests to a rank in self-refresh wait until software clears ``sr_req``, except during
   a quiesce drain, which wakes the rank so that the drain ends.
 * A command pulse while a sequence runs is dropped, not queued. Software waits for ``busy`` to

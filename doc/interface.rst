@@ -761,8 +761,11 @@ this order:
 
 Between two ranks with refresh requests of the same class, the rank after the one that last
 received a REF is served first. A PRAC request and a refresh request of the same class cannot
-occur with the classes above, but if they did, the PRAC request would be served. The power sequencer's request takes the slot whenever it is
-valid and for as long as the sequencer owns the subchannel. The refresh request is registered,
+occur with the classes above, but if they did, the PRAC request would be served. The power
+sequencer's request takes the slot whenever it is valid and for as long as the sequencer owns the
+subchannel. While the sequencer yields the subchannel to an open obligation (see `Pre-emption by
+an Alert obligation`_), only an RFMab request of the PRAC manager to a rank with an open
+obligation is served, and refresh waits. The refresh request is registered,
 and in the cycle after a REF to a rank is on the slots the engine presents no request for that
 rank. Its next request for the rank follows one cycle later, from the updated debt.
 
@@ -933,7 +936,8 @@ keeps the power state of every rank, puts idle ranks into precharge power-down, 
 leaves self-refresh on request, and carries out speed-bin changes and shadow applies. Its
 commands reach the slots through the maintenance request of each subchannel, where a valid
 sequencer request always wins over the refresh and PRAC requests. While the sequencer owns a
-subchannel (``o_seq_own``) no other maintenance command issues there at all.
+subchannel (``o_seq_own``) no other maintenance command issues there, except the RFMab of an
+open obligation while the subchannel is yielded (``o_seq_yield``).
 
 Program
 ^^^^^^^
@@ -960,14 +964,17 @@ op   Name  Operation
 3    MPC   MPC with opcode ``mrd`` to every target rank, for example ZQ calibration start
            and latch
 4    WAIT  At least ``wait_cycles`` cycles pass between the last command of the
-           instructions before it and the first command of the instructions after it
+           instructions before it and the first command of the instructions after it.
+           A WAIT with targets is a quiet wait (see below)
 5    RESET ``o_dram_reset_n`` of every subchannel in ``sc_mask`` is held low for
            ``wait_cycles + 1`` cycles, and no command is issued meanwhile
 6, 7       Reserved, the program ends as at END
 ==== ===== ===========================================================================
 
 A target is a rank of ``rank_mask`` on a subchannel of ``sc_mask``. Rank 1 counts only when two
-ranks are enabled, so an instruction without targets does nothing. The two subchannels work in
+ranks are enabled, so a command instruction without targets does nothing. A WAIT with targets
+is a quiet wait, meant for times in which its targets must receive no command, and a WAIT
+without targets is a plain wait. The two subchannels work in
 parallel and each takes its target ranks lowest first. An instruction starts only once every
 command of the previous one is on the slots, and the program also ends after entry 63. Mode
 register contents come only from the program, and unused fields of a command are sent as zero
@@ -984,7 +991,8 @@ MRW or MPC          MRW, MRR or MPC                  tMRD
 MRR                 any                              tMRR
 =================== ================================ ==========
 
-Longer waits, such as tZQCAL between ZQ calibration start and latch, are WAIT instructions.
+Longer waits, such as tZQCAL between ZQ calibration start and latch, are WAIT instructions,
+normally quiet waits on the ranks of the MPC.
 ``o_dram_reset_n`` is low while either the DRAM_RESET register or a RESET instruction holds it.
 
 Each subchannel has a capture register for MRR. It holds bits 7:0 of UI 0 of the last MRR burst
@@ -1015,16 +1023,59 @@ issued. When that program ends, ``init_done`` is set. Every sequence raises ``bu
 cycle after its pulse and ends with a one-cycle ``done_event``, after which host requests and
 maintenance flow again.
 
-================================ ========== ============================ ======================
+================================ ========== ============================ =======================
 Phase                            Host hold  Slots owned                  Refresh and PRAC
-================================ ========== ============================ ======================
-Reset to end of first cold start yes        yes                          no commands
+================================ ========== ============================ =======================
+Reset to first ``cold_start``    yes        yes                          no commands
+First cold-start program         yes        yes, yielded to obligations  RFMab of obligations
 Normal operation                 no         no                           as usual
 Drain, precharge, refresh, SRE   yes        no                           as usual
 Timer wait and copy              yes        yes, see Timing set change   held
-Speed-change SRX and program     yes        yes                          held
-Cold restart program             yes        yes                          held
-================================ ========== ============================ ======================
+Speed-change SRX and program     yes        yes, yielded to obligations  RFMab of obligations
+Cold restart program             yes        yes, yielded to obligations  RFMab of obligations
+================================ ========== ============================ =======================
+
+Pre-emption by an Alert obligation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An Alert must be answered within its window whatever the sequencer is doing, so an open
+obligation pre-empts the sequencer at its next boundary. The boundaries are the points before
+and between program instructions and between two quiesce steps (PDX, SRX, PREab, REFab and SRE).
+The first request of an instruction or step appears in cycle q only if no obligation was open
+on either subchannel in cycle q - 1. An instruction or step that has started issues all its
+commands. The SRX step of a speed change follows the copy directly, since no obligation can be
+open while every rank is in self-refresh.
+
+A subchannel that the sequencer owns is yielded in cycle t + 1 when an obligation is open on it
+in cycle t and the sequencer is at a boundary, inside a WAIT, or has no command of the current
+instruction or SRX step left on that subchannel. While it is yielded, ``o_seq_own`` is low and
+``o_seq_yield`` is high, and the RFMab of the obligation take the maintenance slot. The
+subchannel is owned again in the cycle after the obligation has closed, and the program goes on
+with the instruction after the boundary. For example, if an Alert on subchannel B is sampled
+while a speed-change program waits between two MRW, the next MRW waits and subchannel B gets
+its RFMab, while subchannel A stays owned and idle.
+
+The sequencer is not pre-empted during a RESET instruction, because no command may reach a
+rank whose DRAM reset is held, and before the first ``cold_start``. The four owned cycles that
+start with the copy pulse are not pre-empted either, so an obligation that opens in them
+waits for their end. No rank is in power-down once the PDX step of a drain has run, so a
+pre-emption inside a program needs only RFMab. Before that step, a rank in power-down with an
+open obligation gets PDX first, as in normal operation.
+
+A WAIT keeps counting while a pre-emption runs. A plain wait therefore ends at its normal time,
+and the next instruction starts then or once the obligation has closed, whichever is later. A
+quiet wait is restarted instead. Every command to one of its targets, which can only be a
+pre-emption command, starts the wait again with its full length, and a quiet wait does not end
+while an obligation is open. The first command after a quiet wait is therefore at least
+``wait_cycles`` cycles after the last command to any of its targets. We restart rather than let
+the wait complete first, because tZQCAL (1 us) is far longer than any ABO window. For example,
+with MPC ZQCal Start to both ranks followed by a quiet WAIT of 480 cycles, an RFMab to rank 0
+in cycle 100 of the wait puts the ZQCal Latch at least 580 cycles after the wait began.
+
+Self-refresh entry and the clock-change request wait until no obligation is open. SRE, PDE and
+REFab requests are withdrawn while an obligation is open on their subchannel, the SRE step
+starts only as above, and ``o_phy_clk_chg_req`` rises only when no obligation is open and every
+rank is quiet. Every rank is then in self-refresh, so no obligation can open before the copy.
 
 Power states
 ^^^^^^^^^^^^
@@ -1068,7 +1119,7 @@ A ``speed_change`` pulse walks through these steps:
 2. Every rank in power-down gets PDX.
 3. Every awake rank gets PREab, then every awake rank gets REFab, then every awake rank gets
    SRE. REFab and SRE wait for the alert quiet time and are withdrawn while an obligation is
-   open on their subchannel.
+   open on their subchannel, and no step starts while an obligation is open.
 4. We wait until every timer of both timing engines has run out, every rank is quiet and no
    obligation is open.
 5. ``o_phy_clk_chg_req`` of both subchannels rises. Each stays high until its
@@ -1090,8 +1141,7 @@ pulse ``o_tim_copy`` and release the hold. Ranks in self-refresh stay there.
 
 A ``cold_start`` pulse after the first cold start drains the same way, wakes every rank with
 PDX or SRX and gives every rank PREab. It then waits until no obligation is open and every rank
-is quiet, since no RFMab can issue while the program owns the slots, and runs the program from
-``cold_entry``.
+is quiet and runs the program from ``cold_entry``.
 
 Timing set change
 ^^^^^^^^^^^^^^^^^
@@ -1107,8 +1157,8 @@ run out within the longest constraint in flight (tRFC, tRFM or tXS at most), and
 is read from the third owned cycle on, so nothing issues between the read and the copy. After the
 copy pulse in cycle c the active set changes in cycle c + 1 and the reload tables in cycle
 c + 3, so the slots stay owned through cycle c + 3. No command is on the slots from two cycles
-before the copy to cycle c + 3. Should an obligation open while we wait, the slots are released
-for its RFMab and the wait starts over.
+before the copy to cycle c + 3. Should an obligation open while we wait for the timers, the slots
+are released for its RFMab and the wait starts over.
 
 Every constraint that starts before the copy has therefore ended under the old set, and every
 constraint that starts after it is measured with the new set. A device checker applies the new

@@ -455,7 +455,7 @@ module tmc_init_seq
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
-        issued[sc][r] = eng_req_r[sc].valid && eng_req_r[sc].rank == RANK_W'(r)
+        issued[sc][r] = eng_req_r[sc].valid && req[sc].valid && eng_req_r[sc].rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.valid && i_issue[sc][NUM_SLOTS-1].cmd.rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.cmd == eng_req_r[sc].cmd;
       end
@@ -491,15 +491,17 @@ module tmc_init_seq
     end
   end
 
-  // Entries to sleep and refreshes step aside while an Alert obligation is open on the
-  // subchannel, because our request would otherwise hold the slot that its RFMs need.
+  // Entries to sleep, refreshes and precharges step aside while an Alert obligation is open on
+  // the subchannel, because our request would otherwise hold the slot that its RFMs need. A
+  // PREab of the precharge step can wait out a whole tRFC behind a REFab. Wake-ups stay, since
+  // the RFMab need awake ranks.
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t pick;
-      logic           sleep_entry;
+      logic           steps_aside;
       pick        = (state_r inside {ST_RUN, ST_HOLD}) ? auto_req[sc] : eng_req_r[sc];
-      sleep_entry = pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB};
-      if (sleep_entry && |i_obligation[sc]) begin
+      steps_aside = pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB, CMD_PREAB};
+      if (steps_aside && |i_obligation[sc]) begin
         pick.valid = 1'b0;
       end
       if (pick.cmd == CMD_PDE && (i_rank_pending[sc][pick.rank] || i_wake[sc][pick.rank]

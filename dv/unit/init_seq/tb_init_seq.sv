@@ -653,6 +653,14 @@ module tb_init_seq;
         error($sformatf("subchannel %0d yielded with no obligation open", sc));
       end
     end
+    // sleep entries, refreshes and precharges step aside for an open obligation
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (seq_maint[sc].valid && |obligation[sc]
+          && seq_maint[sc].cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB, CMD_PREAB}) begin
+        error($sformatf("%s request on subchannel %0d under an open obligation",
+                        seq_maint[sc].cmd.name(), sc));
+      end
+    end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t q;
       bit             start;
