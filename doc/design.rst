@@ -811,8 +811,8 @@ Command engine
 Every program instruction and every quiesce step becomes a target set of one bit per
 subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
-same command to the same rank while our request is up. A PREab that the issue stage puts in
-front of a drain does not match, so the request simply stays. The step is over once the target
+same command to the same rank while our request is presented. A PREab that the issue stage
+puts in front of a drain does not match, so the request simply stays. The step is over once the target
 set is empty, so the request of the next instruction is up three cycles after the last command
 of the previous one.
 
@@ -834,8 +834,12 @@ Gating
 ~~~~~~
 
 The request of each subchannel passes one AND stage on its way out, using registered inputs
-only. PDE, SRE and REFab are withdrawn while any rank of the subchannel has an open obligation,
-because our request would hold the slot the RFMab need. PDE is also withdrawn for a queued
+only. PDE, SRE, REFab and PREab are withdrawn while any rank of the subchannel has an open
+obligation, because our request would hold the slot the RFMab need. PREab is in the list because
+a precharge step that started just before the Alert can wait a whole tRFC behind a REFab of the
+refresh engine. PDX and SRX stay, since an RFMab needs an awake rank. A withdrawn request clears
+no target, so a PREab that the issue stage puts in front of the PRAC manager's RFMab does not
+count for our step, and the step issues its own PREab later. PDE is also withdrawn for a queued
 request, a wake request or a self-refresh request to its rank, and in RUN an SRE or SRX that no
 longer matches ``sr_req`` is withdrawn. These cover the cycle between computing a request and
 presenting it. We do not gate on the quiet time, because dropping a drain request would let

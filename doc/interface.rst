@@ -1055,6 +1055,11 @@ with the instruction after the boundary. For example, if an Alert on subchannel 
 while a speed-change program waits between two MRW, the next MRW waits and subchannel B gets
 its RFMab, while subchannel A stays owned and idle.
 
+Within a quiesce step that has started, the PREab, REFab and SRE requests are withdrawn while
+an obligation is open on their subchannel and come back once it has closed, while PDX and SRX
+go on, because the RFMab need awake ranks. A PREab that the issue stage puts in front of an
+RFMab does not count for the precharge step, so that step still gives every rank its own PREab.
+
 The sequencer is not pre-empted during a RESET instruction, because no command may reach a
 rank whose DRAM reset is held, and before the first ``cold_start``. The four owned cycles that
 start with the copy pulse are not pre-empted either, so an obligation that opens in them
@@ -1072,9 +1077,9 @@ the wait complete first, because tZQCAL (1 us) is far longer than any ABO window
 with MPC ZQCal Start to both ranks followed by a quiet WAIT of 480 cycles, an RFMab to rank 0
 in cycle 100 of the wait puts the ZQCal Latch at least 580 cycles after the wait began.
 
-Self-refresh entry and the clock-change request wait until no obligation is open. SRE, PDE and
-REFab requests are withdrawn while an obligation is open on their subchannel, the SRE step
-starts only as above, and ``o_phy_clk_chg_req`` rises only when no obligation is open and every
+Self-refresh entry and the clock-change request wait until no obligation is open. SRE and PDE
+requests are withdrawn while an obligation is open on their subchannel, the SRE step starts
+only as above, and ``o_phy_clk_chg_req`` rises only when no obligation is open and every
 rank is quiet. Every rank is then in self-refresh, so no obligation can open before the copy.
 
 Power states
@@ -1118,8 +1123,8 @@ A ``speed_change`` pulse walks through these steps:
    power-down or self-refresh that still have queued requests are woken so that the drain ends.
 2. Every rank in power-down gets PDX.
 3. Every awake rank gets PREab, then every awake rank gets REFab, then every awake rank gets
-   SRE. REFab and SRE wait for the alert quiet time and are withdrawn while an obligation is
-   open on their subchannel, and no step starts while an obligation is open.
+   SRE. REFab and SRE wait for the alert quiet time. PREab, REFab and SRE are withdrawn while
+   an obligation is open on their subchannel, and no step starts while an obligation is open.
 4. We wait until every timer of both timing engines has run out, every rank is quiet and no
    obligation is open.
 5. ``o_phy_clk_chg_req`` of both subchannels rises. Each stays high until its

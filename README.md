@@ -50,7 +50,8 @@ Built and tested at the top level:
 - Init and power sequencer: a 64-instruction program (MRW, MRR, MPC, wait, DRAM reset, end)
   with cold-start and speed-change entry points, precharge power-down on idle ranks,
   self-refresh on request, speed-bin change through self-refresh with the shadow timing set,
-  and shadow apply under traffic.
+  and shadow apply under traffic. An open Alert obligation pre-empts a program or quiesce step
+  at its next boundary, and quiet waits restart after the RFMab.
 - PHY interface unit with write-data placement, in-order read assembly, a read timeout that
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
@@ -307,9 +308,9 @@ Missed targets and open weaknesses:
   within its window, because no RFMab can issue then and tXS is longer than the window at
   DDR5-3200. The test stays listed in `dv/known_issues.txt`.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
-- RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
-  refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
-  sequencer command written while a sequence runs is dropped.
+- REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
+  long WAIT in a program postpones refresh. Host requests to a rank in software self-refresh
+  wait until `sr_req` is cleared. A sequencer command written while a sequence runs is dropped.
 - The scrubber's requests carry port 0 and QoS class 0, so port 0's ACT throttle also applies
   to scrub reads. RAS counts saturate, and a clear through `RAS_CLEAR` is kept as a base that
   is subtracted, so after saturation a clear reads zero, and the CE-over interrupt still
