@@ -301,12 +301,16 @@ Missed targets and open weaknesses:
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
   apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
-  it was written for, so we take the pass to come from the changed traffic timing at its seed.
-  An Alert raised while the sequencer owns
-  the slots after a speed change (SRX and the speed-change program) still cannot be answered
-  within its window, because no RFMab can issue then and tXS is longer than the window at
-  DDR5-3200. The test stays listed in `dv/known_issues.txt`.
+- alert_sleep passes at its seed. An Alert during the speed-change program is now answered,
+  because an open obligation pre-empts the program. Of seeds 1 to 40, the design before the
+  pre-emption failed 37 and this one fails 11, for two reasons. An Alert that arrives within tXS
+  after an SRX, in a speed change or after software self-refresh, cannot be answered within its
+  window, because no command can reach the rank before tXS has passed and tXS is longer than
+  the window at both bins (1159 CK against 684 at DDR5-7600, 488 against 288 at DDR5-3200).
+  Eight seeds fail this way. In the other three, an Alert falls between the REFab and SRE steps
+  of a speed change, so its RFMab goes between them, and the device model reports that REFab,
+  which is past the pull-in limit, because it accepts such a REFab only directly before an SRE.
+  The test stays listed in `dv/known_issues.txt`.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
   long WAIT in a program postpones refresh. Host requests to a rank in software self-refresh
