@@ -189,6 +189,10 @@ module tb_init_seq;
     return r < num_ranks;
   endfunction
 
+  function automatic logic [MAX_RANKS-1:0] present_ranks();
+    return (num_ranks == 2) ? 2'b11 : 2'b01;
+  endfunction
+
   // programs
   function automatic tmc_seq_instr_t instr(tmc_seq_op_e op, int scs, int ranks, int mra, int mrd,
                                            int wait_cycles);
@@ -788,10 +792,7 @@ module tb_init_seq;
       tmc_seq_instr_t i;
       int             hit;
       i = prog[k];
-      if (i.op != SEQ_WAIT || i.sc_mask == '0 || (i.rank_mask & MAX_RANKS'(num_ranks == 2 ? 3 : 1))
-          == '0) begin
-        continue;
-      end
+      if (i.op != SEQ_WAIT || i.sc_mask == '0 || (i.rank_mask & present_ranks()) == '0) continue;
       hit = NEVER;
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int r = 0; r < num_ranks; r++) begin
