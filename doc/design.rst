@@ -620,7 +620,8 @@ slot 1. ``tmc_subch`` picks the init sequencer's request whenever it is valid or
 owns the subchannel, and the refresh engine's otherwise. The refresh engine has already set its
 own REF request against the PRAC manager's request. While the sequencer yields the subchannel to
 an open obligation, the PRAC manager's request is taken directly, and only if it is an RFMab to
-a rank with an obligation, so that an urgent REF cannot slip into a pre-empted program. Requests are served in this order:
+a rank with an obligation, so that an urgent REF cannot slip into a pre-empted program.
+Requests are served in this order:
 
 1. Alert obligations (N RFMab per awake rank, first one inside the ABO window)
 2. Urgent refresh (debt at the postponement limit)
@@ -812,9 +813,9 @@ Every program instruction and every quiesce step becomes a target set of one bit
 subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
 same command to the same rank while our request is presented. A PREab that the issue stage
-puts in front of a drain does not match, so the request simply stays. The step is over once the target
-set is empty, so the request of the next instruction is up three cycles after the last command
-of the previous one.
+puts in front of a drain does not match, so the request simply stays. The step is over once the
+target set is empty, so the request of the next instruction is up three cycles after the last
+command of the previous one.
 
 Quiesce targets come from the registered power state, which is current when a step starts
 because the previous step ended a cycle after its last command. Moving out of HOLD also waits
