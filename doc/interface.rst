@@ -1061,7 +1061,10 @@ go on, because the RFMab need awake ranks. A PREab that the issue stage puts in 
 RFMab does not count for the precharge step, so that step still gives every rank its own PREab.
 
 The sequencer is not pre-empted during a RESET instruction, because no command may reach a
-rank whose DRAM reset is held, and before the first ``cold_start``. The four owned cycles that
+rank whose DRAM reset is held, and before the first ``cold_start``. An obligation that is open
+when a RESET ends is served before the next instruction, while the devices are not yet
+initialized, so software clears ``prac.prac_en`` before a cold restart and sets it again once
+the program has enabled PRAC in the devices. The four owned cycles that
 start with the copy pulse are not pre-empted either, so an obligation that opens in them
 waits for their end. No rank is in power-down once the PDX step of a drain has run, so a
 pre-emption inside a program needs only RFMab. Before that step, a rank in power-down with an
