@@ -153,7 +153,9 @@ only when a file below it changes. `make synth TOP=<unit>` times one unit alone,
 SDC's I/O budgets of 40% of the period on its ports.
 
 The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version.
+the linked run comes from the RTL of this version, except those of tmc_init_seq, tmc_subch and
+tmc_top, which gained the sequencer's pre-emption after it. The run of tmc_init_seq alone is of
+this version.
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
@@ -168,7 +170,7 @@ the linked run comes from the RTL of this version.
 | tmc_ecc_dec | 2 | 10,599 | +649 ps | +1,100 ps |
 | tmc_host_arb | 1 | 10,500 | +177 ps | +1,094 ps |
 | tmc_ras | 1 | 8,054 | +226 ps | +674 ps |
-| tmc_init_seq | 1 | 7,733 | +89 ps | −112 ps (command slots) |
+| tmc_init_seq | 1 | 7,885 | +156 ps | −112 ps (command slots, before the pre-emption) |
 | tmc_ecc_enc | 2 | 4,724 | +847 ps | +1,554 ps |
 | tmc_subch (wiring) | 2 | 3,535 | | |
 | tmc_refresh | 2 | 1,579 | +133 ps | −453 ps (command slots) |
@@ -235,21 +237,21 @@ runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. M4
 sequencer's pre-emption, was added by hand after the draw and is killed by `preempt_r2`. Rows
 M09 and M26 left the table because their lines are gone: the host arbiter was restructured, and
 M26's line became the mutant's own text when both queues were made to take an insert in the
-first cycle after reset. The register block's three rows stay out of CI because M44 survives (see Known
-issues).
+first cycle after reset. The register block's three rows stay out of CI because M44 survives
+(see Known issues).
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
 for 16 cycles with every input at 0, and requires every output bit to be known on each of the
 next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
 is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
-`TEST=all` for every test). Results on the netlists of the previous version of these units,
-whose RTL has not changed since:
+`TEST=all` for every test). Results on the netlist of this version for tmc_init_seq and on
+the netlists of the previous version for the other units, whose RTL has not changed since:
 
 | unit | reset check | unit tests on the netlist |
 |---|---|---|
 | tmc_refresh | pass | 23 of 23 |
-| tmc_init_seq | pass | 24 of 24 |
+| tmc_init_seq | pass | 27 of 27 |
 | tmc_ras | pass, with the scrub address and write-back line as payload | 17 of 17 |
 | tmc_prac | pass | 48 of 48 |
 | tmc_regs | pass | 12 of 12 |
