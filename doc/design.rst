@@ -618,7 +618,10 @@ Maintenance
 Each subchannel has one maintenance request (command, rank, bank, drain, block-ACT) into
 slot 1. ``tmc_subch`` picks the init sequencer's request whenever it is valid or the sequencer
 owns the subchannel, and the refresh engine's otherwise. The refresh engine has already set its
-own REF request against the PRAC manager's request. Requests are served in this order:
+own REF request against the PRAC manager's request. While the sequencer yields the subchannel to
+an open obligation, the PRAC manager's request is taken directly, and only if it is an RFMab to
+a rank with an obligation, so that an urgent REF cannot slip into a pre-empted program.
+Requests are served in this order:
 
 1. Alert obligations (N RFMab per awake rank, first one inside the ABO window)
 2. Urgent refresh (debt at the postponement limit)
@@ -799,7 +802,8 @@ SETTLE         Wait for quiet ranks and no obligation, and before a clock change
 CLOCK          Clock-change request and acknowledge
 OWN            Slots owned, ``i_settled`` read from the third cycle on
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
-FETCH, EXEC    One program instruction each, fetched into a register
+FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
+               an obligation is open
 ============== ======================================================================
 
 Command engine
@@ -808,10 +812,10 @@ Command engine
 Every program instruction and every quiesce step becomes a target set of one bit per
 subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
-same command to the same rank while our request is up. A PREab that the issue stage puts in
-front of a drain does not match, so the request simply stays. The step is over once the target
-set is empty, so the request of the next instruction is up three cycles after the last command
-of the previous one.
+same command to the same rank while our request is presented. A PREab that the issue stage
+puts in front of a drain does not match, so the request simply stays. The step is over once the
+target set is empty, so the request of the next instruction is up three cycles after the last
+command of the previous one.
 
 Quiesce targets come from the registered power state, which is current when a step starts
 because the previous step ended a cycle after its last command. Moving out of HOLD also waits
@@ -831,12 +835,38 @@ Gating
 ~~~~~~
 
 The request of each subchannel passes one AND stage on its way out, using registered inputs
-only. PDE, SRE and REFab are withdrawn while any rank of the subchannel has an open obligation,
-because our request would hold the slot the RFMab need. PDE is also withdrawn for a queued
+only. PDE, SRE, REFab and PREab are withdrawn while any rank of the subchannel has an open
+obligation, because our request would hold the slot the RFMab need. PREab is in the list because
+a precharge step that started just before the Alert can wait a whole tRFC behind a REFab of the
+refresh engine. PDX and SRX stay, since an RFMab needs an awake rank. A withdrawn request clears
+no target, so a PREab that the issue stage puts in front of the PRAC manager's RFMab does not
+count for our step, and the step issues its own PREab later. PDE is also withdrawn for a queued
 request, a wake request or a self-refresh request to its rank, and in RUN an SRE or SRX that no
 longer matches ``sr_req`` is withdrawn. These cover the cycle between computing a request and
 presenting it. We do not gate on the quiet time, because dropping a drain request would let
 host ACTs reopen the rank after each PREab. The timing engine holds the command back instead.
+
+Pre-emption
+~~~~~~~~~~~
+
+An open obligation stops the state machine at its next boundary. FETCH does not fetch, and HOLD
+and PASS do not start the next step, while any obligation is open on either subchannel. We stop
+both subchannels because a program instruction may target both, and keeping one order of
+instructions is simpler to specify than letting the subchannels drift apart. The command engine
+needs no change for this, since a step that has started simply finishes.
+
+Ownership is given back per subchannel through ``yield_r``, a register computed from the next
+state. A subchannel is yielded when it has an obligation, nothing of the current target set is
+left on it, and the next state is FETCH, EXEC of anything but RESET, or the final SRX step. Our
+request on a yielded subchannel is invalid by construction, because the target set is empty,
+and an assertion checks it. The register keeps the obligation flags off the path into the
+issue stage. It costs nothing, since the PRAC manager's RFMab request is itself one cycle behind
+the obligation.
+
+A WAIT counts on during a pre-emption. A WAIT with targets is reloaded by any command on either
+slot to one of its targets and does not finish while an obligation is open, so its full length
+always follows the last RFMab to its ranks. The alternative, letting a quiet wait run to its end
+before the RFMab, would hold an Alert for up to tZQCAL, which is several ABO windows.
 
 Timing set change
 ~~~~~~~~~~~~~~~~~
@@ -859,9 +889,10 @@ a few gates behind registers, so nothing here is near the clock. The unit has no
 
 Known limits:
 
-* While a program owns the slots no RFMab can issue. The sequencer starts a program only once no
-  obligation is open and every rank is quiet, so an Alert can arise during it only from another
-  source than our own commands.
+* The four owned cycles from the copy pulse are not pre-empted, and neither is a RESET
+  instruction, so an obligation that opens in them waits for their end.
+* Refresh waits while a program runs, also while the program is pre-empted, so a long WAIT
+  postpones refresh.
 * Host requests to a rank in self-refresh wait until software clears ``sr_req``, except during
   a quiesce drain, which wakes the rank so that the drain ends.
 * A command pulse while a sequence runs is dropped, not queued. Software waits for ``busy`` to

@@ -50,7 +50,8 @@ Built and tested at the top level:
 - Init and power sequencer: a 64-instruction program (MRW, MRR, MPC, wait, DRAM reset, end)
   with cold-start and speed-change entry points, precharge power-down on idle ranks,
   self-refresh on request, speed-bin change through self-refresh with the shadow timing set,
-  and shadow apply under traffic.
+  and shadow apply under traffic. An open Alert obligation pre-empts a program or quiesce step
+  at its next boundary, and quiet waits restart after the RFMab.
 - PHY interface unit with write-data placement, in-order read assembly, a read timeout that
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
@@ -152,7 +153,9 @@ only when a file below it changes. `make synth TOP=<unit>` times one unit alone,
 SDC's I/O budgets of 40% of the period on its ports.
 
 The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version.
+the linked run comes from the RTL of this version, except those of tmc_init_seq, tmc_subch and
+tmc_top, which gained the sequencer's pre-emption after it. The run of tmc_init_seq alone is of
+this version.
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
@@ -167,7 +170,7 @@ the linked run comes from the RTL of this version.
 | tmc_ecc_dec | 2 | 10,599 | +649 ps | +1,100 ps |
 | tmc_host_arb | 1 | 10,500 | +177 ps | +1,094 ps |
 | tmc_ras | 1 | 8,054 | +226 ps | +674 ps |
-| tmc_init_seq | 1 | 7,733 | +89 ps | −112 ps (command slots) |
+| tmc_init_seq | 1 | 7,885 | +156 ps | −112 ps (command slots, before the pre-emption) |
 | tmc_ecc_enc | 2 | 4,724 | +847 ps | +1,554 ps |
 | tmc_subch (wiring) | 2 | 3,535 | | |
 | tmc_refresh | 2 | 1,579 | +133 ps | −453 ps (command slots) |
@@ -228,26 +231,27 @@ values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine and init sequencer): 38 rows, of which 34 are killed by a test, 2
+PRAC manager, refresh engine and init sequencer): 39 rows, of which 35 are killed by a test, 2
 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
-runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
-left the table because their lines are gone: the host arbiter was restructured, and M26's line
-became the mutant's own text when both queues were made to take an insert in the first cycle
-after reset. The register block's three rows stay out of CI because M44 survives (see Known
-issues).
+runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. M47, on the
+sequencer's pre-emption, was added by hand after the draw and is killed by `preempt_r2`. Rows
+M09 and M26 left the table because their lines are gone: the host arbiter was restructured, and
+M26's line became the mutant's own text when both queues were made to take an insert in the
+first cycle after reset. The register block's three rows stay out of CI because M44 survives
+(see Known issues).
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
 for 16 cycles with every input at 0, and requires every output bit to be known on each of the
 next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
 is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
-`TEST=all` for every test). Results on the netlists of the previous version of these units,
-whose RTL has not changed since:
+`TEST=all` for every test). Results on the netlist of this version for tmc_init_seq and on
+the netlists of the previous version for the other units, whose RTL has not changed since:
 
 | unit | reset check | unit tests on the netlist |
 |---|---|---|
 | tmc_refresh | pass | 23 of 23 |
-| tmc_init_seq | pass | 24 of 24 |
+| tmc_init_seq | pass | 27 of 27 |
 | tmc_ras | pass, with the scrub address and write-back line as payload | 17 of 17 |
 | tmc_prac | pass | 48 of 48 |
 | tmc_regs | pass | 12 of 12 |
@@ -300,16 +304,20 @@ Missed targets and open weaknesses:
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
   apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
-  it was written for, so we take the pass to come from the changed traffic timing at its seed.
-  An Alert raised while the sequencer owns
-  the slots after a speed change (SRX and the speed-change program) still cannot be answered
-  within its window, because no RFMab can issue then and tXS is longer than the window at
-  DDR5-3200. The test stays listed in `dv/known_issues.txt`.
+- alert_sleep passes at its seed. An Alert during the speed-change program is now answered,
+  because an open obligation pre-empts the program. Of seeds 1 to 40, the design before the
+  pre-emption failed 37 and this one fails 11, for two reasons. An Alert that arrives within tXS
+  after an SRX, in a speed change or after software self-refresh, cannot be answered within its
+  window, because no command can reach the rank before tXS has passed and tXS is longer than
+  the window at both bins (1159 CK against 684 at DDR5-7600, 488 against 288 at DDR5-3200).
+  Eight seeds fail this way. In the other three, an Alert falls between the REFab and SRE steps
+  of a speed change, so its RFMab goes between them, and the device model reports that REFab,
+  which is past the pull-in limit, because it accepts such a REFab only directly before an SRE.
+  The test stays listed in `dv/known_issues.txt`.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
-- RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
-  refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
-  sequencer command written while a sequence runs is dropped.
+- REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
+  long WAIT in a program postpones refresh. Host requests to a rank in software self-refresh
+  wait until `sr_req` is cleared. A sequencer command written while a sequence runs is dropped.
 - The scrubber's requests carry port 0 and QoS class 0, so port 0's ACT throttle also applies
   to scrub reads. RAS counts saturate, and a clear through `RAS_CLEAR` is kept as a base that
   is subtracted, so after saturation a clear reads zero, and the CE-over interrupt still
