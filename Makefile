@@ -49,7 +49,7 @@ model:
 
 formal:
 	@ls dv/formal/*.sby > /dev/null 2>&1 || { echo "formal: no proof is written yet"; exit 1; }
-	cd dv/formal && for f in *.sby; do sby -f -d $(BUILD)/formal/$${f%.sby} $$f || exit 1; done
+	dv/formal/run.sh $(BUILD)/formal
 
 # Synthesis and slow-corner timing of TOP, unit by unit below it (syn/synth.mk); pnr takes one
 # layout target at a time (UNIT=tmc_prac ...)

@@ -1,12 +1,16 @@
-# ABO window of tmc_prac at one rank, two banks and a 100 CK window. Bounded proof, depth 36
-# cycles: every Alert raised in the first 16 cycles after reset is followed to its deadline.
+# ABO window of tmc_prac, unbounded (PDR). Environment assumptions, all in prac_abo_wrap.sv:
+# two ranks of two banks, both awake; tRCD 3, tRP 5, tRAS 6, tRC 11, tRTP 3, CWL 2, tWR 4,
+# tRFM 12, tRFC 20 and a 100 CK window; the ACT limit (0 to 3) and the RFM count (1, 2 or 4)
+# are free and held from reset on; Alert is free in every cycle; the issue stage uses the
+# gates and the request in the cycle they are shown, issues only legal commands, and issues
+# the maintenance request at its first legal phase unless a column command takes its rank in
+# that cycle; a REFab stand-in may go to a closed rank unless an ABO-class request or the
+# start of a window holds it back. Timing-safe mode, RAA and throttling are off.
 [options]
-mode bmc
-depth 36
-multiclock off
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -f files.f --top prac_abo_wrap -D FORMAL

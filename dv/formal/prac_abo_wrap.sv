@@ -1,10 +1,5 @@
-// Proof harness for the ABO window: one rank, two banks, small timings
-//
-// The free inputs are the Alert bit and the traffic choices. The harness keeps the bank and
-// rank timers in CK, issues only what is legal and what the gates allow, and issues the
-// maintenance request at its first legal phase unless a column command takes the rank in that
-// cycle, as the issue stage does. A second, independent copy of the window rule is kept in
-// auxiliary state and checked with one-expression assertions.
+// Proof harness for the ABO window: two ranks of two banks, small timings, and an
+// independent copy of the window rule per rank. Its rules are listed in prac_abo.sby.
 module prac_abo_wrap
   import tmc_pkg::*;
 (
@@ -14,14 +9,17 @@ module prac_abo_wrap
   input logic [1:0] i_count_sel,
   // traffic choices
   input logic       i_col,
+  input logic       i_col_rank,
   input logic       i_col_bank,
   input logic [1:0] i_col_kind,
   input logic [2:0] i_col_phase,
   input logic       i_row,
+  input logic       i_row_rank,
   input logic       i_row_bank,
   input logic       i_row_pre,
   input logic [2:0] i_row_phase,
   input logic       i_ref,
+  input logic       i_ref_rank,
   input logic [2:0] i_ref_phase
 );
 
@@ -36,7 +34,12 @@ module prac_abo_wrap
   localparam int T_RFM = 12;
   localparam int T_RFC = 20;
   localparam int T_ABO = 100;
-  localparam int W = 8;
+  // Timers hold at most 19 CK and the deadline at most 119 CK. Narrow counters keep the
+  // proof short.
+  localparam int W = 5;
+  localparam int DW = 7;
+  localparam int RANKS = 2;
+  localparam int BANKS = 2;
 
   // reset for the first two cycles
   logic [1:0] reset_count = 2'd0;
@@ -59,6 +62,7 @@ module prac_abo_wrap
   tmc_prac_cfg_t pcfg;
   always_comb begin
     cfg = '0;
+    cfg.two_ranks = 1'b1;
     tim = '0;
     tim.t_rcd = TIM_W'(T_RCD);
     tim.t_rp = TIM_W'(T_RP);
@@ -76,12 +80,17 @@ module prac_abo_wrap
     pcfg.act_limit = limit;
   end
 
+  // issue stage commands of this cycle
   tmc_issue_t [NUM_SLOTS-1:0] issue;
-  tmc_pwr_e [MAX_RANKS-1:0] pwr;
   tmc_maint_src_t req;
   tmc_act_gate_t gate;
   logic [MAX_RANKS-1:0] obligation;
   logic [MAX_RANKS-1:0] abo_start;
+
+  // Manager ports. The slots reach the manager in the cycle they issue, and the gates and the
+  // request are used in the cycle they are shown.
+  tmc_issue_t [NUM_SLOTS-1:0] prac_issue;
+  tmc_pwr_e [MAX_RANKS-1:0] pwr;
   logic [MAX_RANKS-1:0] wake;
   logic [31:0] alert_count;
   logic alert_event;
@@ -89,6 +98,7 @@ module prac_abo_wrap
   logic throttle_on;
   logic raa_rfm;
 
+  assign prac_issue = issue;
   assign pwr = {PWR_AWAKE, PWR_AWAKE};
 
   tmc_prac u_prac (
@@ -98,7 +108,7 @@ module prac_abo_wrap
     .i_tim        (tim),
     .i_prac_cfg   (pcfg),
     .i_alert      (i_alert),
-    .i_issue      (issue),
+    .i_issue      (prac_issue),
     .i_act_port   ('0),
     .i_pwr        (pwr),
     .o_req        (req),
@@ -114,11 +124,11 @@ module prac_abo_wrap
   );
 
   // bank and rank timers: CK still to wait, counted from phase 0 of the current cycle
-  logic [1:0] open;
-  logic [1:0][W-1:0] act_wait;
-  logic [1:0][W-1:0] pre_wait;
-  logic [1:0][W-1:0] col_wait;
-  logic [W-1:0] rank_wait;
+  logic [RANKS-1:0][BANKS-1:0] open;
+  logic [RANKS-1:0][BANKS-1:0][W-1:0] act_wait;
+  logic [RANKS-1:0][BANKS-1:0][W-1:0] pre_wait;
+  logic [RANKS-1:0][BANKS-1:0][W-1:0] col_wait;
+  logic [RANKS-1:0][W-1:0] rank_wait;
 
   function automatic logic [W-1:0] later(logic [W-1:0] now, int phase, int delay);
     int value = phase + delay - 8;
@@ -131,14 +141,16 @@ module prac_abo_wrap
     return now > W'(8) ? now - W'(8) : '0;
   endfunction
 
-  logic [W-1:0] pre_ready;
-  logic [W-1:0] act_ready;
-  logic any_open;
+  logic [RANKS-1:0][W-1:0] pre_ready;
+  logic [RANKS-1:0][W-1:0] act_ready;
+  logic [RANKS-1:0] any_open;
+  logic [RANKS-1:0] drain_now;
   logic col_ok;
   logic col_wr;
   logic col_auto;
   logic row_ok;
   logic ref_ok;
+  logic maint_rank;
   logic maint_pre;
   logic [W-1:0] maint_wait;
   logic maint_legal;
@@ -146,64 +158,77 @@ module prac_abo_wrap
   logic maint_go;
 
   always_comb begin
-    any_open  = |open;
-    pre_ready = rank_wait;
-    act_ready = rank_wait;
-    for (int b = 0; b < 2; b++) begin
-      if (open[b] && pre_wait[b] > pre_ready) pre_ready = pre_wait[b];
-      if (act_wait[b] > act_ready) act_ready = act_wait[b];
+    for (int r = 0; r < RANKS; r++) begin
+      any_open[r]  = |open[r];
+      pre_ready[r] = rank_wait[r];
+      act_ready[r] = rank_wait[r];
+      for (int b = 0; b < BANKS; b++) begin
+        if (open[r][b] && pre_wait[r][b] > pre_ready[r]) pre_ready[r] = pre_wait[r][b];
+        if (act_wait[r][b] > act_ready[r]) act_ready[r] = act_wait[r][b];
+      end
+      drain_now[r] = req.req.valid && req.req.drain && req.req.rank == RANK_W'(r);
     end
 
     // column slot
     col_wr   = i_col_kind[0];
     col_auto = i_col_kind[1];
-    col_ok = rst_n && i_col && open[i_col_bank] && W'(i_col_phase) >= col_wait[i_col_bank] &&
-      W'(i_col_phase) >= rank_wait && !(col_wr ? gate.wr_block[0] : gate.rd_block[0]) &&
-      !(req.req.valid && req.req.drain);
+    col_ok = rst_n && i_col && open[i_col_rank][i_col_bank] &&
+      W'(i_col_phase) >= col_wait[i_col_rank][i_col_bank] &&
+      W'(i_col_phase) >= rank_wait[i_col_rank] &&
+      !(col_wr ? gate.wr_block[i_col_rank] : gate.rd_block[i_col_rank]) &&
+      !drain_now[i_col_rank];
 
     // maintenance: PREab first while banks are open and the request drains
-    maint_pre = req.req.drain && any_open;
-    maint_wait = maint_pre ? pre_ready : act_ready;
-    maint_legal = req.req.valid && (maint_pre || !any_open) && maint_wait <= W'(7);
+    maint_rank = req.req.rank;
+    maint_pre = req.req.drain && any_open[maint_rank];
+    maint_wait = maint_pre ? pre_ready[maint_rank] : act_ready[maint_rank];
+    maint_legal = req.req.valid && (maint_pre || !any_open[maint_rank]) && maint_wait <= W'(7);
     maint_phase = maint_wait[2:0];
-    maint_go = rst_n && maint_legal && !col_ok;
+    maint_go = rst_n && maint_legal && !(col_ok && i_col_rank == maint_rank);
 
     // row slot
     if (i_row_pre) begin
-      row_ok = open[i_row_bank] && W'(i_row_phase) >= pre_wait[i_row_bank] &&
-        W'(i_row_phase) >= rank_wait;
+      row_ok = open[i_row_rank][i_row_bank] &&
+        W'(i_row_phase) >= pre_wait[i_row_rank][i_row_bank] &&
+        W'(i_row_phase) >= rank_wait[i_row_rank];
     end else begin
-      row_ok = !open[i_row_bank] && W'(i_row_phase) >= act_wait[i_row_bank] &&
-        W'(i_row_phase) >= rank_wait && !gate.act_block[0] &&
-        !(req.req.valid && (req.req.drain || req.req.block_act));
+      row_ok = !open[i_row_rank][i_row_bank] &&
+        W'(i_row_phase) >= act_wait[i_row_rank][i_row_bank] &&
+        W'(i_row_phase) >= rank_wait[i_row_rank] && !gate.act_block[i_row_rank] &&
+        !(req.req.valid && req.req.rank == i_row_rank && (req.req.drain || req.req.block_act));
     end
     row_ok = rst_n && i_row && !maint_go && row_ok;
 
-    // refresh stand-in, only while no PRAC request is presented, and held back in the cycle
-    // a window opens as the subchannel does
-    ref_ok = rst_n && i_ref && !req.req.valid && !any_open && !maint_go && !row_ok &&
-      !abo_start[0] && W'(i_ref_phase) >= act_ready;
+    // Refresh stand-in. It yields to a PRAC request of the ABO class, as urgent refresh does,
+    // and it is held back in the cycle a window opens, as the subchannel does.
+    ref_ok = rst_n && i_ref && !(req.req.valid && req.pri > MPRI_URGENT) &&
+      !any_open[i_ref_rank] && !maint_go && !row_ok && !abo_start[i_ref_rank] &&
+      W'(i_ref_phase) >= act_ready[i_ref_rank];
 
     issue = '0;
     if (col_ok) begin
       issue[0].cmd.valid = 1'b1;
       issue[0].cmd.phase = i_col_phase;
       issue[0].cmd.cmd = col_wr ? (col_auto ? CMD_WRA : CMD_WR) : (col_auto ? CMD_RDA : CMD_RD);
+      issue[0].cmd.rank = i_col_rank;
       issue[0].cmd.bg = BG_W'(i_col_bank);
     end
     if (maint_go) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = maint_phase;
       issue[1].cmd.cmd = maint_pre ? CMD_PREAB : req.req.cmd;
+      issue[1].cmd.rank = maint_rank;
     end else if (row_ok) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = i_row_phase;
       issue[1].cmd.cmd = i_row_pre ? CMD_PREPB : CMD_ACT;
+      issue[1].cmd.rank = i_row_rank;
       issue[1].cmd.bg = BG_W'(i_row_bank);
     end else if (ref_ok) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = i_ref_phase;
       issue[1].cmd.cmd = CMD_REFAB;
+      issue[1].cmd.rank = i_ref_rank;
     end
   end
 
@@ -216,123 +241,162 @@ module prac_abo_wrap
       col_wait  <= '0;
       rank_wait <= '0;
     end else begin
-      rank_wait <= less8(rank_wait);
-      for (int b = 0; b < 2; b++) begin
-        act_wait[b] <= less8(act_wait[b]);
-        pre_wait[b] <= less8(pre_wait[b]);
-        col_wait[b] <= less8(col_wait[b]);
+      for (int r = 0; r < RANKS; r++) begin
+        rank_wait[r] <= less8(rank_wait[r]);
+        for (int b = 0; b < BANKS; b++) begin
+          act_wait[r][b] <= less8(act_wait[r][b]);
+          pre_wait[r][b] <= less8(pre_wait[r][b]);
+          col_wait[r][b] <= less8(col_wait[r][b]);
+        end
       end
+
       if (col_ok) begin
-        pre_wait[i_col_bank] <= later(
-            pre_wait[i_col_bank], int'(i_col_phase), col_wr ? CWL + 8 + T_WR : T_RTP
+        pre_wait[i_col_rank][i_col_bank] <= later(
+            pre_wait[i_col_rank][i_col_bank], int'(i_col_phase), col_wr ? CWL + 8 + T_WR : T_RTP
         );
         if (col_auto) begin
-          open[i_col_bank] <= 1'b0;
-          act_wait[i_col_bank] <= later(
-              act_wait[i_col_bank], int'(i_col_phase), (col_wr ? CWL + 8 + T_WR : T_RTP) + T_RP
+          open[i_col_rank][i_col_bank] <= 1'b0;
+          act_wait[i_col_rank][i_col_bank] <= later(
+              act_wait[i_col_rank][i_col_bank],
+              int'(i_col_phase),
+              (col_wr ? CWL + 8 + T_WR : T_RTP) + T_RP
           );
         end
       end
+
       if (maint_go && maint_pre) begin
-        open <= '0;
-        for (int b = 0; b < 2; b++) begin
-          if (open[b]) act_wait[b] <= later(act_wait[b], int'(maint_phase), T_RP);
-        end
-      end else if (maint_go) begin
-        rank_wait <= later(rank_wait, int'(maint_phase), T_RFM);
-      end
-      if (row_ok && i_row_pre) begin
-        open[i_row_bank] <= 1'b0;
-        act_wait[i_row_bank] <= later(act_wait[i_row_bank], int'(i_row_phase), T_RP);
-      end else if (row_ok) begin
-        open[i_row_bank] <= 1'b1;
-        act_wait[i_row_bank] <= later(act_wait[i_row_bank], int'(i_row_phase), T_RC);
-        pre_wait[i_row_bank] <= later(pre_wait[i_row_bank], int'(i_row_phase), T_RAS);
-        col_wait[i_row_bank] <= later(col_wait[i_row_bank], int'(i_row_phase), T_RCD);
-      end
-      if (ref_ok) begin
-        rank_wait <= later(rank_wait, int'(i_ref_phase), T_RFC);
-      end
-    end
-  end
-
-  // independent window reference
-  // i_alert is the registered pin and the slots reach the pins a cycle later, so the cycle
-  // with the edge is R and its commands already belong to the new window.
-  logic alert_q;
-  logic rise;
-  logic [2:0] need_r;
-  logic [1:0] acts_r;
-  logic first_r;
-  logic hold_r;
-  logic [W:0] deadline_r;
-  logic [2:0] need;
-  logic [1:0] acts;
-  logic first;
-  logic hold;
-  logic [W:0] deadline;
-  logic act_now;
-  logic rfm_now;
-
-  assign rise = i_alert && !alert_q;
-  assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
-  assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB;
-
-  // state at the start of this cycle, with a window opened now
-  always_comb begin
-    need     = need_r;
-    acts     = acts_r;
-    first    = first_r;
-    hold     = hold_r;
-    deadline = deadline_r;
-    if (rise) begin
-      need     = count;
-      acts     = '0;
-      first    = 1'b0;
-      hold     = need_r != '0 && first_r;
-      deadline = (W+1)'(rank_wait) + (W+1)'(T_ABO);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alert_q    <= 1'b0;
-      need_r     <= '0;
-      acts_r     <= '0;
-      first_r    <= 1'b0;
-      hold_r     <= 1'b0;
-      deadline_r <= '0;
-    end else begin
-      alert_q <= i_alert;
-      need_r  <= need;
-      acts_r  <= acts;
-      first_r <= first;
-      hold_r  <= hold;
-      if (need != '0) begin
-        if (act_now && acts != 2'd3) acts_r <= acts + 2'd1;
-        if (rfm_now) begin
-          need_r  <= need - 3'd1;
-          first_r <= 1'b1;
-          if (need == 3'd1) begin
-            first_r <= 1'b0;
-            hold_r  <= 1'b0;
+        open[maint_rank] <= '0;
+        for (int b = 0; b < BANKS; b++) begin
+          if (open[maint_rank][b]) begin
+            act_wait[maint_rank][b] <= later(act_wait[maint_rank][b], int'(maint_phase), T_RP);
           end
         end
-        deadline_r <= deadline > (W+1)'(8) ? deadline - (W+1)'(8) : '0;
+      end else if (maint_go) begin
+        rank_wait[maint_rank] <= later(rank_wait[maint_rank], int'(maint_phase), T_RFM);
+      end
+
+      if (row_ok && i_row_pre) begin
+        open[i_row_rank][i_row_bank] <= 1'b0;
+        act_wait[i_row_rank][i_row_bank] <= later(
+            act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RP
+        );
+      end else if (row_ok) begin
+        open[i_row_rank][i_row_bank] <= 1'b1;
+        act_wait[i_row_rank][i_row_bank] <= later(
+            act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RC
+        );
+        pre_wait[i_row_rank][i_row_bank] <= later(
+            pre_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RAS
+        );
+        col_wait[i_row_rank][i_row_bank] <= later(
+            col_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RCD
+        );
+      end
+
+      if (ref_ok) begin
+        rank_wait[i_ref_rank] <= later(rank_wait[i_ref_rank], int'(i_ref_phase), T_RFC);
       end
     end
   end
 
-  // the window as seen from the issued commands
+  // Independent window reference. i_alert is the registered pin and the slots reach the pins a
+  // cycle later, so the cycle with the edge is R and its commands already belong to the new
+  // window. A REFab or RFMab still busy at R moves the deadline by what is left of it.
+  logic alert_q;
+  logic rise;
+
+  assign rise = i_alert && !alert_q;
+
   always_ff @(posedge clk) begin
-    if (rst_n) begin
-      a_act_limit : assert (!(need != '0 && !first && act_now && acts >= limit));
-      a_no_act_in_sequence : assert (!(need != '0 && (first || hold) && act_now));
-      a_first_rfm_deadline :
-      assert (!(need != '0 && !first && (rfm_now ? {6'd0, issue[1].cmd.phase} > deadline :
-                                                   deadline < (W+1)'(8))));
-      a_obligation_shown : assert (!(need != '0 && !obligation[0]));
-      a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !gate.act_block[0]));
+    if (!rst_n) alert_q <= 1'b0;
+    else alert_q <= i_alert;
+  end
+
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank
+    logic [2:0] need_r;
+    logic [1:0] acts_r;
+    logic first_r;
+    logic hold_r;
+    logic [DW-1:0] deadline_r;
+    logic [2:0] need;
+    logic [1:0] acts;
+    logic first;
+    logic hold;
+    logic [DW-1:0] deadline;
+    logic act_now;
+    logic rfm_now;
+    logic [2:0] rfm_phase;
+
+    assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
+      issue[1].cmd.rank == RANK_W'(r);
+    assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB &&
+      issue[1].cmd.rank == RANK_W'(r);
+    assign rfm_phase = issue[1].cmd.phase;
+
+    // state at the start of this cycle, with a window opened now
+    always_comb begin
+      need     = need_r;
+      acts     = acts_r;
+      first    = first_r;
+      hold     = hold_r;
+      deadline = deadline_r;
+      if (rise) begin
+        need     = count;
+        acts     = '0;
+        first    = 1'b0;
+        hold     = need_r != '0 && first_r;
+        deadline = DW'(rank_wait[r]) + DW'(T_ABO);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_r     <= '0;
+        acts_r     <= '0;
+        first_r    <= 1'b0;
+        hold_r     <= 1'b0;
+        deadline_r <= '0;
+      end else begin
+        need_r  <= need;
+        acts_r  <= acts;
+        first_r <= first;
+        hold_r  <= hold;
+        if (need != '0) begin
+          if (act_now && acts != 2'd3) acts_r <= acts + 2'd1;
+          if (rfm_now) begin
+            need_r  <= need - 3'd1;
+            first_r <= 1'b1;
+            if (need == 3'd1) begin
+              first_r <= 1'b0;
+              hold_r  <= 1'b0;
+            end
+          end
+          deadline_r <= deadline > DW'(8) ? deadline - DW'(8) : '0;
+        end
+      end
+    end
+
+    // the window as seen from the issued commands
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_act_limit : assert (!(need != '0 && !first && act_now && acts >= limit));
+        a_no_act_in_sequence : assert (!(need != '0 && (first || hold) && act_now));
+        a_first_rfm_deadline :
+        assert (!(need != '0 && !first && (rfm_now ? DW'(rfm_phase) > deadline :
+                                                     deadline < DW'(8))));
+        a_obligation_shown : assert (!(need != '0 && !obligation[r]));
+        a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !gate.act_block[r]));
+      end
+    end
+
+    // Strengthening invariants: the manager's window state equals the reference, cycle by cycle
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_same_need : assert (need_r == u_prac.g_abo[r].u_abo.need_r);
+        a_same_acts : assert (need_r == '0 || acts_r == u_prac.g_abo[r].u_abo.acts_r);
+        a_same_first : assert (first_r == u_prac.g_abo[r].u_abo.first_r);
+        a_same_hold : assert (hold_r == u_prac.g_abo[r].u_abo.hold_r);
+      end
     end
   end
 

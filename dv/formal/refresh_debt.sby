@@ -1,11 +1,17 @@
-# Refresh debt of tmc_refresh stays within its limits and no tREFI tick is lost,
-# bounded model check from reset to a depth of 96 cycles (tREFI 320 to 400 CK)
+# Refresh debt of tmc_refresh, unbounded (PDR). Environment rules, all in refresh_debt_env.sv:
+# one or two ranks, 16 or 32 banks, postpone_max 1 or 2, pullin_max 0 or 1 and tREFI 320 to
+# 400 CK, chosen at reset; the temperature flag is free in every cycle; a request presented
+# unchanged is issued by its second cycle unless a due PDX takes the slot; ABO-class PRAC
+# requests last at most two cycles with three free cycles after each burst, and PRAC requests
+# of lower classes are free; a rank stays at least four cycles in a power state, enters
+# power-down only at a debt of zero or less, and gets PDX within two cycles of asking to
+# wake; REFab from other units may come at any time. The strengthening invariants (urgent
+# REF within 18 cycles, tREFI phase since the limit) are asserted and proved with the rest.
 [options]
-mode bmc
-depth 96
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 read_slang --no-synthesis-define tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env

@@ -1,10 +1,5 @@
-// Environment of the refresh debt proof around one tmc_refresh
-//
-// Every input the solver drives is free within these rules: the issue stage takes any presented
-// request within ISSUE_BOUND cycles, Alert obligations hold the slot for at most ABO_BURST
-// cycles with ABO_GAP free cycles after each burst, a rank stays in a power state for at least
-// PWR_HOLD cycles, and a rank asking to wake leaves power-down within WAKE_BOUND cycles. The
-// settings are chosen once, at reset. The properties are the assertions of tmc_refresh.
+// Environment of the refresh debt proof around one tmc_refresh. Its rules are listed in
+// refresh_debt.sby, and the properties are the assertions of tmc_refresh.
 module refresh_debt_env
   import tmc_pkg::*;
 #(
@@ -14,7 +9,8 @@ module refresh_debt_env
   parameter int PWR_HOLD    = 4,
   parameter int WAKE_BOUND  = 2,
   parameter int REFI_MIN    = 320,
-  parameter int REFI_MAX    = 400
+  parameter int REFI_MAX    = 400,
+  parameter int URGENT_MAX  = 18
 ) (
   input logic                            clk,
   // settings, taken in the reset cycle
@@ -61,6 +57,9 @@ module refresh_debt_env
   logic           [     MAX_RANKS-1:0][AGE_W-1:0] hold_r;
   logic           [     MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
   logic                                  abo_now;
+  logic                                  take_due;
+  logic                                  pdx_now;
+  logic           [     MAX_RANKS-1:0]   wake_due;
   logic                                  pwr_ok;
   tmc_cmd_e                              pwr_cmd;
 
@@ -129,8 +128,11 @@ module refresh_debt_env
 
   assign take = maint.valid && i_take;
 
+  // A due PDX goes first and the request waits one more cycle.
+  assign take_due = maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1);
+
   always_comb begin
-    assume (!(maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1)) || take);
+    assume (!take_due || take || (pdx_now && wake_due[i_pwr_rank]));
   end
 
   // power changes, each rank held PWR_HOLD cycles in a state
@@ -143,8 +145,11 @@ module refresh_debt_env
     end else begin
       pwr_cmd = CMD_SRX;
     end
-    pwr_ok = i_pwr_change && !take && hold_r[i_pwr_rank] == '0 &&
-      (i_pwr_rank == '0 || cfg_r.two_ranks);
+    // Power-down is entered only at a debt of zero or less, as the power sequencer does.
+    pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
+      (i_pwr_rank == '0 || cfg_r.two_ranks) &&
+      !(pwr_cmd == CMD_PDE && $signed(debt[i_pwr_rank]) > 0);
+    pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
 
   always_comb begin
@@ -184,12 +189,13 @@ module refresh_debt_env
     end
   end
 
-  // a rank asking to wake gets its PDX in time, whatever the hold
+  // A rank asking to wake gets its PDX in time, whatever the hold. Two ranks due together are
+  // served one per cycle.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      assume (!(wake[r] && pwr_r[r] == PWR_PD && wake_age_r[r] >= AGE_W'(WAKE_BOUND - 1)) ||
-        (pwr_ok && i_pwr_rank == RANK_W'(r)));
+      wake_due[r] = wake[r] && pwr_r[r] == PWR_PD && wake_age_r[r] >= AGE_W'(WAKE_BOUND - 1);
     end
+    assume (!(|wake_due) || (pdx_now && wake_due[i_pwr_rank]));
   end
 
   tmc_refresh dut (
@@ -210,5 +216,29 @@ module refresh_debt_env
     .o_debt          (debt),
     .o_refsb_fallback(refsb_fallback)
   );
+
+  // Strengthening invariants. An urgent rank that keeps running is refreshed within URGENT_MAX
+  // cycles, and its tREFI phase has grown by at most 16 CK a cycle since its debt reached the
+  // limit, so it cannot tick again before its REF as long as tREFI > 16 * URGENT_MAX + 31.
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
+    logic [4:0] urgent_age_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || dut.debt_nxt[r] != dut.limit_hi || dut.tick[r] || !dut.running[r]) begin
+        urgent_age_r <= '0;
+      end else begin
+        urgent_age_r <= urgent_age_r + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_phase_below_refi : assert (dut.acc_r[r] < {1'b0, tim_r.t_refi});
+        a_urgent_served : assert (urgent_age_r <= 5'(URGENT_MAX));
+        a_phase_since_urgent :
+        assert (dut.debt_r[r] != dut.limit_hi || dut.acc_r[r] <= 17'(urgent_age_r) * 17'd16 + 17'd15);
+      end
+    end
+  end
 
 endmodule
