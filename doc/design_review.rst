@@ -69,7 +69,8 @@ test or run that covers it.
        cycle. The registered Alert goes to the ACT gate with no filter, so the count is exact.
        The window belongs to the shadowed timing set.
      - Top-level prac_random_7600_l0 to _l3 and prac_random_3200_l0 to _l3, alert_sleep
-       (speed-bin change with Alerts). SymbiYosys ABO proof (dv/formal/prac_abo.sby)
+       (speed-bin change with Alerts). Unbounded SymbiYosys ABO proof at two ranks with ACT
+       limits 0 to 3, with planted bugs that it catches (dv/formal/prac_abo.sby)
    * - 8
      - A scrub read finds a correctable error and checks the queue. In the same cycle port 2
        inserts a full write to the line and gets B. The scrub write-back then merges over it
@@ -182,7 +183,8 @@ architecture, so they were reviewed the same way.
        and the ACT count start at the Alert, in the design, the device model and the checker.
      - Fixed in the specification (Interface, Alert and the ABO window) and in the PRAC
        manager, whose window is postponed only by REFab and RFMab
-     - Top-level alert_refresh_sb. Checker self-test case for tRFCsb. SymbiYosys ABO proof
+     - Top-level alert_refresh_sb. Checker self-test case for tRFCsb. Unbounded SymbiYosys
+       ABO proof, for the REFab and RFMab busy times only (it issues no REFsb)
    * - 3
      - The alert quiet time ignored auto-precharge. After an RDA or WRA a rank could start a
        refresh or go to sleep before the Alert caused by its internal precharge arrived.

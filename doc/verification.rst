@@ -671,17 +671,9 @@ against the schedule formula and across two runs with different traffic.
      - Four resets with obligations open and throttling on, no state left over in reset,
        then a full checked run
 
-``make formal`` runs every proof in ``dv/formal``. ``prac_abo.sby`` checks ``tmc_prac`` at one
-rank with two banks, a window of 100 CK and small timings, with the ACT limit and the RFM
-count left free. The harness issues only legal commands that the gates allow, and it issues
-the maintenance request at its first legal phase unless a column command takes the rank in
-that cycle. It asserts that no ACT passes the limit before the first RFMab, that no ACT falls
-inside the RFM sequence, and that the first RFMab is no later than the deadline. The proof is
-bounded at 36 cycles, which follows every Alert raised in the first 16 cycles after reset
-to its deadline. It takes about six minutes. With the harness changed to ignore the ACT gate,
-or to hold the maintenance request back on a free input, the proof fails within 24 cycles, so
-the assertions are not vacuous. The same rules are concurrent assertions in ``tmc_prac_abo``
-and run in every simulation.
+The window rule is also proved formally for every reachable state (see `Formal`_). The same
+rules are concurrent assertions in ``tmc_prac_abo`` and run in every simulation.
+
 Refresh engine testbench
 ------------------------
 
@@ -732,17 +724,81 @@ slots and answers a wake request within six cycles. A tick lost at the limit fai
 Formal
 ------
 
-``dv/formal/refresh_debt.sby`` checks ``tmc_refresh`` by bounded model check from reset to a
-depth of 96 cycles, with Bitwuzla. It passes in about four minutes of processor time. The environment in ``refresh_debt_env.sv`` chooses every
-input freely within these rules: any presented request is issued by its second cycle, Alert
-obligations hold the slot for at most two cycles with three free cycles after each burst, a
-rank stays at least four cycles in a power state, a rank asking to wake leaves power-down
-within two cycles, and REFab from other units may come at any time. The settings are chosen
-once, at reset: one or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or
-1, tREFI from 320 to 400 CK, with the temperature flag free in every cycle. In 96 cycles a rank
-sees up to two ticks at the lower rate and up to four at the doubled rate, which takes a
-``postpone_max`` of 1 past its limit at either rate and a ``postpone_max`` of 2 at the doubled
-rate.
+``make formal`` runs the two SymbiYosys proofs in ``dv/formal`` side by side and passes only if
+both report PASS. Any other status (FAIL, UNKNOWN, ERROR, or no status because a tool crashed)
+fails the target. Both proofs are unbounded. The engine is ABC's property-directed
+reachability (``abc pdr``), which ends either with a counterexample from reset or with an
+inductive invariant, so a pass covers every reachable state and not only a fixed number of
+cycles. Each harness also asserts a few strengthening invariants over the design's own state.
+They are proved like every other assertion, and they are what lets the engine close the proof
+in minutes.
+
+ABO window
+~~~~~~~~~~
+
+``prac_abo.sby`` checks ``tmc_prac`` inside ``prac_abo_wrap.sv``. The harness plays the issue
+stage. It keeps the bank and rank timers in CK, issues only legal commands that the gates
+allow, and keeps its own copy of the window rule of the Interface document (Alert and the ABO
+window) for each rank. The environment is:
+
+* Two ranks of two banks each, both awake. Power-down, self-refresh, timing-safe mode, RAA and
+  throttling are not part of this proof.
+* tRCD 3, tRP 5, tRAS 6, tRC 11, tRTP 3, CWL 2, tWR 4, tRFM 12 and tRFC 20 CK, and a window
+  of 100 CK, which is above the longest drain (19 CK) plus 48 CK.
+* The ACT limit (0 to 3) and the RFM count (1, 2 or 4) are free at reset and then held.
+* The Alert bit is free in every cycle, so Alerts can arrive inside an RFM sequence, inside
+  tRFC of a REFab and inside tRFM of an RFMab.
+* The manager sees the slots in the cycle they issue, and the harness obeys the gates and the
+  maintenance request in the cycle they are shown.
+* The maintenance request issues at its first legal phase, with PREab first while it drains,
+  unless a column command to the same rank takes that cycle.
+* A stand-in refresh engine may send a REFab to a closed rank in any cycle, except while a
+  request of the ABO class is shown and in the cycle a window opens.
+
+.. list-table:: ABO window properties (per rank)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - a_act_limit
+     - No ACT beyond the limit before the first RFMab of the window
+   * - a_no_act_in_sequence
+     - No ACT between the first and the last RFMab of a sequence, including after a reload
+   * - a_first_rfm_deadline
+     - The first RFMab is on the slots no later than the deadline, which is 100 CK after the
+       reference cycle or after the end of a tRFC or tRFM in progress there
+   * - a_obligation_shown
+     - The obligation is shown to the power sequencer while RFMab are owed
+   * - a_gate_at_limit
+     - The ACT gate is closed while the count is at the limit
+   * - a_same_need, a_same_acts, a_same_first, a_same_hold
+     - Strengthening invariants: the remaining count, the ACT count and the sequence flags of
+       ``tmc_prac_abo`` equal the harness's copy in every cycle
+
+Refresh debt
+~~~~~~~~~~~~
+
+``refresh_debt.sby`` checks ``tmc_refresh`` inside ``refresh_debt_env.sv``. Every input is free
+within these rules:
+
+* One or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or 1 and tREFI
+  from 320 to 400 CK are chosen at reset and then held. The temperature flag is free in every
+  cycle, so the doubled rate comes and goes at any time.
+* A request presented unchanged is issued by its second cycle, unless a PDX that is due takes
+  the slot in that cycle.
+* PRAC requests of the ABO class last at most two cycles, with at least three cycles free after
+  each burst. PRAC requests of the lower classes (cadence and RAA) are free, so they can hold
+  normal refresh back until the debt reaches its limit.
+* A rank stays at least four cycles in a power state. It enters power-down only at a debt of
+  zero or less, as the power sequencer does, and it gets PDX within two cycles of asking to
+  wake.
+* REFab from other units may come at any time to an awake rank.
+
+The lower-class PRAC stream can take the debt to ``postpone_max`` and hold it there until the
+urgent REFab wins, and an ABO burst can then delay that REFab on the urgent rank. Opportunistic
+REFs can take the debt down to ``-pullin_max``. The counterexamples of planted bugs 5 and 6
+below reach both limits.
 
 The properties are the concurrent assertions of ``tmc_refresh``, each one expression, and the
 same assertions run in every Verilator test:
@@ -768,9 +824,99 @@ same assertions run in every Verilator test:
    * - a_refi_range
      - tREFI is at least 64 CK while refresh is enabled
 
-The first three, with the environment above, are what the proof is about. The clamps in the
-debt update would hide a lost tick, so a_no_lost_tick is the property that shows the debt
-stays in range by itself.
+The first three are what the proof is about. The clamps in the debt update would hide a lost
+tick, so a_no_lost_tick is the property that shows the debt stays in range by itself. The
+environment asserts three strengthening invariants per rank:
+
+.. list-table:: Refresh strengthening invariants (per rank)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - a_phase_below_refi
+     - The tREFI phase is below tREFI
+   * - a_urgent_served
+     - A running rank whose debt is at the limit gets its REF within 18 cycles
+   * - a_phase_since_urgent
+     - While the debt is at the limit, the phase is at most 16 CK per cycle since it got
+       there, plus 15
+
+Together they give the argument for a_no_lost_tick. The phase cannot grow past
+``16 * 18 + 15 = 303`` CK before the REF, and a tick needs it to reach tREFI, which is at
+least 320 CK.
+
+Planted bugs
+~~~~~~~~~~~~
+
+``dv/formal/broken.sh`` applies each bug below to a copy of the RTL in a scratch folder, runs
+the proof on the copy and requires it to fail. The product RTL has no switch for any of them.
+The length is the counterexample's last step from the first reset cycle (step 0), as
+SymbiYosys reports it.
+
+.. list-table:: Planted bugs
+   :header-rows: 1
+   :widths: 12 22 30 20 16
+
+   * - Proof
+     - Line
+     - Change
+     - Failing assertion
+     - Counterexample
+   * - prac_abo
+     - tmc_prac_abo.sv 155
+     - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
+     - a_gate_at_limit
+     - step 4
+   * - prac_abo
+     - tmc_prac_abo.sv 135
+     - ``left_nxt < i_drain_thr`` taken out of ``drain_nxt``, so the request drains only after
+       the first RFMab
+     - a_first_rfm_deadline
+     - step 15
+   * - prac_abo
+     - tmc_prac_abo.sv 120
+     - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
+     - a_same_hold
+     - step 6
+   * - prac_abo
+     - tmc_prac.sv 177
+     - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
+     - a_same_acts
+     - step 5
+   * - refresh_debt
+     - tmc_refresh.sv 219
+     - urgent class only above the limit (``>`` for ``>=``), so it is never reached
+     - a_urgent_served
+     - step 43
+   * - refresh_debt
+     - tmc_refresh.sv 216
+     - the engine may ask for a REF at the pull-in limit (``>=`` for ``>``)
+     - a_own_ref_above_floor
+     - step 5
+   * - refresh_debt
+     - tmc_maint_arb.sv 14
+     - a valid PRAC request always wins, so a cadence or RAA stream holds the urgent REFab off
+     - a_urgent_served
+     - step 44
+
+Rows 3, 4, 5 and 7 are caught first by a strengthening invariant, which is as much part of the
+proof as the other assertions. A copy in which ``tmc_prac`` always serves rank 0 first, instead
+of letting the ranks take turns, was also run, and the proof still passed at these timings, so
+it is not in the table.
+
+Run time
+~~~~~~~~
+
+On two cores (``taskset -c 0,1``), ``make formal`` took 21 minutes 38 seconds of wall time
+while the machine was shared with other jobs (load average about 40 on eight cores). The
+processor time was 5 minutes 16 seconds for ``prac_abo`` and 7 minutes 22 seconds for
+``refresh_debt``. Each proof runs on one core, so even two idle cores would need more than 5
+minutes, and ``make formal`` stays outside CI. PDR's time varies from run to run. An earlier run
+of the same refresh proof, alone on two cores, took 4 minutes 2 seconds of processor time.
+
+``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. A row
+took between 5 seconds and 6 minutes on the shared machine.
 
 
 Coverage

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each planted bug to a copy of the RTL and requires its proof to fail: broken.sh [OUT]
+# Applies each planted bug to a copy of the RTL and requires its proof to fail:
+# broken.sh [OUT [BUG ...]], where BUG is a row number and no BUG means every row
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/formal_broken}
@@ -10,14 +11,18 @@ bugs=(
   "prac_abo@rtl/tmc_prac_abo.sv@acts_nxt >= i_limit@acts_nxt > i_limit"
   "prac_abo@rtl/tmc_prac_abo.sv@(first_nxt || hold_nxt || left_nxt < i_drain_thr)@(first_nxt || hold_nxt)"
   "prac_abo@rtl/tmc_prac_abo.sv@hold_nxt  = need_r != '0 && first_r;@hold_nxt  = 1'b0;"
-  "prac_abo@rtl/tmc_prac.sv@abo_ready[1] && (turn_r || !abo_ready[0])@abo_ready[1] && !abo_ready[0]"
+  "prac_abo@rtl/tmc_prac.sv@CMD_ACT:   act[r] = 1'b1;@CMD_ACT:   act[0] = 1'b1;"
   "refresh_debt@rtl/tmc_refresh.sv@end else if (debt_r[r] >= limit_hi) begin@end else if (debt_r[r] > limit_hi) begin"
   "refresh_debt@rtl/tmc_refresh.sv@debt_r[r] > limit_lo;@debt_r[r] >= limit_lo;"
   "refresh_debt@rtl/tmc_maint_arb.sv@(!i_ref_req.req.valid ||@(1'b1 ||"
 )
 
 failed=0
+picked=("${@:2}")
 for i in "${!bugs[@]}"; do
+  if [ ${#picked[@]} -gt 0 ] && [[ " ${picked[*]} " != *" $((i + 1)) "* ]]; then
+    continue
+  fi
   IFS='@' read -r proof file old new <<< "${bugs[$i]}"
   name=bug$((i + 1))_$proof
   work=$out/$name
@@ -46,6 +51,7 @@ EOF
   if [ "$verdict" = FAIL ] && [ -n "$failure" ]; then
     step=${failure##* }
     check=${failure#failed assertion }
+    check=${check//\\/}
     echo "$name: FAIL as planted, ${check%% *} at step $step, $((step + 1)) cycles ($file: $old)"
   else
     echo "$name: ${verdict:-no verdict}, the planted bug was not found ($file: $old)"

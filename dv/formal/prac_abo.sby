@@ -5,7 +5,9 @@
 # gates and the request in the cycle they are shown, issues only legal commands, and issues
 # the maintenance request at its first legal phase unless a column command takes its rank in
 # that cycle; a REFab stand-in may go to a closed rank unless an ABO-class request or the
-# start of a window holds it back. Timing-safe mode, RAA and throttling are off.
+# start of a window holds it back. Timing-safe mode, RAA and throttling are off. The
+# strengthening invariants (the manager's window state equals the harness's copy) are
+# asserted and proved with the rest.
 [options]
 mode prove
 

@@ -135,9 +135,15 @@ No run exceeded its ACT limit, its window or its postponement limit (target met 
 and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
 progress there, as the specification states, and counted from the reference cycle itself the
 first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each run saw 16 to
-80 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
-window, bounded to depth 36, and the refresh debt limits, bounded to depth 96 (Verification
-document, Formal). Both bounded proofs pass.
+80 Alerts. `make formal` proves with property-directed reachability (PDR), for every reachable state and not only to a depth,
+that the ABO window and the ACT limit hold at two ranks of two banks with a 100 CK window and
+ACT limits 0 to 3, and that the refresh debt stays within its limits and loses no tick
+(Verification document, Formal). Both proofs pass. Each one fails on planted bugs applied to
+a copy of the RTL (`dv/formal/broken.sh`). On two cores (`taskset -c 0,1`),
+`make formal` took 21 minutes 38 seconds of wall time on a machine shared with other jobs, and
+12 minutes 38 seconds of processor time (5:16 for the ABO proof and 7:22 for the refresh
+proof, one core each). CI takes the proofs only if they finish within 5 minutes on two cores,
+so `make formal` stays outside CI.
 
 ### Synthesis
 
@@ -321,8 +327,9 @@ Missed targets and open weaknesses:
 - Weak checks: the checker allows the refresh debt one tick period plus 64 CK past its limits,
   it excuses a pull-in past its limit when the rank's next command is SRE, and it checks a
   shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
-  has not been run. Coverage is not collected by `make test`. The proofs are bounded (depth 36
-  and 96) and the ABO proof covers one rank without power-down. The timing engine's rework was
+  has not been run. Coverage is not collected by `make test`. The ABO proof covers awake ranks
+  only (no power-down or self-refresh) and no REFsb, and the refresh proof assumes the
+  environment bounds listed in the Verification document (Formal). The timing engine's rework was
   checked against the previous engine by random co-simulation (5 million cycles, outputs
   compared every cycle) in a bench outside the repository, not by a formal equivalence proof.
 - A multi-line WRAP write that starts in the middle of a line inserts its first line in two
