@@ -43,7 +43,7 @@ module prac_abo_wrap
 
   // reset for the first two cycles
   logic [1:0] reset_count = 2'd0;
-  logic rst_n;
+  logic       rst_n;
   always_ff @(posedge clk) if (reset_count != 2'd2) reset_count <= reset_count + 2'd1;
   assign rst_n = reset_count == 2'd2;
 
@@ -57,49 +57,49 @@ module prac_abo_wrap
     end
   end
 
-  tmc_cfg_t cfg;
-  tmc_timing_t tim;
+  tmc_cfg_t      cfg;
+  tmc_timing_t   tim;
   tmc_prac_cfg_t pcfg;
   always_comb begin
-    cfg = '0;
-    cfg.two_ranks = 1'b1;
-    tim = '0;
-    tim.t_rcd = TIM_W'(T_RCD);
-    tim.t_rp = TIM_W'(T_RP);
-    tim.t_ras = TIM_W'(T_RAS);
-    tim.t_rc = TIM_W'(T_RC);
-    tim.t_rtp = TIM_W'(T_RTP);
-    tim.cwl = TIM_W'(CWL);
-    tim.t_wr = TIM_W'(T_WR);
-    tim.t_rfm = TIM_W'(T_RFM);
-    tim.t_rfc = TIM_W'(T_RFC);
-    tim.t_abo = TIM_W'(T_ABO);
-    pcfg = '0;
-    pcfg.prac_en = 1'b1;
+    cfg            = '0;
+    cfg.two_ranks  = 1'b1;
+    tim            = '0;
+    tim.t_rcd      = TIM_W'(T_RCD);
+    tim.t_rp       = TIM_W'(T_RP);
+    tim.t_ras      = TIM_W'(T_RAS);
+    tim.t_rc       = TIM_W'(T_RC);
+    tim.t_rtp      = TIM_W'(T_RTP);
+    tim.cwl        = TIM_W'(CWL);
+    tim.t_wr       = TIM_W'(T_WR);
+    tim.t_rfm      = TIM_W'(T_RFM);
+    tim.t_rfc      = TIM_W'(T_RFC);
+    tim.t_abo      = TIM_W'(T_ABO);
+    pcfg           = '0;
+    pcfg.prac_en   = 1'b1;
     pcfg.rfm_count = count;
     pcfg.act_limit = limit;
   end
 
   // issue stage commands of this cycle
-  tmc_issue_t [NUM_SLOTS-1:0] issue;
-  tmc_maint_src_t req;
-  tmc_act_gate_t gate;
-  logic [MAX_RANKS-1:0] obligation;
-  logic [MAX_RANKS-1:0] abo_start;
+  tmc_issue_t     [NUM_SLOTS-1:0] issue;
+  tmc_maint_src_t                 req;
+  tmc_act_gate_t                  gate;
+  logic           [MAX_RANKS-1:0] obligation;
+  logic           [MAX_RANKS-1:0] abo_start;
 
   // Manager ports. The slots reach the manager in the cycle they issue, and the gates and the
   // request are used in the cycle they are shown.
-  tmc_issue_t [NUM_SLOTS-1:0] prac_issue;
-  tmc_pwr_e [MAX_RANKS-1:0] pwr;
-  logic [MAX_RANKS-1:0] wake;
-  logic [31:0] alert_count;
-  logic alert_event;
-  logic throttled;
-  logic throttle_on;
-  logic raa_rfm;
+  tmc_issue_t     [NUM_SLOTS-1:0] prac_issue;
+  tmc_pwr_e       [MAX_RANKS-1:0] pwr;
+  logic           [MAX_RANKS-1:0] wake;
+  logic           [         31:0] alert_count;
+  logic                           alert_event;
+  logic                           throttled;
+  logic                           throttle_on;
+  logic                           raa_rfm;
 
   assign prac_issue = issue;
-  assign pwr = {PWR_AWAKE, PWR_AWAKE};
+  assign pwr        = {PWR_AWAKE, PWR_AWAKE};
 
   tmc_prac u_prac (
     .clk          (clk),
@@ -124,11 +124,11 @@ module prac_abo_wrap
   );
 
   // bank and rank timers: CK still to wait, counted from phase 0 of the current cycle
-  logic [RANKS-1:0][BANKS-1:0] open;
+  logic [RANKS-1:0][BANKS-1:0]        open;
   logic [RANKS-1:0][BANKS-1:0][W-1:0] act_wait;
   logic [RANKS-1:0][BANKS-1:0][W-1:0] pre_wait;
   logic [RANKS-1:0][BANKS-1:0][W-1:0] col_wait;
-  logic [RANKS-1:0][W-1:0] rank_wait;
+  logic [RANKS-1:0][    W-1:0]        rank_wait;
 
   function automatic logic [W-1:0] later(logic [W-1:0] now, int phase, int delay);
     int value = phase + delay - 8;
@@ -143,19 +143,19 @@ module prac_abo_wrap
 
   logic [RANKS-1:0][W-1:0] pre_ready;
   logic [RANKS-1:0][W-1:0] act_ready;
-  logic [RANKS-1:0] any_open;
-  logic [RANKS-1:0] drain_now;
-  logic col_ok;
-  logic col_wr;
-  logic col_auto;
-  logic row_ok;
-  logic ref_ok;
-  logic maint_rank;
-  logic maint_pre;
-  logic [W-1:0] maint_wait;
-  logic maint_legal;
-  logic [2:0] maint_phase;
-  logic maint_go;
+  logic [RANKS-1:0]        any_open;
+  logic [RANKS-1:0]        drain_now;
+  logic                    col_ok;
+  logic                    col_wr;
+  logic                    col_auto;
+  logic                    row_ok;
+  logic                    ref_ok;
+  logic                    maint_rank;
+  logic                    maint_pre;
+  logic [    W-1:0]        maint_wait;
+  logic                    maint_legal;
+  logic [      2:0]        maint_phase;
+  logic                    maint_go;
 
   always_comb begin
     for (int r = 0; r < RANKS; r++) begin
@@ -170,7 +170,7 @@ module prac_abo_wrap
     end
 
     // column slot
-    col_wr   = i_col_kind[0];
+    col_wr = i_col_kind[0];
     col_auto = i_col_kind[1];
     col_ok = rst_n && i_col && open[i_col_rank][i_col_bank] &&
       W'(i_col_phase) >= col_wait[i_col_rank][i_col_bank] &&
@@ -209,26 +209,26 @@ module prac_abo_wrap
     if (col_ok) begin
       issue[0].cmd.valid = 1'b1;
       issue[0].cmd.phase = i_col_phase;
-      issue[0].cmd.cmd = col_wr ? (col_auto ? CMD_WRA : CMD_WR) : (col_auto ? CMD_RDA : CMD_RD);
-      issue[0].cmd.rank = i_col_rank;
-      issue[0].cmd.bg = BG_W'(i_col_bank);
+      issue[0].cmd.cmd   = col_wr ? (col_auto ? CMD_WRA : CMD_WR) : (col_auto ? CMD_RDA : CMD_RD);
+      issue[0].cmd.rank  = i_col_rank;
+      issue[0].cmd.bg    = BG_W'(i_col_bank);
     end
     if (maint_go) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = maint_phase;
-      issue[1].cmd.cmd = maint_pre ? CMD_PREAB : req.req.cmd;
-      issue[1].cmd.rank = maint_rank;
+      issue[1].cmd.cmd   = maint_pre ? CMD_PREAB : req.req.cmd;
+      issue[1].cmd.rank  = maint_rank;
     end else if (row_ok) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = i_row_phase;
-      issue[1].cmd.cmd = i_row_pre ? CMD_PREPB : CMD_ACT;
-      issue[1].cmd.rank = i_row_rank;
-      issue[1].cmd.bg = BG_W'(i_row_bank);
+      issue[1].cmd.cmd   = i_row_pre ? CMD_PREPB : CMD_ACT;
+      issue[1].cmd.rank  = i_row_rank;
+      issue[1].cmd.bg    = BG_W'(i_row_bank);
     end else if (ref_ok) begin
       issue[1].cmd.valid = 1'b1;
       issue[1].cmd.phase = i_ref_phase;
-      issue[1].cmd.cmd = CMD_REFAB;
-      issue[1].cmd.rank = i_ref_rank;
+      issue[1].cmd.cmd   = CMD_REFAB;
+      issue[1].cmd.rank  = i_ref_rank;
     end
   end
 
@@ -252,14 +252,14 @@ module prac_abo_wrap
 
       if (col_ok) begin
         pre_wait[i_col_rank][i_col_bank] <= later(
-            pre_wait[i_col_rank][i_col_bank], int'(i_col_phase), col_wr ? CWL + 8 + T_WR : T_RTP
+          pre_wait[i_col_rank][i_col_bank], int'(i_col_phase), col_wr ? CWL + 8 + T_WR : T_RTP
         );
         if (col_auto) begin
           open[i_col_rank][i_col_bank] <= 1'b0;
           act_wait[i_col_rank][i_col_bank] <= later(
-              act_wait[i_col_rank][i_col_bank],
-              int'(i_col_phase),
-              (col_wr ? CWL + 8 + T_WR : T_RTP) + T_RP
+            act_wait[i_col_rank][i_col_bank],
+            int'(i_col_phase),
+            (col_wr ? CWL + 8 + T_WR : T_RTP) + T_RP
           );
         end
       end
@@ -278,18 +278,18 @@ module prac_abo_wrap
       if (row_ok && i_row_pre) begin
         open[i_row_rank][i_row_bank] <= 1'b0;
         act_wait[i_row_rank][i_row_bank] <= later(
-            act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RP
+          act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RP
         );
       end else if (row_ok) begin
         open[i_row_rank][i_row_bank] <= 1'b1;
         act_wait[i_row_rank][i_row_bank] <= later(
-            act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RC
+          act_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RC
         );
         pre_wait[i_row_rank][i_row_bank] <= later(
-            pre_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RAS
+          pre_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RAS
         );
         col_wait[i_row_rank][i_row_bank] <= later(
-            col_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RCD
+          col_wait[i_row_rank][i_row_bank], int'(i_row_phase), T_RCD
         );
       end
 
@@ -313,19 +313,19 @@ module prac_abo_wrap
   end
 
   for (genvar r = 0; r < RANKS; r++) begin : g_rank
-    logic [2:0] need_r;
-    logic [1:0] acts_r;
-    logic first_r;
-    logic hold_r;
+    logic [   2:0] need_r;
+    logic [   1:0] acts_r;
+    logic          first_r;
+    logic          hold_r;
     logic [DW-1:0] deadline_r;
-    logic [2:0] need;
-    logic [1:0] acts;
-    logic first;
-    logic hold;
+    logic [   2:0] need;
+    logic [   1:0] acts;
+    logic          first;
+    logic          hold;
     logic [DW-1:0] deadline;
-    logic act_now;
-    logic rfm_now;
-    logic [2:0] rfm_phase;
+    logic          act_now;
+    logic          rfm_now;
+    logic [   2:0] rfm_phase;
 
     assign act_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
       issue[1].cmd.rank == RANK_W'(r);

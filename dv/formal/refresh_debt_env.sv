@@ -12,56 +12,56 @@ module refresh_debt_env
   parameter int REFI_MAX    = 400,
   parameter int URGENT_MAX  = 18
 ) (
-  input logic                            clk,
+  input logic                           clk,
   // settings, taken in the reset cycle
-  input tmc_ref_cfg_t                    i_ref_cfg,
-  input logic                            i_prac_en,
-  input logic                            i_two_ranks,
-  input logic                            i_banks32,
-  input logic           [    REFI_W-1:0] i_refi,
-  input logic           [     TIM_W-1:0] i_rfcsb,
-  input logic           [     TIM_W-1:0] i_abo,
+  input tmc_ref_cfg_t                   i_ref_cfg,
+  input logic                           i_prac_en,
+  input logic                           i_two_ranks,
+  input logic                           i_banks32,
+  input logic           [   REFI_W-1:0] i_refi,
+  input logic           [    TIM_W-1:0] i_rfcsb,
+  input logic           [    TIM_W-1:0] i_abo,
   // choices of every cycle
-  input logic                            i_temp_high,
-  input logic           [ MAX_RANKS-1:0] i_rank_pending,
-  input tmc_maint_src_t                  i_prac_req,
-  input logic                            i_take,
-  input logic                            i_foreign,
-  input logic           [    RANK_W-1:0] i_foreign_rank,
-  input logic                            i_pwr_change,
-  input logic           [    RANK_W-1:0] i_pwr_rank,
-  input logic                            i_pwr_to_sr
+  input logic                           i_temp_high,
+  input logic           [MAX_RANKS-1:0] i_rank_pending,
+  input tmc_maint_src_t                 i_prac_req,
+  input logic                           i_take,
+  input logic                           i_foreign,
+  input logic           [   RANK_W-1:0] i_foreign_rank,
+  input logic                           i_pwr_change,
+  input logic           [   RANK_W-1:0] i_pwr_rank,
+  input logic                           i_pwr_to_sr
 );
 
   localparam int SLOT_ROW = 1;
   localparam int AGE_W = 4;
 
-  logic                                  started_r = 1'b0;
-  logic                                  rst_n;
-  tmc_cfg_t                              cfg_r;
-  tmc_timing_t                           tim_r;
-  tmc_ref_cfg_t                          ref_cfg_r;
-  tmc_prac_cfg_t                         prac_cfg_r;
-  tmc_issue_t     [     NUM_SLOTS-1:0]   issue;
-  tmc_pwr_e       [     MAX_RANKS-1:0]   pwr_r;
-  tmc_maint_req_t                        maint;
-  tmc_maint_req_t                        maint_prev_r;
-  logic           [     MAX_RANKS-1:0]   act_block;
-  logic           [     MAX_RANKS-1:0]   wake;
-  logic           [     MAX_RANKS-1:0][4:0] debt;
-  logic                                  refsb_fallback;
-  logic                                  take;
-  logic           [         AGE_W-1:0]   age_r;
-  logic           [         AGE_W-1:0]   abo_run_r;
-  logic           [         AGE_W-1:0]   abo_gap_r;
-  logic           [     MAX_RANKS-1:0][AGE_W-1:0] hold_r;
-  logic           [     MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
-  logic                                  abo_now;
-  logic                                  take_due;
-  logic                                  pdx_now;
-  logic           [     MAX_RANKS-1:0]   wake_due;
-  logic                                  pwr_ok;
-  tmc_cmd_e                              pwr_cmd;
+  logic                                      started_r = 1'b0;
+  logic                                      rst_n;
+  tmc_cfg_t                                  cfg_r;
+  tmc_timing_t                               tim_r;
+  tmc_ref_cfg_t                              ref_cfg_r;
+  tmc_prac_cfg_t                             prac_cfg_r;
+  tmc_issue_t     [NUM_SLOTS-1:0]            issue;
+  tmc_pwr_e       [MAX_RANKS-1:0]            pwr_r;
+  tmc_maint_req_t                            maint;
+  tmc_maint_req_t                            maint_prev_r;
+  logic           [MAX_RANKS-1:0]            act_block;
+  logic           [MAX_RANKS-1:0]            wake;
+  logic           [MAX_RANKS-1:0][      4:0] debt;
+  logic                                      refsb_fallback;
+  logic                                      take;
+  logic           [    AGE_W-1:0]            age_r;
+  logic           [    AGE_W-1:0]            abo_run_r;
+  logic           [    AGE_W-1:0]            abo_gap_r;
+  logic           [MAX_RANKS-1:0][AGE_W-1:0] hold_r;
+  logic           [MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
+  logic                                      abo_now;
+  logic                                      take_due;
+  logic                                      pdx_now;
+  logic           [MAX_RANKS-1:0]            wake_due;
+  logic                                      pwr_ok;
+  tmc_cmd_e                                  pwr_cmd;
 
   always_ff @(posedge clk) started_r <= 1'b1;
   assign rst_n = started_r;
@@ -69,20 +69,20 @@ module refresh_debt_env
   // settings held from the reset cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_r                  <= '0;
-      cfg_r.two_ranks        <= i_two_ranks;
-      cfg_r.banks32          <= i_banks32;
-      tim_r                  <= '0;
-      tim_r.t_refi           <= i_refi;
-      tim_r.t_rfcsb          <= i_rfcsb;
-      tim_r.t_abo            <= i_abo;
-      tim_r.t_ras            <= TIM_W'(61);
-      tim_r.t_rp             <= TIM_W'(137);
-      tim_r.cwl              <= TIM_W'(60);
-      tim_r.t_wr             <= TIM_W'(114);
-      ref_cfg_r              <= i_ref_cfg;
-      prac_cfg_r             <= '0;
-      prac_cfg_r.prac_en     <= i_prac_en;
+      cfg_r              <= '0;
+      cfg_r.two_ranks    <= i_two_ranks;
+      cfg_r.banks32      <= i_banks32;
+      tim_r              <= '0;
+      tim_r.t_refi       <= i_refi;
+      tim_r.t_rfcsb      <= i_rfcsb;
+      tim_r.t_abo        <= i_abo;
+      tim_r.t_ras        <= TIM_W'(61);
+      tim_r.t_rp         <= TIM_W'(137);
+      tim_r.cwl          <= TIM_W'(60);
+      tim_r.t_wr         <= TIM_W'(114);
+      ref_cfg_r          <= i_ref_cfg;
+      prac_cfg_r         <= '0;
+      prac_cfg_r.prac_en <= i_prac_en;
     end
   end
 
@@ -122,11 +122,11 @@ module refresh_debt_env
       maint_prev_r <= '0;
     end else begin
       maint_prev_r <= maint;
-      age_r        <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
+      age_r <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
     end
   end
 
-  assign take = maint.valid && i_take;
+  assign take     = maint.valid && i_take;
 
   // A due PDX goes first and the request waits one more cycle.
   assign take_due = maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1);
