@@ -730,8 +730,8 @@ fails the target. Both proofs are unbounded. The engine is ABC's property-direct
 reachability (``abc pdr``), which ends either with a counterexample from reset or with an
 inductive invariant, so a pass covers every reachable state and not only a fixed number of
 cycles. Each harness also asserts a few strengthening invariants over the design's own state.
-They are proved like every other assertion, and they are what lets the engine close the proof
-in minutes.
+They are proved like every other assertion. Without them the ABO proof did not finish within
+14 minutes.
 
 ABO window
 ~~~~~~~~~~
@@ -790,9 +790,9 @@ within these rules:
 * PRAC requests of the ABO class last at most two cycles, with at least three cycles free after
   each burst. PRAC requests of the lower classes (cadence and RAA) are free, so they can hold
   normal refresh back until the debt reaches its limit.
-* A rank stays at least four cycles in a power state. It enters power-down only at a debt of
-  zero or less, as the power sequencer does, and it gets PDX within two cycles of asking to
-  wake.
+* A rank stays at least four cycles in a power state, except that PDX may come at any time.
+  It enters power-down only at a debt of zero or less, as the power sequencer does, and it gets
+  PDX within two cycles of asking to wake.
 * REFab from other units may come at any time to an awake rank.
 
 The lower-class PRAC stream can take the debt to ``postpone_max`` and hold it there until the
@@ -842,9 +842,9 @@ environment asserts three strengthening invariants per rank:
      - While the debt is at the limit, the phase is at most 16 CK per cycle since it got
        there, plus 15
 
-Together they give the argument for a_no_lost_tick. The phase cannot grow past
-``16 * 18 + 15 = 303`` CK before the REF, and a tick needs it to reach tREFI, which is at
-least 320 CK.
+Together they give the argument for a_no_lost_tick. While the debt is at the limit the phase
+is at most ``16 * 18 + 15 = 303`` CK, and with a step of at most 16 CK it cannot reach tREFI
+(at least 320 CK) before the REF.
 
 Planted bugs
 ~~~~~~~~~~~~
