@@ -724,8 +724,8 @@ slots and answers a wake request within six cycles. A tick lost at the limit fai
 Formal
 ------
 
-``make formal`` runs the two SymbiYosys proofs in ``dv/formal`` side by side and passes only if
-both report PASS. Any other status (FAIL, UNKNOWN, ERROR, or no status because a tool crashed)
+``make formal`` runs the SymbiYosys tasks in ``dv/formal`` (two proofs and two cover runs) side
+by side and passes only if every one reports PASS. Any other status (FAIL, UNKNOWN, ERROR, or no status because a tool crashed)
 fails the target. Both proofs are unbounded. The engine is ABC's property-directed
 reachability (``abc pdr``), which ends either with a counterexample from reset or with an
 inductive invariant, so a pass covers every reachable state and not only a fixed number of
@@ -846,6 +846,50 @@ Together they give the argument for a_no_lost_tick. While the debt is at the lim
 is at most ``16 * 18 + 15 = 303`` CK, and with a step of at most 16 CK it cannot reach tREFI
 (at least 320 CK) before the REF.
 
+Reachability
+~~~~~~~~~~~~
+
+A proof over an environment can pass because the environment never reaches the case it is
+meant to cover. ``prac_abo_cover.sby`` and ``refresh_debt_cover.sby`` therefore run the same
+harnesses in cover mode (bounded, depth 30 and 48, Yices) with the cover statements enabled by
+``COVER``. They pass only if every statement is reached. Steps count from the first reset
+cycle.
+
+.. list-table:: Cover statements
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Cover
+     - Case
+     - Reached at
+   * - c_window_after_refab
+     - A window opened inside tRFC of a REFab gets its first RFMab (each rank)
+     - step 5 and 6
+   * - c_alert_in_sequence
+     - An Alert arrives after the first RFMab of a sequence (each rank)
+     - step 5 and 6
+   * - c_reload_served
+     - The last RFMab of a reloaded sequence issues (each rank)
+     - step 8 and 9
+   * - c_three_acts
+     - Three ACTs counted in one window at limit 3 (each rank)
+     - step 7 and 8
+   * - c_limit_zero
+     - A first RFMab at limit 0 (each rank)
+     - step 4 and 5
+   * - c_postponed_two_hot
+     - Debt 2 at ``postpone_max`` 2 with the temperature flag set
+     - step 42
+   * - c_abo_on_urgent
+     - An ABO-class RFMab issues to a rank whose debt is at the limit
+     - step 22
+   * - c_urgent_ref_hot
+     - The urgent REFab issues with the temperature flag set
+     - step 22
+   * - c_pulled_in
+     - Debt -1 at ``pullin_max`` 1
+     - step 3
+
 Planted bugs
 ~~~~~~~~~~~~
 
@@ -912,7 +956,8 @@ On two cores (``taskset -c 0,1``), ``make formal`` took 21 minutes 38 seconds of
 while the machine was shared with other jobs (load average about 40 on eight cores). The
 processor time was 5 minutes 16 seconds for ``prac_abo`` and 7 minutes 22 seconds for
 ``refresh_debt``. Each proof runs on one core, so even two idle cores would need more than 5
-minutes, and ``make formal`` stays outside CI. PDR's time varies from run to run. An earlier run
+minutes, and ``make formal`` stays outside CI. The cover runs were added after this
+measurement. Alone, they took 5 and 18 seconds of processor time. PDR's time varies from run to run. An earlier run
 of the same refresh proof, alone on two cores, took 4 minutes 2 seconds of processor time.
 
 ``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. A row

@@ -398,6 +398,34 @@ module prac_abo_wrap
         a_same_hold : assert (hold_r == u_prac.g_abo[r].u_abo.hold_r);
       end
     end
+
+`ifdef COVER
+    // cases the proof must reach
+    logic ref_busy_r;
+    logic late_window_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ref_busy_r    <= 1'b0;
+        late_window_r <= 1'b0;
+      end else begin
+        if (ref_ok && i_ref_rank == r) ref_busy_r <= 1'b1;
+        else if (rfm_now) ref_busy_r <= 1'b0;
+        if (rise) late_window_r <= rank_wait[r] != '0 && ref_busy_r;
+        else if (rfm_now) late_window_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        c_window_after_refab : cover (late_window_r && !rise && need != '0 && !first && rfm_now);
+        c_alert_in_sequence : cover (rise && need_r != '0 && first_r);
+        c_reload_served : cover (hold && rfm_now && need == 3'd1);
+        c_three_acts : cover (need != '0 && !first && acts == 2'd3);
+        c_limit_zero : cover (limit == 2'd0 && need != '0 && !first && rfm_now);
+      end
+    end
+`endif
   end
 
 endmodule

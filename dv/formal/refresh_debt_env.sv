@@ -241,4 +241,18 @@ module refresh_debt_env
     end
   end
 
+`ifdef COVER
+  // cases the proof must reach, on rank 0
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_postponed_two_hot : cover (dut.limit_hi == 5'sd2 && dut.debt_r[0] == 5'sd2 && i_temp_high);
+      c_abo_on_urgent :
+      cover (dut.debt_r[0] == dut.limit_hi && take && abo_now && i_prac_req.req.rank == '0 &&
+             maint.cmd == CMD_RFMAB);
+      c_urgent_ref_hot : cover (dut.debt_r[0] == dut.limit_hi && dut.refab_seen[0] && i_temp_high);
+      c_pulled_in : cover (dut.limit_lo == -5'sd1 && dut.debt_r[0] == -5'sd1);
+    end
+  end
+`endif
+
 endmodule

@@ -139,7 +139,8 @@ first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each
 that the ABO window and the ACT limit hold at two ranks of two banks with a 100 CK window and
 ACT limits 0 to 3, and that the refresh debt stays within its limits and loses no tick
 (Verification document, Formal). Both proofs pass. Each one fails on planted bugs applied to
-a copy of the RTL (`dv/formal/broken.sh`). On two cores (`taskset -c 0,1`),
+a copy of the RTL (`dv/formal/broken.sh`), and two cover runs show that the harnesses reach the
+corner cases they are meant to cover. On two cores (`taskset -c 0,1`),
 `make formal` took 21 minutes 38 seconds of wall time on a machine shared with other jobs, and
 12 minutes 38 seconds of processor time (5:16 for the ABO proof and 7:22 for the refresh
 proof, one core each). CI takes the proofs only if they finish within 5 minutes on two cores,
