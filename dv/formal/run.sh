@@ -11,7 +11,7 @@ fi
 mkdir -p "$out"
 
 for p in "${proofs[@]}"; do
-  rm -f "$out/$p.log"
+  rm -rf "${out:?}/$p" "$out/$p.log"
   sby -f -d "$out/$p" "$p.sby" > "$out/$p.log" 2>&1 &
 done
 wait
