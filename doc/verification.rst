@@ -896,7 +896,8 @@ Planted bugs
 ``dv/formal/broken.sh`` applies each bug below to a copy of the RTL in a scratch folder, runs
 the proof on the copy and requires it to fail. The product RTL has no switch for any of them.
 The length is the counterexample's last step from the first reset cycle (step 0), as
-SymbiYosys reports it.
+SymbiYosys reports it, in two runs of the script. PDR does not look for the shortest
+counterexample, so the length can change from run to run.
 
 .. list-table:: Planted bugs
    :header-rows: 1
@@ -911,38 +912,38 @@ SymbiYosys reports it.
      - tmc_prac_abo.sv 155
      - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
      - a_gate_at_limit
-     - step 4
+     - step 4, 4
    * - prac_abo
      - tmc_prac_abo.sv 135
      - ``left_nxt < i_drain_thr`` taken out of ``drain_nxt``, so the request drains only after
        the first RFMab
      - a_first_rfm_deadline
-     - step 15
+     - step 15, 18
    * - prac_abo
      - tmc_prac_abo.sv 120
      - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
      - a_same_hold
-     - step 6
+     - step 6, 6
    * - prac_abo
      - tmc_prac.sv 177
      - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
      - a_same_acts
-     - step 5
+     - step 5, 4
    * - refresh_debt
      - tmc_refresh.sv 219
      - urgent class only above the limit (``>`` for ``>=``), so it is never reached
      - a_urgent_served
-     - step 43
+     - step 43, 48
    * - refresh_debt
      - tmc_refresh.sv 216
      - the engine may ask for a REF at the pull-in limit (``>=`` for ``>``)
      - a_own_ref_above_floor
-     - step 5
+     - step 5, 5
    * - refresh_debt
      - tmc_maint_arb.sv 14
      - a valid PRAC request always wins, so a cadence or RAA stream holds the urgent REFab off
      - a_urgent_served
-     - step 44
+     - step 44, 46
 
 Rows 3, 4, 5 and 7 are caught first by a strengthening invariant, which is as much part of the
 proof as the other assertions. A copy in which ``tmc_prac`` always serves rank 0 first, instead
