@@ -953,13 +953,30 @@ it is not in the table.
 Run time
 ~~~~~~~~
 
-On two cores (``taskset -c 0,1``), ``make formal`` took 21 minutes 38 seconds of wall time
-while the machine was shared with other jobs (load average about 40 on eight cores). The
-processor time was 5 minutes 16 seconds for ``prac_abo`` and 7 minutes 22 seconds for
-``refresh_debt``. Each proof runs on one core, so even two idle cores would need more than 5
-minutes, and ``make formal`` stays outside CI. The cover runs were added after this
-measurement. Alone, they took 5 and 18 seconds of processor time. PDR's time varies from run to run. An earlier run
-of the same refresh proof, alone on two cores, took 4 minutes 2 seconds of processor time.
+Two runs of the two proofs on two cores (``taskset -c 0,1``), while the machine was shared with
+other jobs (load average about 40 on eight cores), gave these times:
+
+.. list-table:: Proof run times on two cores
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Run
+     - Wall time
+     - prac_abo processor time
+     - refresh_debt processor time
+   * - First
+     - 21:38
+     - 5:16
+     - 7:22
+   * - Second
+     - 29:40
+     - 4:04
+     - 13:52
+
+PDR's time varies from run to run, most of all on the refresh proof. Each proof runs on one
+core, so even two idle cores would need more than 5 minutes, and ``make formal`` stays outside
+CI. The cover runs were added after these measurements. Alone, they took 5 and 18 seconds of
+processor time.
 
 ``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. A row
 took between 5 seconds and 6 minutes on the shared machine.

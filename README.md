@@ -140,11 +140,12 @@ that the ABO window and the ACT limit hold at two ranks of two banks with a 100 
 ACT limits 0 to 3, and that the refresh debt stays within its limits and loses no tick
 (Verification document, Formal). Both proofs pass. Each one fails on planted bugs applied to
 a copy of the RTL (`dv/formal/broken.sh`), and two cover runs show that the harnesses reach the
-corner cases they are meant to cover. On two cores (`taskset -c 0,1`),
-`make formal` took 21 minutes 38 seconds of wall time on a machine shared with other jobs, and
-12 minutes 38 seconds of processor time (5:16 for the ABO proof and 7:22 for the refresh
-proof, one core each). CI takes the proofs only if they finish within 5 minutes on two cores,
-so `make formal` stays outside CI.
+corner cases they are meant to cover. On two cores (`taskset -c 0,1`), on a
+machine shared with other jobs, two runs of the two proofs took 21 minutes 38 seconds and 29
+minutes 40 seconds of wall time. Their processor time was 5:16 and 4:04 for the ABO proof and
+7:22 and 13:52 for the refresh proof, each proof on one core. CI takes the proofs only if they
+finish within 5 minutes on two cores, so `make formal` stays outside CI. The two cover runs
+added afterwards took 5 and 18 seconds of processor time.
 
 ### Synthesis
 
