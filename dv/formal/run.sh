@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# Runs proofs side by side: run.sh OUT [proof ...]. Passes only if every proof reports PASS.
+# Runs SymbiYosys tasks side by side: run.sh OUT [task ...]. Passes only if every one reports PASS.
 set -u
-out=$1
+mkdir -p "$1"
+out=$(cd "$1" && pwd)
 shift
 cd "$(dirname "$0")"
 proofs=("$@")
 if [ ${#proofs[@]} -eq 0 ]; then
   for f in *.sby; do proofs+=("${f%.sby}"); done
 fi
-mkdir -p "$out"
 
 for p in "${proofs[@]}"; do
   rm -rf "${out:?}/$p" "$out/$p.log"
