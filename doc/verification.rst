@@ -724,9 +724,9 @@ slots and answers a wake request within six cycles. A tick lost at the limit fai
 Formal
 ------
 
-``make formal`` runs the SymbiYosys tasks in ``dv/formal`` (two proofs and two cover runs) side
-by side and passes only if every one reports PASS. Any other status (FAIL, UNKNOWN, ERROR, or no status because a tool crashed)
-fails the target. Both proofs are unbounded. The engine is ABC's property-directed
+``make formal`` runs the SymbiYosys tasks in ``dv/formal`` (two proofs and two cover runs)
+side by side and passes only if every one reports PASS. Any other status (FAIL, UNKNOWN,
+ERROR, or none because a tool crashed) fails the target. Both proofs are unbounded. The engine is ABC's property-directed
 reachability (``abc pdr``), which ends either with a counterexample from reset or with an
 inductive invariant, so a pass covers every reachable state and not only a fixed number of
 cycles. Each harness also asserts a few strengthening invariants over the design's own state.
