@@ -671,7 +671,8 @@ against the schedule formula and across two runs with different traffic.
      - Four resets with obligations open and throttling on, no state left over in reset,
        then a full checked run
 
-The window rule is also proved formally for every reachable state (see `Formal`_). The same
+The window rule is also proved formally, unbounded, at two ranks and small timings (see
+`Formal`_). The same
 rules are concurrent assertions in ``tmc_prac_abo`` and run in every simulation.
 
 Refresh engine testbench
