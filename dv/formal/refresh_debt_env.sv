@@ -1,10 +1,5 @@
-// Environment of the refresh debt proof around one tmc_refresh
-//
-// Every input the solver drives is free within these rules: the issue stage takes any presented
-// request within ISSUE_BOUND cycles, Alert obligations hold the slot for at most ABO_BURST
-// cycles with ABO_GAP free cycles after each burst, a rank stays in a power state for at least
-// PWR_HOLD cycles, and a rank asking to wake leaves power-down within WAKE_BOUND cycles. The
-// settings are chosen once, at reset. The properties are the assertions of tmc_refresh.
+// Environment of the refresh debt proof around one tmc_refresh. Its rules are listed in
+// refresh_debt.sby, and the properties are the assertions of tmc_refresh.
 module refresh_debt_env
   import tmc_pkg::*;
 #(
@@ -14,55 +9,59 @@ module refresh_debt_env
   parameter int PWR_HOLD    = 4,
   parameter int WAKE_BOUND  = 2,
   parameter int REFI_MIN    = 320,
-  parameter int REFI_MAX    = 400
+  parameter int REFI_MAX    = 400,
+  parameter int URGENT_MAX  = 18
 ) (
-  input logic                            clk,
+  input logic                           clk,
   // settings, taken in the reset cycle
-  input tmc_ref_cfg_t                    i_ref_cfg,
-  input logic                            i_prac_en,
-  input logic                            i_two_ranks,
-  input logic                            i_banks32,
-  input logic           [    REFI_W-1:0] i_refi,
-  input logic           [     TIM_W-1:0] i_rfcsb,
-  input logic           [     TIM_W-1:0] i_abo,
+  input tmc_ref_cfg_t                   i_ref_cfg,
+  input logic                           i_prac_en,
+  input logic                           i_two_ranks,
+  input logic                           i_banks32,
+  input logic           [   REFI_W-1:0] i_refi,
+  input logic           [    TIM_W-1:0] i_rfcsb,
+  input logic           [    TIM_W-1:0] i_abo,
   // choices of every cycle
-  input logic                            i_temp_high,
-  input logic           [ MAX_RANKS-1:0] i_rank_pending,
-  input tmc_maint_src_t                  i_prac_req,
-  input logic                            i_take,
-  input logic                            i_foreign,
-  input logic           [    RANK_W-1:0] i_foreign_rank,
-  input logic                            i_pwr_change,
-  input logic           [    RANK_W-1:0] i_pwr_rank,
-  input logic                            i_pwr_to_sr
+  input logic                           i_temp_high,
+  input logic           [MAX_RANKS-1:0] i_rank_pending,
+  input tmc_maint_src_t                 i_prac_req,
+  input logic                           i_take,
+  input logic                           i_foreign,
+  input logic           [   RANK_W-1:0] i_foreign_rank,
+  input logic                           i_pwr_change,
+  input logic           [   RANK_W-1:0] i_pwr_rank,
+  input logic                           i_pwr_to_sr
 );
 
   localparam int SLOT_ROW = 1;
   localparam int AGE_W = 4;
 
-  logic                                  started_r = 1'b0;
-  logic                                  rst_n;
-  tmc_cfg_t                              cfg_r;
-  tmc_timing_t                           tim_r;
-  tmc_ref_cfg_t                          ref_cfg_r;
-  tmc_prac_cfg_t                         prac_cfg_r;
-  tmc_issue_t     [     NUM_SLOTS-1:0]   issue;
-  tmc_pwr_e       [     MAX_RANKS-1:0]   pwr_r;
-  tmc_maint_req_t                        maint;
-  tmc_maint_req_t                        maint_prev_r;
-  logic           [     MAX_RANKS-1:0]   act_block;
-  logic           [     MAX_RANKS-1:0]   wake;
-  logic           [     MAX_RANKS-1:0][4:0] debt;
-  logic                                  refsb_fallback;
-  logic                                  take;
-  logic           [         AGE_W-1:0]   age_r;
-  logic           [         AGE_W-1:0]   abo_run_r;
-  logic           [         AGE_W-1:0]   abo_gap_r;
-  logic           [     MAX_RANKS-1:0][AGE_W-1:0] hold_r;
-  logic           [     MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
-  logic                                  abo_now;
-  logic                                  pwr_ok;
-  tmc_cmd_e                              pwr_cmd;
+  logic                                      started_r = 1'b0;
+  logic                                      rst_n;
+  tmc_cfg_t                                  cfg_r;
+  tmc_timing_t                               tim_r;
+  tmc_ref_cfg_t                              ref_cfg_r;
+  tmc_prac_cfg_t                             prac_cfg_r;
+  tmc_issue_t     [NUM_SLOTS-1:0]            issue;
+  tmc_pwr_e       [MAX_RANKS-1:0]            pwr_r;
+  tmc_maint_req_t                            maint;
+  tmc_maint_req_t                            maint_prev_r;
+  logic           [MAX_RANKS-1:0]            act_block;
+  logic           [MAX_RANKS-1:0]            wake;
+  logic           [MAX_RANKS-1:0][      4:0] debt;
+  logic                                      refsb_fallback;
+  logic                                      take;
+  logic           [    AGE_W-1:0]            age_r;
+  logic           [    AGE_W-1:0]            abo_run_r;
+  logic           [    AGE_W-1:0]            abo_gap_r;
+  logic           [MAX_RANKS-1:0][AGE_W-1:0] hold_r;
+  logic           [MAX_RANKS-1:0][AGE_W-1:0] wake_age_r;
+  logic                                      abo_now;
+  logic                                      take_due;
+  logic                                      pdx_now;
+  logic           [MAX_RANKS-1:0]            wake_due;
+  logic                                      pwr_ok;
+  tmc_cmd_e                                  pwr_cmd;
 
   always_ff @(posedge clk) started_r <= 1'b1;
   assign rst_n = started_r;
@@ -70,20 +69,20 @@ module refresh_debt_env
   // settings held from the reset cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_r                  <= '0;
-      cfg_r.two_ranks        <= i_two_ranks;
-      cfg_r.banks32          <= i_banks32;
-      tim_r                  <= '0;
-      tim_r.t_refi           <= i_refi;
-      tim_r.t_rfcsb          <= i_rfcsb;
-      tim_r.t_abo            <= i_abo;
-      tim_r.t_ras            <= TIM_W'(61);
-      tim_r.t_rp             <= TIM_W'(137);
-      tim_r.cwl              <= TIM_W'(60);
-      tim_r.t_wr             <= TIM_W'(114);
-      ref_cfg_r              <= i_ref_cfg;
-      prac_cfg_r             <= '0;
-      prac_cfg_r.prac_en     <= i_prac_en;
+      cfg_r              <= '0;
+      cfg_r.two_ranks    <= i_two_ranks;
+      cfg_r.banks32      <= i_banks32;
+      tim_r              <= '0;
+      tim_r.t_refi       <= i_refi;
+      tim_r.t_rfcsb      <= i_rfcsb;
+      tim_r.t_abo        <= i_abo;
+      tim_r.t_ras        <= TIM_W'(61);
+      tim_r.t_rp         <= TIM_W'(137);
+      tim_r.cwl          <= TIM_W'(60);
+      tim_r.t_wr         <= TIM_W'(114);
+      ref_cfg_r          <= i_ref_cfg;
+      prac_cfg_r         <= '0;
+      prac_cfg_r.prac_en <= i_prac_en;
     end
   end
 
@@ -123,14 +122,17 @@ module refresh_debt_env
       maint_prev_r <= '0;
     end else begin
       maint_prev_r <= maint;
-      age_r        <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
+      age_r <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
     end
   end
 
-  assign take = maint.valid && i_take;
+  assign take     = maint.valid && i_take;
+
+  // A due PDX goes first and the request waits one more cycle.
+  assign take_due = maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1);
 
   always_comb begin
-    assume (!(maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1)) || take);
+    assume (!take_due || take || (pdx_now && wake_due[i_pwr_rank]));
   end
 
   // power changes, each rank held PWR_HOLD cycles in a state
@@ -143,8 +145,11 @@ module refresh_debt_env
     end else begin
       pwr_cmd = CMD_SRX;
     end
-    pwr_ok = i_pwr_change && !take && hold_r[i_pwr_rank] == '0 &&
-      (i_pwr_rank == '0 || cfg_r.two_ranks);
+    // Power-down is entered only at a debt of zero or less, as the power sequencer does.
+    pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
+      (i_pwr_rank == '0 || cfg_r.two_ranks) &&
+      !(pwr_cmd == CMD_PDE && $signed(debt[i_pwr_rank]) > 0);
+    pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
 
   always_comb begin
@@ -184,12 +189,13 @@ module refresh_debt_env
     end
   end
 
-  // a rank asking to wake gets its PDX in time, whatever the hold
+  // A rank asking to wake gets its PDX in time, whatever the hold. Two ranks due together are
+  // served one per cycle.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      assume (!(wake[r] && pwr_r[r] == PWR_PD && wake_age_r[r] >= AGE_W'(WAKE_BOUND - 1)) ||
-        (pwr_ok && i_pwr_rank == RANK_W'(r)));
+      wake_due[r] = wake[r] && pwr_r[r] == PWR_PD && wake_age_r[r] >= AGE_W'(WAKE_BOUND - 1);
     end
+    assume (!(|wake_due) || (pdx_now && wake_due[i_pwr_rank]));
   end
 
   tmc_refresh dut (
@@ -210,5 +216,43 @@ module refresh_debt_env
     .o_debt          (debt),
     .o_refsb_fallback(refsb_fallback)
   );
+
+  // Strengthening invariants. An urgent rank that keeps running is refreshed within URGENT_MAX
+  // cycles, and its tREFI phase has grown by at most 16 CK a cycle since its debt reached the
+  // limit, so it cannot tick again before its REF as long as tREFI > 16 * URGENT_MAX + 31.
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
+    logic [4:0] urgent_age_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || dut.debt_nxt[r] != dut.limit_hi || dut.tick[r] || !dut.running[r]) begin
+        urgent_age_r <= '0;
+      end else begin
+        urgent_age_r <= urgent_age_r + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_phase_below_refi : assert (dut.acc_r[r] < {1'b0, tim_r.t_refi});
+        a_urgent_served : assert (urgent_age_r <= 5'(URGENT_MAX));
+        a_phase_since_urgent :
+        assert (dut.debt_r[r] != dut.limit_hi || dut.acc_r[r] <= 17'(urgent_age_r) * 17'd16 + 17'd15);
+      end
+    end
+  end
+
+`ifdef COVER
+  // cases the proof must reach, on rank 0
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_postponed_two_hot : cover (dut.limit_hi == 5'sd2 && dut.debt_r[0] == 5'sd2 && i_temp_high);
+      c_abo_on_urgent :
+      cover (dut.debt_r[0] == dut.limit_hi && take && abo_now && i_prac_req.req.rank == '0 &&
+             maint.cmd == CMD_RFMAB);
+      c_urgent_ref_hot : cover (dut.debt_r[0] == dut.limit_hi && dut.refab_seen[0] && i_temp_high);
+      c_pulled_in : cover (dut.limit_lo == -5'sd1 && dut.debt_r[0] == -5'sd1);
+    end
+  end
+`endif
 
 endmodule
