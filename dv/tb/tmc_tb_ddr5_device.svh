@@ -1,5 +1,13 @@
 // DDR5 rank model with its timing checker
 class tmc_tb_ddr5_device;
+  // one possible refresh history of the design: ticks so far, REFs counted, and whether the
+  // latest REF went beyond the pull-in limit
+  typedef struct {
+    longint ticks;
+    longint counted;
+    bit     beyond;
+  } refresh_history_t;
+
   typedef enum int {
     POWER_ACTIVE,
     POWER_DOWN,
@@ -74,6 +82,7 @@ class tmc_tb_ddr5_device;
   int                 worst_debt;
   int                 lowest_debt;
   string              pullin_excess;
+  refresh_history_t   histories    [         $];
 
   function new(int sc, int rank, tmc_tb_config cfg);
     this.sc   = sc;
@@ -189,6 +198,7 @@ class tmc_tb_ddr5_device;
     // A REF right before SRE belongs to the self-refresh entry, not to the debt.
     if (pullin_excess != "" && kind != CMD_SRE) violations.push_back(pullin_excess);
     pullin_excess = "";
+    settle_histories(kind == CMD_SRE);
 
     // power state and rank-wide busy times
     if (power == POWER_SELF_REFRESH) rule(kind == CMD_SRX, {name, " in self-refresh"});
@@ -422,6 +432,11 @@ class tmc_tb_ddr5_device;
     worst_debt  = 0;
     lowest_debt = 0;
     pullin_excess = "";
+    histories.delete();
+    begin
+      refresh_history_t start = '{ticks: 0, counted: 0, beyond: 0};
+      histories.push_back(start);
+    end
     foreach (round_done[i]) round_done[i] = 0;
   endfunction
 
@@ -478,21 +493,51 @@ class tmc_tb_ddr5_device;
   endfunction
 
   // A REF below the pull-in limit is carried out but not counted. Only the sequencer (before
-  // SRE) and the timing-safe cadence may issue one.
+  // SRE) and the timing-safe cadence may issue one. While a tick may or may not have happened,
+  // the design may or may not have counted a REF, so every history that the tick times allow
+  // is followed, and a REF beyond the limit is reported only if it is beyond in all of them.
   function void refresh_counted(longint t);
+    refresh_history_t next[$];
+    bit               all_beyond = 1;
+    longint           least = 0;
     if (!refresh_on) return;
-    if (ticks_early - refreshed - 1 < -pullin_limit()) begin
-      if (!cfg.prac_cfg.ts_en)
-        pullin_excess = $sformatf(
-          "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d",
-          t,
-          refreshed + 1 - ticks_early,
-          pullin_limit()
-        );
-      return;
+    foreach (histories[i]) begin
+      longint first = histories[i].ticks > ticks_late ? histories[i].ticks : ticks_late;
+      for (longint k = first; k <= ticks_early; k++) begin
+        refresh_history_t item;
+        bit               known = 0;
+        item.ticks   = k;
+        item.counted = histories[i].counted;
+        item.beyond  = 0;
+        if (k - item.counted - 1 >= -pullin_limit()) item.counted++;
+        else item.beyond = !cfg.prac_cfg.ts_en;
+        if (!item.beyond) all_beyond = 0;
+        else if (least == 0 || item.counted + 1 - k < least) least = item.counted + 1 - k;
+        foreach (next[j])
+        if (next[j].ticks == item.ticks && next[j].counted == item.counted &&
+            next[j].beyond == item.beyond)
+          known = 1;
+        if (!known) next.push_back(item);
+      end
     end
+    histories = next;
+    if (all_beyond && histories.size() > 0)
+      pullin_excess = $sformatf(
+        "refresh at CK %0d pulls in %0d, beyond the pull-in limit %0d", t, least, pullin_limit()
+      );
+    if (ticks_early - refreshed - 1 < -pullin_limit()) return;
     refreshed++;
     if (ticks - refreshed < lowest_debt) lowest_debt = int'(ticks - refreshed);
+  endfunction
+
+  // A REF beyond the limit is the self-refresh entry's when an SRE follows it. Otherwise the
+  // histories in which it was beyond are dropped, unless none is left after a reported one.
+  function void settle_histories(bit self_refresh);
+    refresh_history_t kept[$];
+    foreach (histories[i]) if (self_refresh || !histories[i].beyond) kept.push_back(histories[i]);
+    if (kept.size() == 0) kept = histories;
+    foreach (kept[i]) kept[i].beyond = 0;
+    histories = kept;
   endfunction
 
   // the limits as the refresh engine reads its fields

@@ -69,12 +69,27 @@ class tmc_tb_phy_model;
   bit                prac_armed;
   longint            random_alert_until;
 
+  // one Alert edge placed after a command seen on the slots
+  bit                edge_armed;
+  string             edge_event;
+  int                edge_nth;
+  int                edge_offset;
+  bit                edge_quiet;
+  int                edge_seen;
+  int                edge_rank;
+  longint            edge_cause;
+  longint            edge_cycle;
+  longint            edge_driven;
+  bit                own_alert              [MAX_RANKS];
+  longint            own_alert_ck           [MAX_RANKS];
+
   // init program, power and clock change
   bit                init_armed;
   init_step_t        init_steps             [MAX_RANKS][$];
   longint            init_last              [MAX_RANKS];
   longint            init_free_at           [MAX_RANKS];
   longint            init_tail              [MAX_RANKS];
+  bit                init_interleave;
   bit                clk_req;
   longint            clk_req_cycle;
   longint            clk_ack_at;
@@ -134,6 +149,7 @@ class tmc_tb_phy_model;
     pending_reference.delete();
     for (int r = 0; r < MAX_RANKS; r++) begin
       obligation[r].open = 0;
+      own_alert[r]       = 0;
       devices[r].reset_state();
       init_steps[r].delete();
       init_last[r]    = LONG_AGO;
@@ -141,6 +157,10 @@ class tmc_tb_phy_model;
       init_tail[r]    = 0;
     end
     init_armed             = cfg.maintenance;
+    init_interleave        = 0;
+    edge_armed             = 0;
+    edge_cycle             = NEVER;
+    edge_driven            = NEVER;
     prac_armed             = 0;
     random_alert_on        = 0;
     random_alert_until     = 0;
@@ -170,8 +190,10 @@ class tmc_tb_phy_model;
   endfunction
 
   // Every rank must first see exactly the commands of the init program, in order and with its
-  // waits, and nothing else until the waits after its last one have passed.
-  function void expect_program(tmc_seq_instr_t steps[$], int entry);
+  // waits, and nothing else until the waits after its last one have passed. A program that runs
+  // after a drain (interleave) may follow other commands, and from its first command on only
+  // RFMab may come between its commands.
+  function void expect_program(tmc_seq_instr_t steps[$], int entry, bit interleave = 0);
     longint waited[MAX_RANKS];
     foreach (waited[r]) begin
       waited[r] = 0;
@@ -200,7 +222,8 @@ class tmc_tb_phy_model;
       init_tail[r]    = waited[r];
       init_free_at[r] = init_steps[r].size() == 0 ? LONG_AGO : NEVER;
     end
-    init_armed = 1;
+    init_armed      = 1;
+    init_interleave = interleave;
   endfunction
 
   function bit init_done(int rank);
@@ -209,13 +232,23 @@ class tmc_tb_phy_model;
 
   function void init_check(tmc_phy_cmd_t cmd, longint t, longint cycle);
     int         r = int'(cmd.rank);
+    bit         mode = cmd.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC};
     init_step_t step;
     if (!init_armed) return;
+
+    // mode register commands come only from a loaded program
     if (init_steps[r].size() == 0) begin
-      if (cycle < init_free_at[r])
+      if (mode) fail($sformatf("%s to rank %0d with no program command due", show(cmd, t), r));
+      else if (cycle < init_free_at[r] && !(init_interleave && cmd.cmd == CMD_RFMAB))
         fail($sformatf("%s before the init program of rank %0d ended", show(cmd, t), r));
       return;
     end
+    if (init_interleave && !mode) begin
+      if (init_last[r] != LONG_AGO && cmd.cmd != CMD_RFMAB)
+        fail($sformatf("%s inside the program of rank %0d", show(cmd, t), r));
+      return;
+    end
+
     step = init_steps[r][0];
     if (cmd.cmd != step.kind || cmd.mra != step.mra || cmd.mrd != step.mrd)
       fail($sformatf(
@@ -238,6 +271,54 @@ class tmc_tb_phy_model;
     if (init_steps[r].size() == 0) init_free_at[r] = cycle + init_tail[r];
   endfunction
 
+  // The edge goes on the pin offset cycles after the nth matching command, "MR" matching any
+  // mode register command. A quiet edge is the rank's own Alert, placed in the cycle that holds
+  // the CK where the alert quiet time after that command ends, plus offset.
+  //
+  // QUIET is the Alert of rank nth - 1 at the end of the quiet time of its latest ACT or
+  // precharge. Each new load point moves the edge until it is on the pin.
+  function void place_edge(string event_name, int nth, int offset, bit quiet = 0);
+    edge_armed  = 1;
+    edge_event  = event_name;
+    edge_nth    = nth;
+    edge_offset = offset;
+    edge_quiet  = quiet || event_name == "QUIET";
+    edge_seen   = 0;
+    edge_cycle  = NEVER;
+    edge_driven = NEVER;
+    if (event_name == "QUIET") quiet_edge(tmc_tb_log::cycle + 1);
+  endfunction
+
+  function void quiet_edge(longint cycle);
+    longint load = devices[edge_nth-1].quiet_load;
+    edge_rank  = edge_nth - 1;
+    edge_cause = load;
+    edge_cycle = (load + longint'(cfg.tim.t_alert_quiet)) / 8 + edge_offset;
+    if (edge_cycle <= cycle) edge_cycle = cycle + 1;
+  endfunction
+
+  function void edge_trigger(tmc_phy_cmd_t cmd, longint t, longint cycle);
+    tmc_cmd_e kind = cmd.cmd;
+    bit       match = edge_event == "MR" ? kind inside {CMD_MRW, CMD_MRR, CMD_MPC} :
+        {"CMD_", edge_event} == kind.name();
+    if (edge_armed && edge_event == "QUIET" && int'(cmd.rank) == edge_nth - 1 &&
+        kind inside {CMD_ACT, CMD_PREPB, CMD_PREAB, CMD_RDA, CMD_WRA}) begin
+      quiet_edge(cycle);
+      tmc_tb_log::debug($sformatf("subchannel %0d: quiet edge of rank %0d moved to cycle %0d", sc,
+                                  edge_rank, edge_cycle));
+    end
+    if (!edge_armed || !match) return;
+    edge_seen++;
+    if (edge_seen != edge_nth) return;
+    edge_armed = 0;
+    edge_rank  = int'(cmd.rank);
+    edge_cause = t;
+    edge_cycle = edge_quiet ? (t + longint'(cfg.tim.t_alert_quiet)) / 8 + edge_offset :
+        cycle + edge_offset;
+    if (edge_cycle <= cycle) edge_cycle = cycle + 1;
+    tmc_tb_log::info($sformatf("subchannel %0d: %s %0d seen at CK %0d, Alert edge placed in cycle %0d",
+                               sc, edge_event, edge_nth, t, edge_cycle));
+  endfunction
 
   function void fail(string message);
     tmc_tb_log::fail($sformatf("subchannel %0d: %s", sc, message));
@@ -348,6 +429,12 @@ class tmc_tb_phy_model;
     if (!is_column(kind) && !(kind inside {CMD_ACT, CMD_PREPB})) last_maintenance_cycle = cycle;
     if (kind == CMD_SRE && obligation[cmd.rank].open)
       fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
+    if (kind == CMD_REFAB && obligation[cmd.rank].open && obligation[cmd.rank].reference == 8 * cycle)
+      fail($sformatf("%s in the reference cycle of an Alert", show(cmd, t)));
+    if (kind == CMD_RFMAB && prac_armed && !cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
+        !obligation[cmd.rank].open)
+      fail($sformatf("%s with no Alert obligation open, more than %0d for the last Alert",
+                     show(cmd, t), cfg.rfm_needed()));
     if (is_column(kind)) key = device.key_of(cmd);
     burst = device.command(cmd, t, row_hit);
     if (kind inside {CMD_RD, CMD_RDA, CMD_MRR}) data_bus(t + cfg.tim.cl, cmd.rank, 0, show(cmd, t));
@@ -359,6 +446,7 @@ class tmc_tb_phy_model;
     if (device.violations.size() > 0)
       fail($sformatf("rank %0d timing: %s (%s)", cmd.rank, device.violations[0], show(cmd, t)));
     tmc_tb_log::debug($sformatf("sc %0d %s", sc, show(cmd, t)));
+    edge_trigger(cmd, t, cycle);
     last_command_cycle = cycle;
     if (is_column(kind) || kind inside {CMD_ACT, CMD_PREPB}) last_traffic_cycle = cycle;
     if (!command_count.exists(kind)) command_count[kind] = 0;
@@ -402,6 +490,7 @@ class tmc_tb_phy_model;
         end
       end
       CMD_RFMAB: begin
+        own_alert[cmd.rank] = 0;
         rfm_times.push_back(t);
         abo_rfm(int'(cmd.rank), t);
         abo_busy(int'(cmd.rank), t, cfg.tim.t_rfm);
@@ -552,6 +641,20 @@ class tmc_tb_phy_model;
       random_alert_until = cycle + $urandom_range(2, 8);
     if (cycle >= random_alert_until + 4 && corner_alert(cycle))
       random_alert_until = cycle + 2;
+    if (cycle == edge_cycle) begin
+      random_alert_until = cycle + 4;
+      edge_driven        = cycle;
+      if (edge_event == "QUIET") begin
+        edge_armed = 0;
+        tmc_tb_log::info($sformatf(
+                         "subchannel %0d: own Alert of rank %0d in cycle %0d, quiet time from CK %0d",
+                         sc, edge_rank, cycle, edge_cause));
+      end
+      if (edge_quiet) begin
+        own_alert[edge_rank]    = 1;
+        own_alert_ck[edge_rank] = 8 * cycle;
+      end
+    end
     i.phy_alert[sc] = (alert_pipe.size() > cfg.alert_latency ? alert_pipe[0] : 1'b0) ||
       cycle < random_alert_until;
     if (next_reset) i.phy_alert[sc] = 0;
@@ -629,6 +732,18 @@ class tmc_tb_phy_model;
                               device.refresh_urgent(), int'(device.power));
     end
     if (asleep) alerts_all_asleep++;
+
+    // quiet rule: a rank's own Alert must be seen before it sleeps
+    for (int r = 0; r < cfg.ranks; r++)
+    if (devices[r].power == tmc_tb_ddr5_device::POWER_SELF_REFRESH &&
+        (own_alert[r] || devices[r].alert))
+      fail($sformatf(
+           "rank %0d entered self-refresh at CK %0d before its own Alert (on the pin at CK %0d, reference CK %0d) was seen",
+           r,
+           devices[r].last_pde,
+           own_alert[r] ? own_alert_ck[r] : 8 * (reference_cycle - 2),
+           reference_ck
+           ));
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
       if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_armed) continue;

@@ -1066,8 +1066,10 @@ class tmc_tb_test;
 
   // Commands and Alert reference cycles, as offsets from cycle 100, then 40 quiet cycles.
   function void phy_script(tmc_tb_phy_model phy, tmc_phy_cmd_t slots[$], int cycles[$],
-                           int alerts[$], bit reset_low = 0, int clock_request = -1);
+                           int alerts[$], bit reset_low = 0, int clock_request = -1,
+                           bit drive_pins = 0);
     tb_dut_out_t o;
+    tb_dut_in_t  pins;
     int          last = cycles.size() > 0 ? cycles[cycles.size()-1] : 0;
     foreach (alerts[i]) if (alerts[i] > last) last = alerts[i];
     for (int c = 0; c <= last + 40; c++) begin
@@ -1082,6 +1084,7 @@ class tmc_tb_test;
         o.phy_cmd[0][0].cmd = CMD_ACT;
       end
       phy.observe(o, 100 + c, 0, 0);
+      if (drive_pins) phy.drive(100 + c + 1, 0, pins);
     end
   endfunction
 
@@ -1179,6 +1182,29 @@ class tmc_tb_test;
              '{0, cfg.tim.t_rfc / 8 + late}, cases, '{2});
     phy_case("self-refresh entry with an obligation open", "obligation open",
              '{command(CMD_SRE, 0, 0, 0, 0, 0)}, '{2}, cases, '{0});
+    phy_case("tRFM postpones the window, RFMab late after its end", "first RFMab",
+             '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 0, 0, 0, 0)},
+             '{0, cfg.tim.t_rfm / 8 + late}, cases, '{2});
+    phy_case("REFab in the reference cycle", "reference cycle of an Alert",
+             '{command(CMD_REFAB, 0, 0, 0, 0, 0)}, '{2}, cases, '{2});
+    cfg.prac_cfg.rfm_count = 1;
+    phy_case("PRAC-1 with a second RFMab", "no Alert obligation open",
+             '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 0, 0, 0, 0)},
+             '{2, 2 + rfm_cycles}, cases, '{0});
+    cfg.prac_cfg.rfm_count = prac.rfm_count;
+
+    // quiet rule: the rank's own Alert ends the quiet time of its PREpb, and SRE goes first
+    begin
+      int quiet_cycles = (cfg.tim.t_alert_quiet + 7) / 8;
+      phy = fresh_phy();
+      phy.place_edge("PREPB", 1, 0, 1);
+      phy_script(phy,
+                 '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_PREPB, 0, 0, 0, 0, 0),
+                   command(CMD_SRE, 0, 0, 0, 0, 0)},
+                 '{0, 20, 20 + quiet_cycles}, '{}, 0, -1, 1);
+      expect_caught("self-refresh entry before the rank's own Alert", "before its own Alert",
+                    cases);
+    end
 
     // refresh debt, rounds and urgency
     device = new(0, 0, cfg);
@@ -1296,6 +1322,25 @@ class tmc_tb_test;
                  mode_command(CMD_MPC, 0, cfg.cold_program[5].mrd)
                }, '{0, 10, 20, 30, 40}, '{});
     expect_caught("program wait too short", "after the previous program command", cases);
+    phy = fresh_phy();
+    phy.expect_program(cfg.cold_program, 0);
+    phy_script(phy, '{
+                 mode_command(CMD_MRW, cfg.cold_program[0].mra, cfg.cold_program[0].mrd),
+                 mode_command(CMD_MRW, cfg.cold_program[1].mra, cfg.cold_program[1].mrd),
+                 mode_command(CMD_MRW, cfg.cold_program[2].mra, cfg.cold_program[2].mrd),
+                 mode_command(CMD_MPC, 0, cfg.cold_program[3].mrd),
+                 mode_command(CMD_MPC, 0, cfg.cold_program[5].mrd),
+                 mode_command(CMD_MPC, 0, cfg.cold_program[5].mrd)
+               }, '{0, 10, 20, 30, 520, 560}, '{});
+    expect_caught("program command repeated after the program", "no program command due", cases);
+    phy = fresh_phy();
+    phy.expect_program(cfg.cold_program, 0, 1);
+    phy_script(phy, '{
+                 command(CMD_PREAB, 0, 0, 0, 0, 0),
+                 mode_command(CMD_MRW, cfg.cold_program[0].mra, cfg.cold_program[0].mrd),
+                 command(CMD_REFAB, 0, 0, 0, 0, 0)
+               }, '{0, 20, 40}, '{});
+    expect_caught("REFab inside a program after a drain", "inside the program", cases);
     phy_case("command with DRAM reset asserted", "DRAM reset",
              '{command(CMD_ACT, 0, 0, 0, 0, 1)}, '{2}, cases, '{}, 1);
     phy_case("clock-change request with a rank awake", "rank 0 awake", '{}, '{}, cases, '{}, 0, 2);
@@ -1370,6 +1415,8 @@ class tmc_tb_test;
     device_case("REFab with a bank open", "REFAB with bank 0 open", '{CMD_ACT, CMD_REFAB}, '{0, 0},
                 '{a, a + 500}, cases);
     device_case("tRFC", "inside tRFC", '{CMD_REFAB, CMD_ACT}, '{0, 0},
+                '{a, a + env.cfg.tim.t_rfc - 1}, cases);
+    device_case("second REFab inside tRFC", "REFAB inside tRFC", '{CMD_REFAB, CMD_REFAB}, '{0, 0},
                 '{a, a + env.cfg.tim.t_rfc - 1}, cases);
     device_case("tRFM", "inside tRFM", '{CMD_RFMAB, CMD_ACT}, '{0, 0},
                 '{a, a + env.cfg.tim.t_rfm - 1}, cases);
