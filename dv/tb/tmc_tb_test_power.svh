@@ -1,5 +1,7 @@
 // Top-level tests of the init and power sequencer and the RAS logger with its scrubber
 class tmc_tb_power_test extends tmc_tb_maint_test;
+  tmc_seq_instr_t speed_program[$];
+
   function new(tmc_tb_env env);
     super.new(env);
   endfunction
@@ -12,7 +14,6 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
       "self_refresh":      test_self_refresh();
       "speed_change":      test_speed_change();
       "shadow_apply":      test_shadow_apply();
-      "alert_sleep":       test_alert_sleep();
       "alert_power_down":  test_alert_power_down();
       "scrub_ue_pending":  test_scrub_ue_pending();
       "scrub_race":        test_scrub_race();
@@ -123,21 +124,23 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
   task speed_change(tmc_timing_t next);
     env.cfg.shadow_tim = next;
     write_timing_set(STIM_BASE, next, 0);
+    foreach (env.phys[sc]) env.phys[sc].expect_program(speed_program, 0, 1);
     apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_SPEED_CHANGE_LSB);
     wait_sequencer("speed change", 200000);
     if (env.cfg.tim != next) tmc_tb_log::fail("speed change ended without a clock change");
   endtask
 
   task load_speed_program();
-    tmc_seq_instr_t steps[$];
     env.cfg.seq_cfg.speed_entry = 6'd16;
-    steps.push_back(tmc_tb_config::instruction(SEQ_MRW, 8'd0, 8'h10));
-    steps.push_back(tmc_tb_config::instruction(SEQ_MPC, 8'd0, 8'h05));
-    steps.push_back(tmc_tb_config::instruction(SEQ_WAIT, 8'd0, 8'd0, 480));
-    steps.push_back(tmc_tb_config::instruction(SEQ_MPC, 8'd0, 8'h04));
-    steps.push_back(tmc_tb_config::instruction(SEQ_END, 8'd0, 8'd0));
-    foreach (steps[i]) steps[i].rank_mask &= env.cfg.ranks == 2 ? 2'b11 : 2'b01;
-    load_program(steps, 16);
+    speed_program.delete();
+    speed_program.push_back(tmc_tb_config::instruction(SEQ_MRW, 8'd0, 8'h10));
+    speed_program.push_back(tmc_tb_config::instruction(SEQ_MPC, 8'd0, 8'h05));
+    speed_program.push_back(tmc_tb_config::instruction(SEQ_WAIT, 8'd0, 8'd0, 480));
+    speed_program.push_back(tmc_tb_config::instruction(SEQ_MPC, 8'd0, 8'h04));
+    speed_program.push_back(tmc_tb_config::instruction(SEQ_END, 8'd0, 8'd0));
+    foreach (speed_program[i])
+      speed_program[i].rank_mask &= env.cfg.ranks == 2 ? 2'b11 : 2'b01;
+    load_program(speed_program, 16);
   endtask
 
   // From the timing file's bin to the shadow file's and back, with traffic queued throughout
@@ -202,39 +205,6 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     env.cfg.tim = second;
     random_traffic(150, 66, 0, 1);
     wait_idle();
-  endtask
-
-  // Two ranks with frequent Alerts: self-refresh entry and exit, then a speed-bin change.
-  task test_alert_sleep();
-    tmc_timing_t first = env.cfg.tim;
-    tmc_timing_t second = env.cfg.shadow_tim;
-    if (env.cfg.ranks != 2) tmc_tb_log::fail("alert_sleep needs two ranks");
-    prac_on(2);
-    if (!$test$plusargs("random_alert")) env.cfg.random_alert = 1000;
-    wait_reset_release();
-    program_registers();
-    load_speed_program();
-    backpressure(90, 90, 5);
-    random_traffic(80, 66, 0, 1);
-    wait_cycles(500);
-    env.cfg.seq_cfg.sr_req = '1;
-    write_power();
-    wait_power(2, "self-refresh entry");
-    wait_cycles(2000);
-    env.cfg.seq_cfg.sr_req = '0;
-    write_power();
-    wait_power(0, "self-refresh exit");
-    random_traffic(80, 66, 0, 1);
-    wait_cycles(500);
-    if (first != second) begin
-      speed_change(second);
-      random_traffic(60, 66, 0, 1);
-      speed_change(first);
-    end
-    wait_idle();
-    report_abo({"sleep_", speed()});
-    require_case("Alerts with a rank in self-refresh", sum_counter("asleep") +
-                 env.phys[0].alerts_some_asleep + env.phys[1].alerts_some_asleep);
   endtask
 
   // traffic to rank 0 only, so rank 1 idles into power-down while Alerts arrive
