@@ -68,7 +68,7 @@ test or run that covers it.
      - The window and the ACT limit are measured at the PHY interface from a fixed reference
        cycle. The registered Alert goes to the ACT gate with no filter, so the count is exact.
        The window belongs to the shadowed timing set.
-     - Top-level prac_random_7600_l0 to _l3 and prac_random_3200_l0 to _l3, alert_sleep
+     - Top-level prac_random_7600_l0 to _l3 and prac_random_3200_l0 to _l3, alert_sweep_speed_*
        (speed-bin change with Alerts). SymbiYosys ABO proof (dv/formal/prac_abo.sby)
    * - 8
      - A scrub read finds a correctable error and checks the queue. In the same cycle port 2
@@ -87,8 +87,8 @@ test or run that covers it.
      - High
      - The obligation covers awake ranks only, and a rank in power-down gets PDX first.
        Self-refresh entry and the clock-change request wait until no obligation is open.
-     - Top-level alert_sleep (self-refresh entry and speed-bin change with two ranks) and
-       alert_power_down
+     - Top-level alert_sweep_speed_* and alert_sweep_selfref_* (self-refresh entry and
+       speed-bin change with two ranks) and alert_power_down
    * - 10
      - Read R1 times out. Its late data lands in R2's window, decodes clean, and R2 returns
        R1's line with OKAY. Every later read shifts by one.

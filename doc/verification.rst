@@ -165,19 +165,29 @@ million cycles), during an RFMab sequence (``+alert_in_sequence``) or inside tRF
 
 The PHY model checks the window rule of the Interface document for every Alert edge and every
 rank that is not in self-refresh at CK ``8R``. The window starts at ``S = 8R``, or where tRFC or
-tRFM ends if the rank is inside one at that CK, including a REFab or RFMab on CK ``8R``
-itself. tRFCsb never moves it. From then on the checker requires:
+tRFM ends if the rank is inside one that started before cycle R. tRFCsb never moves it. From
+then on the checker requires:
 
 * at most ``act_limit`` ACTs to the rank at CK ``S`` or later before its first RFMab;
 * the first RFMab no later than ``S + tABO``;
 * ``N`` RFMab (``rfm_count``, with values other than 1, 2 and 4 taken as 4) and no ACT to the
   rank between the first and the last of them;
+* no REFab to the rank in cycle R itself, because it would not postpone the window;
+* with PRAC on and neither RAA nor timing-safe mode, no RFMab to a rank that has no open
+  obligation, so an Alert never gets more than ``N``;
 * no SRE and no clock-change request while an obligation is open, and none open at the end.
 
 A second Alert reloads the obligation of every awake rank with a full new window, and a rank
 that had already received the first RFMab of its sequence gets no ACT until the reloaded count
 is served. An RFMab before cycle R still belongs to the earlier obligation. The checker takes
 ``tABO`` from the timing set in force, so it follows a speed-bin change.
+
+The alert quiet time is checked twice. The rank model keeps the timer of the Interface document
+(see below), and the PHY model checks what the timer is for: a rank whose own Alert reaches the
+pin must not be in self-refresh at that Alert's reference CK. A rank counts as the source when
+its device model has Alert raised, or when the Alert sweep placed the edge as that rank's own
+(see `Alert sweep`_). A failure names the SRE, the CK at which the Alert was on the pin and the
+reference CK.
 
 Refresh
 ~~~~~~~
@@ -191,9 +201,12 @@ late for the upper limit and as early for the lower limit, and a change of the t
 flag makes the next tick uncertain by up to one period. The checks are:
 
 * the late debt never exceeds ``postpone_max`` (0 read as 1, values above 8 as 8);
-* a REF that would take the early debt below ``-pullin_max`` is not counted, as in the design,
-  and fails the test unless it comes right before an SRE or in timing-safe mode, where another
-  unit issued it;
+* a REF that would take the debt below ``-pullin_max`` is not counted, as in the design, and
+  fails the test unless it comes right before an SRE or in timing-safe mode, where another unit
+  issued it. While a tick may or may not have come, the design may or may not have counted a
+  REF, so the checker follows every history that the tick times allow and reports a REF only
+  if it is beyond the limit in all of them. For example, a sequencer REFab at the limit just
+  before the rank's first tick is counted in one history and not in the other;
 * no ACT reaches a rank whose late debt is at ``postpone_max`` before its REF, which covers the
   REF owed after an Alert sequence on an urgent rank;
 * every bank index gets exactly one REFsb per round, and tRFCsb and tREFSBRD are kept;
@@ -209,10 +222,18 @@ Power states and init
 
 The rank model allows only PDX in power-down and only SRX in self-refresh, and keeps tXP,
 tXS, tCPDED, tMRW, tMRR, tMRD (after MRW or MPC, before MRW, MRR or MPC), tRDPDEN and tWRPDEN
-before PDE and SRE, and the alert quiet time before REFab, REFsb, RFMab, PDE and SRE. The PHY model follows the loaded cold-start program: each rank must
-receive its MRW, MRR and MPC commands in program order with their mode register fields, at
-least the programmed waits apart, and nothing else until the waits after its last one have
-passed. Before a program is loaded no command may reach a rank.
+before PDE and SRE, and the alert quiet time before REFab, REFsb, PDE and SRE. The PHY model
+follows the loaded cold-start program: each rank must receive its MRW, MRR and MPC commands in
+program order with their mode register fields, at least the programmed waits apart, and nothing
+else until the waits after its last one have passed. Before a program is loaded no command may
+reach a rank.
+
+A speed-change program and a cold restart are followed in the same way from the test's pulse
+on, except that the drain before the program may issue anything. From the first program command
+until the waits after the last one only RFMab may come between program commands. An MRW, MRR
+or MPC that no loaded program has due fails, so a program command served twice is caught, as
+are a second REFab inside tRFC (the rank model's tRFC) and an RFMab above ``N`` (the window
+rule).
 
 The PHY model answers the clock-change request after ``+clk_ack_delay`` cycles (24) and holds
 the acknowledge until the request falls. The request must find every rank in self-refresh,
@@ -576,9 +597,10 @@ Test plan
    * - shadow_apply
      - tRP, tRAS, tRC, tFAW, tRFC, tRFM, tREFI and tABO changed through the shadow set under
        traffic
-   * - alert_sleep
-     - Design review case 9: frequent Alerts with two ranks during self-refresh entry and
-       exit and during a speed-bin change and back
+   * - alert_sweep_*
+     - Design review cases 9 and 11 and the quiet time before self-refresh: one Alert edge
+       at each point of the speed-change program, the self-refresh entry, a cold restart and a
+       shadow apply, at ACT limits 0 and 3 (see `Alert sweep`_)
    * - alert_power_down
      - Design review case 9: traffic to rank 0 only, so rank 1 sits in power-down while
        Alerts arrive
@@ -594,6 +616,102 @@ Test plan
    * - reset_sequencer
      - Reset in mid-traffic with the scrubber running, then again while the cold-start program
        runs, each followed by an APB read and an AR in the first cycle after reset
+
+Alert sweep
+~~~~~~~~~~~
+
+``alert_sweep`` places one Alert edge at a chosen point of a sequencer sequence and leaves the
+verdict to the window rule and the quiet rule. The point is given by what the PHY model sees on
+subchannel A, so the test depends only on the Interface document: the edge goes on
+``i_phy_alert`` ``+edge_offset`` cycles after the ``+edge_nth`` command of kind
+``+edge_event`` since the sequence started. ``MR`` counts MRW, MRR and MPC together, and
+``PULSE`` counts from the register write that starts the sequence. The edge is a pulse of four
+cycles. ``QUIET`` is the own Alert of rank ``edge_nth - 1``, placed in the cycle that holds the
+CK where the alert quiet time of its latest ACT or precharge ends, the latest the timer allows.
+Every new ACT or precharge to the rank moves it, until it is on the pin, and the quiet rule then
+requires the rank to be awake at the reference CK. ``+edge_after_rfc`` adds tRFC, in cycles
+rounded up, to the offset, which puts an edge counted from the refresh step of a speed change
+on the SRE that follows it.
+
+Each case queues random traffic on all ports, starts the sequence with more traffic waiting
+behind the host hold, and then waits until the traffic has drained and every obligation is
+met. PRAC-2 is used, with the device threshold and the random Alerts off, so the placed edge is
+the only Alert. A case fails when its trigger never appears, when the pin was already high, or
+when the edge neither opened an obligation nor found every rank asleep. A range such as
+``+edge_offset=16:20`` runs one sequence for each value in one simulation, and a speed change
+always swaps the two bins, so one run can hold several changes.
+
+.. list-table:: Alert sweep points
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Sequence
+     - Setting
+     - Points (edge placed after)
+   * - ``speed``
+     - DDR5-7600 x8, two ranks, to DDR5-3200. Program at entry 16: MRW, MRW, MPC (ZQ start),
+       WAIT 480, MPC (latch), WAIT 16, END
+     - the pulse (1 and 24 cycles, the drain), the drain PREab, the own Alert of rank 0 at
+       the end of its quiet time, the REFab step, 2 cycles before to 1 cycle after the SRE
+       (REFab plus tRFC), 8 cycles after the second SRE (the clock change), the cycle after
+       each SRX, the first command of every MRW and MPC instruction, 100 and 400 cycles into
+       the tZQCAL wait, 8 cycles into the last wait, 16 to 20 cycles after the last command
+       (the hand-back)
+   * - ``selfref``
+     - DDR5-7600 x8, two ranks, ``sr_req`` set as soon as the traffic has drained
+     - the own Alert of rank 0 at the end of its quiet time and 2 cycles before, the own
+       Alert of rank 1, the cycle after the SRE and after the SRX
+   * - ``cold``
+     - DDR5-3200 x8, two ranks, a cold restart with the base cold-start program
+     - the pulse (1 and 24 cycles), the first PREab, the first command of every instruction,
+       100 cycles into the tZQCAL wait, 8 cycles into the last wait, 16 to 20 cycles after the
+       last command
+   * - ``shadow``
+     - DDR5-3200 x8, two ranks, a shadow apply under traffic that changes tRP, tRAS, tRC,
+       tFAW, tRFC, tRFM and tABO
+     - the pulse (1 and 24 cycles), the first PREab, 1 to 8 cycles after the second PREab
+       (slots owned, timer wait and copy) and 9 to 24 cycles after it (hand-back)
+
+Every point runs at ACT limits 0 and 3, each line with its own seed. The first cold start after
+reset is not swept, because refresh and PRAC are held until it ends and PRAC is enabled only
+after it.
+
+On this version 31 of the 82 lines fail, each listed in ``dv/known_issues.txt``. The whole
+sweep takes about 140 seconds of processor time.
+
+.. list-table:: Alert sweep results
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Points
+     - Failing lines
+     - What is seen
+   * - Speed-change program, first MRW to the tZQCAL wait
+     - 10 of 10
+     - No RFMab within the window, because the sequencer keeps the slots
+   * - Cold-restart program, first MRW to the tZQCAL wait
+     - 10 of 10
+     - The same
+   * - The cycle after SRX (speed change and ``sr_req`` exit)
+     - 6 of 6
+     - No RFMab within the window. tXS is longer than the window at both bins, so no design
+       can meet it under the present window rule
+   * - Own Alert of rank 0 at the end of its quiet time before ``sr_req`` self-refresh
+     - 2 of 2
+     - SRE in the cycle the Alert reaches the pin, so the Alert is never answered
+   * - Cold-restart drain, 24 cycles after the pulse
+     - 1 of 2
+     - No RFMab to rank 1 within the window while its banks are closed one at a time
+   * - Shadow apply, 1 to 8 cycles after the last PREab
+     - 1 of 2
+     - No RFMab to rank 0 within the window during the timer wait
+   * - Speed change, around the SRE
+     - 1 of 8
+     - The refresh step gives each rank REFab twice, and the second goes beyond the pull-in
+       limit without an SRE behind it
+   * - All other points
+     - 0 of 42
+     - Window and quiet rules kept
 
 Checker self-test
 ~~~~~~~~~~~~~~~~~
@@ -611,15 +729,16 @@ shorter than the design's or a postponement limit of 0.
    * - Bank and rank timing
      - tRCD, tRAS, ACT to an open bank, RD to a closed bank, tRP, tRC, tRRD_S, tFAW, tCCD_S,
        tCCD_L_WR, tWTR_L, tWTR_S, tRTP, tWR, RDA precharge, REFab with a bank open, tRFC,
-       tRFM, alert quiet time before REFab
+       a second REFab inside tRFC, tRFM, alert quiet time before REFab
    * - Bus
      - Phase 7 spill, overlapping slots, slot rule, unused fields, rank switch, tRTW, missing
        write data
    * - ABO window
      - ACT limit 3 and 0, no RFMab in the window, a window shorter than the design's, N of 2
        with an ACT after the first RFMab, a second Alert reloading N, an RFM count of 3 taken
-       as 4, tRFCsb not postponing the window, a late RFMab after a postponed window, SRE with
-       an obligation open
+       as 4, tRFCsb not postponing the window, a late RFMab after a window postponed by tRFC
+       and by tRFM, a REFab in the reference cycle, a second RFMab with PRAC-1, SRE with an
+       obligation open, SRE before the rank's own Alert is seen
    * - Refresh
      - Postponement limit 1 with two ticks owed, pull-in limit 0, the temperature flag
        doubling the tick, ACT at
@@ -630,7 +749,8 @@ shorter than the design's or a postponement limit of 0.
        a command in self-refresh, tXS, tMRW, tMRD, tMRR
    * - Init, reset and clock
      - ACT before the init program, a wrong program command, a program wait too short, a
-       command with DRAM reset asserted, a clock-change request with a rank awake
+       program command repeated after the program, a REFab inside a program that follows a
+       drain, a command with DRAM reset asserted, a clock-change request with a rank awake
    * - Reference model
      - A line torn between two writes, and a whole line that must pass
 

@@ -278,6 +278,15 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
+- alert_sweep_* (the cases named in `dv/known_issues.txt`): an Alert is not answered within
+  its window while the init sequencer owns the slots (the speed-change program after SRX and a
+  cold restart), during a cold-restart drain, and in the timer wait of a shadow apply at one
+  seed. An Alert in the cycle after SRX cannot be answered by any design, because tXS is longer
+  than the window at both bins. A rank put into self-refresh by `sr_req` goes in at the end of
+  its alert quiet time, in the same cycle as its own Alert reaches the pin, so that Alert is
+  never answered. The quiet time does not yet cover the controller's own delay. At one seed
+  the speed change's refresh step gives each rank REFab twice, tRFC apart, and the second goes
+  beyond the pull-in limit without an SRE behind it.
 
 Missed targets and open weaknesses:
 
@@ -300,12 +309,6 @@ Missed targets and open weaknesses:
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
   apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
-  it was written for, so we take the pass to come from the changed traffic timing at its seed.
-  An Alert raised while the sequencer owns
-  the slots after a speed change (SRX and the speed-change program) still cannot be answered
-  within its window, because no RFMab can issue then and tXS is longer than the window at
-  DDR5-3200. The test stays listed in `dv/known_issues.txt`.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
   refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
