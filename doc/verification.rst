@@ -676,8 +676,8 @@ Every point runs at ACT limits 0 and 3, each line with its own seed. The first c
 reset is not swept, because refresh and PRAC are held until it ends and PRAC is enabled only
 after it.
 
-On this version 31 of the 82 lines fail, each listed in ``dv/known_issues.txt``. The whole
-sweep takes about 140 seconds of processor time.
+On this version 31 of the 82 lines fail, each listed in ``dv/known_issues.txt``. The 82 lines
+took 137 seconds in all, run two at a time on a loaded machine.
 
 .. list-table:: Alert sweep results
    :header-rows: 1
