@@ -290,6 +290,15 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
+- alert_sweep_* (the cases named in `dv/known_issues.txt`): an Alert is not answered within
+  its window while the init sequencer owns the slots (the speed-change program after SRX and a
+  cold restart), during a cold-restart drain, and in the timer wait of a shadow apply at one
+  seed. An Alert in the cycle after SRX cannot be answered by any design, because tXS is longer
+  than the window at both bins. A rank put into self-refresh by `sr_req` goes in at the end of
+  its alert quiet time, in the same cycle as its own Alert reaches the pin, so that Alert is
+  never answered. The quiet time does not yet cover the controller's own delay. At one seed
+  the speed change's refresh step gives each rank REFab twice, tRFC apart, and the second goes
+  beyond the pull-in limit without an SRE behind it.
 
 Missed targets and open weaknesses:
 
@@ -312,16 +321,6 @@ Missed targets and open weaknesses:
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
   apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes at its seed. An Alert during the speed-change program is now answered,
-  because an open obligation pre-empts the program. Of seeds 1 to 40, the design before the
-  pre-emption failed 37 and this one fails 11, for two reasons. An Alert that arrives within tXS
-  after an SRX, in a speed change or after software self-refresh, cannot be answered within its
-  window, because no command can reach the rank before tXS has passed and tXS is longer than
-  the window at both bins (1159 CK against 684 at DDR5-7600, 488 against 288 at DDR5-3200).
-  Eight seeds fail this way. In the other three, an Alert falls between the REFab and SRE steps
-  of a speed change, so its RFMab goes between them, and the device model reports that REFab,
-  which is past the pull-in limit, because it accepts such a REFab only directly before an SRE.
-  The test stays listed in `dv/known_issues.txt`.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
   long WAIT in a program postpones refresh. Host requests to a rank in software self-refresh
