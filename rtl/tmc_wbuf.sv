@@ -1,10 +1,11 @@
-// Write data buffer: 32 lines with byte masks in four byte-lane slices
+// Write data buffer: 32 lines in register-file macros, byte masks and poison bits in flops
 //
-// Every line is a set of per-entry flops, built as four slices of 16 bytes so that no
-// memory is inferred and each slice places on its own. Inserts overwrite or merge by byte
-// mask, and an RMW fill writes only the bytes still clear in its own cycle. A read registers
-// its request, selects the line, and registers the data, so the line appears two cycles
-// after the request.
+// An allocation writes its whole line straight into the RAM. A merge or an RMW fill becomes
+// an operation in one of a few op slots, which holds the new bytes until the slot gets a free
+// read cycle, reads the old line and writes the combined line back in the next cycle. Every
+// entry has at most one slot, and later merges and fills join it, even in its write-back cycle.
+// Issue and forward reads own the read port, and a read takes the bytes of its entry's slot
+// through a bypass, so it never waits for the RMW.
 module tmc_wbuf
   import tmc_pkg::*;
 (
@@ -32,77 +33,112 @@ module tmc_wbuf
   output logic [   LINE_W-1:0] o_rd_data,
   output logic                 o_rd_poison,
   // entries whose byte mask is complete
-  output logic [ WQ_DEPTH-1:0] o_full
+  output logic [ WQ_DEPTH-1:0] o_full,
+  // no insert and no read may start while the op slots run low
+  output logic                 o_hold
 );
 
-  localparam int NUM_SLICES = 4;
-  localparam int SLICE_BYTES = LINE_BYTES / NUM_SLICES;
-  localparam int SLICE_W = 8 * SLICE_BYTES;
+  localparam int NUM_OPS = 8;
+  localparam int OP_IDX_W = $clog2(NUM_OPS);
+  localparam int OP_CNT_W = $clog2(NUM_OPS + 1);
+  // An insert and a fill can each take a slot in a cycle, and under hold three more fills can
+  // arrive before the first write-back frees one. Five free slots cover the cycle that raises
+  // the hold and those three.
+  localparam int HOLD_FREE = 5;
 
-  logic [  WQ_DEPTH-1:0]                                ins_hit;
-  logic [  WQ_DEPTH-1:0]                                fill_hit;
-  logic [NUM_SLICES-1:0][WQ_DEPTH-1:0][    SLICE_W-1:0] data_r;
-  logic [NUM_SLICES-1:0][WQ_DEPTH-1:0][SLICE_BYTES-1:0] mask_r;
-  logic [NUM_SLICES-1:0][WQ_DEPTH-1:0][SLICE_BYTES-1:0] mask_nxt;
-  logic [  WQ_DEPTH-1:0]                                poison_r;
-  logic [  WQ_DEPTH-1:0]                                full_r;
+  // byte masks, poison and full flags
+  logic [WQ_DEPTH-1:0][  MASK_W-1:0]               mask_r;
+  logic [WQ_DEPTH-1:0][  MASK_W-1:0]               mask_nxt;
+  logic [WQ_DEPTH-1:0]                             poison_r;
+  logic [WQ_DEPTH-1:0]                             full_r;
+  logic [WQ_DEPTH-1:0]                             ins_hit;
+  logic [WQ_DEPTH-1:0]                             fill_hit;
 
-  logic                                                 req_valid_r;
-  logic [  WQ_IDX_W-1:0]                                req_idx_r;
-  logic                                                 req_fwd_r;
-  logic [ ROB_IDX_W-1:0]                                req_slot_r;
-  logic [NUM_SLICES-1:0][ SLICE_W-1:0]                  rd_line;
+  // op slots
+  logic [ NUM_OPS-1:0]                             op_valid_r;
+  logic [ NUM_OPS-1:0][WQ_IDX_W-1:0]               op_idx_r;
+  logic [ NUM_OPS-1:0][  MASK_W-1:0]               op_mask_r;
+  logic [ NUM_OPS-1:0][LINE_BYTES-1:0][       7:0] op_data_r;
+  logic [ NUM_OPS-1:0]                             op_valid_nxt;
 
+  logic                                            ins_merge;
+  logic                                            ins_alloc;
+  logic [  MASK_W-1:0]                             fill_bytes;
+  logic [ NUM_OPS-1:0]                             ins_match;
+  logic [ NUM_OPS-1:0]                             fill_match;
+  logic                                            ins_new;
+  logic                                            fill_new;
+  logic                                            fill_shared;
+  logic [ NUM_OPS-1:0]                             free_low;
+  logic [ NUM_OPS-1:0]                             free_high;
+  logic [ NUM_OPS-1:0]                             ins_take;
+  logic [ NUM_OPS-1:0]                             fill_take;
+  logic [ NUM_OPS-1:0]                             op_new;
+  logic [ NUM_OPS-1:0]                             op_release;
+  logic [ NUM_OPS-1:0]                             dying;
+  logic [OP_CNT_W-1:0]                             free_count;
+
+  // read port and write-back
+  logic                                            req_valid_r;
+  logic [WQ_IDX_W-1:0]                             req_idx_r;
+  logic                                            req_fwd_r;
+  logic [ROB_IDX_W-1:0]                            req_slot_r;
+  logic [WQ_IDX_W-1:0]                             out_idx_r;
+  logic [ NUM_OPS-1:0]                             rmw_r;
+  logic [OP_IDX_W-1:0]                             turn_r;
+  logic [ NUM_OPS-1:0]                             rmw_cand;
+  logic [ NUM_OPS-1:0]                             rmw_pick;
+  logic                                            rmw_go;
+  logic [ NUM_OPS-1:0]                             wb_op;
+  logic [WQ_IDX_W-1:0]                             wb_idx;
+  logic [  MASK_W-1:0]                             wb_mask;
+  logic [LINE_BYTES-1:0][7:0]                      wb_data;
+  logic                                            wb_go;
+  logic                                            ins_join;
+  logic                                            fill_join;
+  logic [LINE_BYTES-1:0][7:0]                      wb_line;
+  logic [ NUM_OPS-1:0]                             out_op;
+
+  logic                                            ram_we;
+  logic [WQ_IDX_W-1:0]                             ram_waddr;
+  logic [  LINE_W-1:0]                             ram_wdata;
+  logic                                            ram_re;
+  logic [WQ_IDX_W-1:0]                             ram_raddr;
+  logic [LINE_BYTES-1:0][7:0]                      ram_rdata;
+
+  logic [LINE_BYTES-1:0][7:0]                      ins_bytes;
+  logic [LINE_BYTES-1:0][7:0]                      fill_data_bytes;
+
+  assign ins_merge       = i_ins_valid && i_ins_merge;
+  assign ins_alloc       = i_ins_valid && !i_ins_merge;
+  assign ins_bytes       = i_ins_data;
+  assign fill_data_bytes = i_fill_data;
+
+  // masks
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
       ins_hit[e]  = i_ins_valid && i_ins_idx == WQ_IDX_W'(e);
       fill_hit[e] = i_fill_valid && i_fill_idx == WQ_IDX_W'(e);
+      mask_nxt[e] = mask_r[e];
+      if (ins_hit[e]) begin
+        mask_nxt[e] = i_ins_merge ? (mask_r[e] | i_ins_mask) : i_ins_mask;
+      end
+      if (fill_hit[e]) begin
+        mask_nxt[e] = '1;
+      end
     end
   end
 
-  // byte-lane slices
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    logic [    SLICE_W-1:0] ins_data;
-    logic [    SLICE_W-1:0] fill_data;
-    logic [SLICE_BYTES-1:0] ins_mask;
-
-    assign ins_data  = i_ins_data[s*SLICE_W+:SLICE_W];
-    assign fill_data = i_fill_data[s*SLICE_W+:SLICE_W];
-    assign ins_mask  = i_ins_mask[s*SLICE_BYTES+:SLICE_BYTES];
-
-    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_entry
-      // An insert in the fill cycle wins its bytes; the fill takes only bytes still clear.
-      always_comb begin
-        mask_nxt[s][e] = mask_r[s][e];
-        if (ins_hit[e]) begin
-          mask_nxt[s][e] = i_ins_merge ? (mask_r[s][e] | ins_mask) : ins_mask;
-        end
-        if (fill_hit[e]) begin
-          mask_nxt[s][e] = '1;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        for (int b = 0; b < SLICE_BYTES; b++) begin
-          if (ins_hit[e] && ins_mask[b]) begin
-            data_r[s][e][8*b+:8] <= ins_data[8*b+:8];
-          end else if (fill_hit[e] && !mask_r[s][e][b]) begin
-            data_r[s][e][8*b+:8] <= fill_data[8*b+:8];
-          end
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          mask_r[s][e] <= '0;
-        end else begin
-          mask_r[s][e] <= mask_nxt[s][e];
-        end
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_r <= '0;
+    end else begin
+      mask_r <= mask_nxt;
     end
-
-    assign rd_line[s] = data_r[s][req_idx_r];
   end
+
+  // A fill takes the bytes still clear before this cycle, and an insert of the same cycle wins.
+  assign fill_bytes = ~mask_r[i_fill_idx];
 
   // poison and full flags
   always_ff @(posedge clk) begin
@@ -118,12 +154,100 @@ module tmc_wbuf
         end else if (fill_hit[e]) begin
           poison_r[e] <= i_fill_poison && !full_r[e];
         end
-        full_r[e] <= &{mask_nxt[3][e], mask_nxt[2][e], mask_nxt[1][e], mask_nxt[0][e]};
+        full_r[e] <= &mask_nxt[e];
       end
     end
   end
 
   assign o_full = full_r;
+
+  // slot lookup
+  always_comb begin
+    for (int s = 0; s < NUM_OPS; s++) begin
+      ins_match[s]  = op_valid_r[s] && op_idx_r[s] == i_ins_idx;
+      fill_match[s] = op_valid_r[s] && op_idx_r[s] == i_fill_idx;
+      out_op[s]     = op_valid_r[s] && op_idx_r[s] == out_idx_r;
+    end
+  end
+
+  // A merge without a slot takes the lowest free one and a fill the highest, so the two never
+  // meet unless they share an entry.
+  assign ins_new     = ins_merge && !(|ins_match);
+  assign fill_shared = ins_new && i_fill_valid && i_fill_idx == i_ins_idx;
+  assign fill_new    = i_fill_valid && !(|fill_match) && !fill_shared;
+
+  always_comb begin
+    free_low  = '0;
+    free_high = '0;
+    for (int s = NUM_OPS - 1; s >= 0; s--) begin
+      if (!op_valid_r[s]) begin
+        free_low    = '0;
+        free_low[s] = 1'b1;
+      end
+    end
+    for (int s = 0; s < NUM_OPS; s++) begin
+      if (!op_valid_r[s]) begin
+        free_high    = '0;
+        free_high[s] = 1'b1;
+      end
+    end
+  end
+
+  assign op_new    = (ins_new ? free_low : '0) | (fill_new ? free_high : '0);
+  assign ins_take  = (ins_new ? free_low : '0) | (ins_merge ? ins_match : '0);
+  assign fill_take = (fill_new ? free_high : '0) | (fill_shared ? free_low : '0) |
+    (i_fill_valid ? fill_match : '0);
+
+  // A WR issue read that took its entry's slot through the bypass ends that slot, because the
+  // entry is freed next and its next allocation must not meet an old write-back.
+  always_comb begin
+    for (int s = 0; s < NUM_OPS; s++) begin
+      dying[s] = o_rd_valid && !o_rd_fwd && out_op[s];
+    end
+  end
+
+  assign op_release = (wb_go ? wb_op : '0) | dying;
+  assign op_valid_nxt = (op_valid_r & ~op_release) | op_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_r <= '0;
+    end else begin
+      op_valid_r <= op_valid_nxt;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_OPS; s++) begin : g_op
+    always_ff @(posedge clk) begin
+      if (op_new[s]) begin
+        op_idx_r[s] <= ins_new && free_low[s] ? i_ins_idx : i_fill_idx;
+      end
+      op_mask_r[s] <= (op_new[s] ? '0 : op_mask_r[s]) | (ins_take[s] ? i_ins_mask : '0) |
+        (fill_take[s] ? fill_bytes : '0);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (ins_take[s] && i_ins_mask[b]) begin
+          op_data_r[s][b] <= ins_bytes[b];
+        end else if (fill_take[s] && fill_bytes[b]) begin
+          op_data_r[s][b] <= fill_data_bytes[b];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int s = 0; s < NUM_OPS; s++) begin
+      free_count += OP_CNT_W'(!op_valid_nxt[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_hold <= 1'b0;
+    end else begin
+      o_hold <= free_count < OP_CNT_W'(HOLD_FREE);
+    end
+  end
 
   // read request stage
   always_ff @(posedge clk) begin
@@ -142,7 +266,106 @@ module tmc_wbuf
     end
   end
 
-  // read data stage
+  // RMW read: a free read cycle goes to the next slot in turn that is not writing back
+  assign rmw_cand = op_valid_r & ~rmw_r & ~dying;
+
+  always_comb begin
+    rmw_pick = '0;
+    for (int k = NUM_OPS - 1; k >= 0; k--) begin
+      logic [OP_IDX_W-1:0] s;
+      s = turn_r + OP_IDX_W'(k);
+      if (rmw_cand[s]) begin
+        rmw_pick    = '0;
+        rmw_pick[s] = 1'b1;
+      end
+    end
+  end
+
+  assign rmw_go = !req_valid_r && |rmw_cand;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rmw_r  <= '0;
+      turn_r <= '0;
+    end else begin
+      rmw_r <= rmw_go ? rmw_pick : '0;
+      if (rmw_go) begin
+        for (int s = 0; s < NUM_OPS; s++) begin
+          if (rmw_pick[s]) begin
+            turn_r <= OP_IDX_W'(s + 1);
+          end
+        end
+      end
+    end
+  end
+
+  assign ram_re = req_valid_r || rmw_go;
+
+  always_comb begin
+    ram_raddr = req_idx_r;
+    if (!req_valid_r) begin
+      for (int s = 0; s < NUM_OPS; s++) begin
+        if (rmw_pick[s]) begin
+          ram_raddr = op_idx_r[s];
+        end
+      end
+    end
+  end
+
+  // write-back of the slot read in the previous cycle
+  always_comb begin
+    wb_idx  = '0;
+    wb_mask = '0;
+    wb_data = '0;
+    for (int s = 0; s < NUM_OPS; s++) begin
+      wb_idx |= wb_op[s] ? op_idx_r[s] : '0;
+      wb_mask |= wb_op[s] ? op_mask_r[s] : '0;
+      wb_data |= wb_op[s] ? op_data_r[s] : '0;
+    end
+  end
+
+  assign wb_op = rmw_r & op_valid_r;
+
+  // An allocation takes the write port, and a read of the same entry in this cycle would see
+  // the old line, so in both cases the slot keeps its bytes and reads again later.
+  assign wb_go = |wb_op && !ins_alloc && !(req_valid_r && req_idx_r == wb_idx);
+
+  // merges and fills of this cycle join the write-back of their slot
+  assign ins_join = ins_merge && |(ins_match & wb_op);
+  assign fill_join = i_fill_valid && |(fill_match & wb_op);
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (ins_join && i_ins_mask[b]) begin
+        wb_line[b] = ins_bytes[b];
+      end else if (fill_join && fill_bytes[b]) begin
+        wb_line[b] = fill_data_bytes[b];
+      end else if (wb_mask[b]) begin
+        wb_line[b] = wb_data[b];
+      end else begin
+        wb_line[b] = ram_rdata[b];
+      end
+    end
+  end
+
+  assign ram_we    = ins_alloc || wb_go;
+  assign ram_waddr = ins_alloc ? i_ins_idx : wb_idx;
+  assign ram_wdata = ins_alloc ? i_ins_data : wb_line;
+
+  tmc_ram_1r1w #(
+    .WIDTH(LINE_W),
+    .DEPTH(WQ_DEPTH)
+  ) u_ram (
+    .clk    (clk),
+    .i_we   (ram_we),
+    .i_waddr(ram_waddr),
+    .i_wdata(ram_wdata),
+    .i_re   (ram_re),
+    .i_raddr(ram_raddr),
+    .o_rdata(ram_rdata)
+  );
+
+  // read data stage: the slot of the entry, if any, lies over the RAM line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_rd_valid <= 1'b0;
@@ -155,9 +378,22 @@ module tmc_wbuf
     if (req_valid_r) begin
       o_rd_fwd    <= req_fwd_r;
       o_rd_slot   <= req_slot_r;
-      o_rd_data   <= rd_line;
       o_rd_poison <= poison_r[req_idx_r];
+      out_idx_r   <= req_idx_r;
     end
+  end
+
+  always_comb begin
+    logic [LINE_BYTES-1:0][7:0] line;
+    line = ram_rdata;
+    for (int s = 0; s < NUM_OPS; s++) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (out_op[s] && op_mask_r[s][b]) begin
+          line[b] = op_data_r[s][b];
+        end
+      end
+    end
+    o_rd_data = line;
   end
 
 `ifndef SYNTHESIS
@@ -170,6 +406,28 @@ module tmc_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) i_rd_valid |-> full_r[i_rd_idx])
   else $error("write buffer read of an incomplete line");
 
+  a_hold_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) o_hold |-> !i_ins_valid && !i_rd_valid)
+  else $error("insert or read while the write buffer holds");
+
+  a_slot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ins_new && fill_new) |-> $countones(~op_valid_r) >= 2)
+  else $error("write buffer op slots overflow");
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (ins_new || fill_new) |-> !(&op_valid_r))
+  else $error("write buffer op slots overflow");
+
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ins_match) <= 1 &&
+    $countones(fill_match) <= 1 && $countones(out_op) <= 1)
+  else $error("two op slots hold one entry");
+
+  // A slot left on a freed entry would be written back over the next allocation.
+  a_alloc_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_alloc |-> !(|(ins_match & ~dying)))
+  else $error("allocation of an entry with an op slot");
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ rtl/tmc_sched_rq.sv
 rtl/tmc_sched_wq.sv
 rtl/tmc_sched_issue.sv
 rtl/tmc_sched.sv
+rtl/tmc_ram_1r1w.sv
 rtl/tmc_wbuf.sv
 rtl/tmc_timing_pkg.sv
 rtl/tmc_timing_table.sv
