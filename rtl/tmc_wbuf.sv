@@ -1,11 +1,9 @@
 // Write data buffer: 32 lines in register-file macros, byte masks and poison bits in flops
 //
-// An allocation writes its whole line straight into the RAM. A merge or an RMW fill becomes
-// an operation in one of a few op slots, which holds the new bytes until the slot gets a free
-// read cycle, reads the old line and writes the combined line back in the next cycle. Every
-// entry has at most one slot, and later merges and fills join it, even in its write-back cycle.
-// Issue and forward reads own the read port, and a read takes the bytes of its entry's slot
-// through a bypass, so it never waits for the RMW.
+// An allocation writes its whole line into the RAM. A merge or an RMW fill goes into an op slot,
+// which reads the old line in a free read cycle and writes the combined line back in the next.
+// An entry has at most one slot, which later merges and fills join even in its write-back
+// cycle, and issue and forward reads take the slot's bytes through a bypass.
 module tmc_wbuf
   import tmc_pkg::*;
 (
@@ -34,80 +32,85 @@ module tmc_wbuf
   output logic                 o_rd_poison,
   // entries whose byte mask is complete
   output logic [ WQ_DEPTH-1:0] o_full,
-  // no insert and no read may start while the op slots run low
+  // no insert and no WR or forward read may start while asserted
   output logic                 o_hold
 );
 
-  localparam int NUM_OPS = 8;
+  localparam int NUM_OPS = 5;
   localparam int OP_IDX_W = $clog2(NUM_OPS);
   localparam int OP_CNT_W = $clog2(NUM_OPS + 1);
-  // An insert and a fill can each take a slot in a cycle, and under hold three more fills can
-  // arrive before the first write-back frees one. Five free slots cover the cycle that raises
-  // the hold and those three.
+  // An insert and a fill can each take a slot in the cycle that raises the hold, and three more
+  // fills can arrive before the first write-back under hold frees one. With five slots the hold
+  // is therefore up whenever a slot is busy.
   localparam int HOLD_FREE = 5;
 
   // byte masks, poison and full flags
-  logic [WQ_DEPTH-1:0][  MASK_W-1:0]               mask_r;
-  logic [WQ_DEPTH-1:0][  MASK_W-1:0]               mask_nxt;
-  logic [WQ_DEPTH-1:0]                             poison_r;
-  logic [WQ_DEPTH-1:0]                             full_r;
-  logic [WQ_DEPTH-1:0]                             ins_hit;
-  logic [WQ_DEPTH-1:0]                             fill_hit;
+  logic [  WQ_DEPTH-1:0][    MASK_W-1:0]      mask_r;
+  logic [  WQ_DEPTH-1:0][    MASK_W-1:0]      mask_nxt;
+  logic [  WQ_DEPTH-1:0]                      poison_r;
+  logic [  WQ_DEPTH-1:0]                      full_r;
+  logic [  WQ_DEPTH-1:0]                      ins_hit;
+  logic [  WQ_DEPTH-1:0]                      fill_hit;
 
   // op slots
-  logic [ NUM_OPS-1:0]                             op_valid_r;
-  logic [ NUM_OPS-1:0][WQ_IDX_W-1:0]               op_idx_r;
-  logic [ NUM_OPS-1:0][  MASK_W-1:0]               op_mask_r;
-  logic [ NUM_OPS-1:0][LINE_BYTES-1:0][       7:0] op_data_r;
-  logic [ NUM_OPS-1:0]                             op_valid_nxt;
+  logic [   NUM_OPS-1:0]                      op_valid_r;
+  logic [   NUM_OPS-1:0][  WQ_IDX_W-1:0]      op_idx_r;
+  logic [   NUM_OPS-1:0][    MASK_W-1:0]      op_mask_r;
+  logic [   NUM_OPS-1:0][LINE_BYTES-1:0][7:0] op_data_r;
+  logic [   NUM_OPS-1:0]                      op_valid_nxt;
+  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_ins;
+  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_fill;
+  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_none;
 
-  logic                                            ins_merge;
-  logic                                            ins_alloc;
-  logic [  MASK_W-1:0]                             fill_bytes;
-  logic [ NUM_OPS-1:0]                             ins_match;
-  logic [ NUM_OPS-1:0]                             fill_match;
-  logic                                            ins_new;
-  logic                                            fill_new;
-  logic                                            fill_shared;
-  logic [ NUM_OPS-1:0]                             free_low;
-  logic [ NUM_OPS-1:0]                             free_high;
-  logic [ NUM_OPS-1:0]                             ins_take;
-  logic [ NUM_OPS-1:0]                             fill_take;
-  logic [ NUM_OPS-1:0]                             op_new;
-  logic [ NUM_OPS-1:0]                             op_release;
-  logic [ NUM_OPS-1:0]                             dying;
-  logic [OP_CNT_W-1:0]                             free_count;
+  logic                                       ins_merge;
+  logic                                       ins_alloc;
+  logic [    MASK_W-1:0]                      fill_bytes;
+  logic [   NUM_OPS-1:0]                      ins_match;
+  logic [   NUM_OPS-1:0]                      fill_match;
+  logic                                       ins_new;
+  logic                                       fill_new;
+  logic                                       fill_shared;
+  logic [   NUM_OPS-1:0]                      free_low;
+  logic [   NUM_OPS-1:0]                      free_high;
+  logic [   NUM_OPS-1:0]                      ins_take;
+  logic [   NUM_OPS-1:0]                      fill_take;
+  logic [   NUM_OPS-1:0]                      op_new;
+  logic [   NUM_OPS-1:0]                      op_release;
+  logic [   NUM_OPS-1:0]                      dying;
+  logic [  OP_CNT_W-1:0]                      free_count;
 
   // read port and write-back
-  logic                                            req_valid_r;
-  logic [WQ_IDX_W-1:0]                             req_idx_r;
-  logic                                            req_fwd_r;
-  logic [ROB_IDX_W-1:0]                            req_slot_r;
-  logic [WQ_IDX_W-1:0]                             out_idx_r;
-  logic [ NUM_OPS-1:0]                             rmw_r;
-  logic [OP_IDX_W-1:0]                             turn_r;
-  logic [ NUM_OPS-1:0]                             rmw_cand;
-  logic [ NUM_OPS-1:0]                             rmw_pick;
-  logic                                            rmw_go;
-  logic [ NUM_OPS-1:0]                             wb_op;
-  logic [WQ_IDX_W-1:0]                             wb_idx;
-  logic [  MASK_W-1:0]                             wb_mask;
-  logic [LINE_BYTES-1:0][7:0]                      wb_data;
-  logic                                            wb_go;
-  logic                                            ins_join;
-  logic                                            fill_join;
-  logic [LINE_BYTES-1:0][7:0]                      wb_line;
-  logic [ NUM_OPS-1:0]                             out_op;
+  logic                                       req_valid_r;
+  logic [  WQ_IDX_W-1:0]                      req_idx_r;
+  logic                                       req_fwd_r;
+  logic [ ROB_IDX_W-1:0]                      req_slot_r;
+  logic [  WQ_IDX_W-1:0]                      out_idx_r;
+  logic [   NUM_OPS-1:0]                      rmw_r;
+  logic [  OP_IDX_W-1:0]                      turn_r;
+  logic [   NUM_OPS-1:0]                      rmw_cand;
+  logic [   NUM_OPS-1:0]                      rmw_pick;
+  logic                                       rmw_go;
+  logic [   NUM_OPS-1:0]                      wb_op;
+  logic [  WQ_IDX_W-1:0]                      wb_idx;
+  logic [   NUM_OPS-1:0]                      sel_op;
+  logic [    MASK_W-1:0]                      sel_mask;
+  logic [LINE_BYTES-1:0][           7:0]      sel_data;
+  logic [LINE_BYTES-1:0][           7:0]      sel_line;
+  logic                                       wb_go;
+  logic                                       ins_join;
+  logic                                       fill_join;
+  logic [LINE_BYTES-1:0][           7:0]      wb_line;
+  logic [   NUM_OPS-1:0]                      out_op;
 
-  logic                                            ram_we;
-  logic [WQ_IDX_W-1:0]                             ram_waddr;
-  logic [  LINE_W-1:0]                             ram_wdata;
-  logic                                            ram_re;
-  logic [WQ_IDX_W-1:0]                             ram_raddr;
-  logic [LINE_BYTES-1:0][7:0]                      ram_rdata;
+  logic                                       ram_we;
+  logic [  WQ_IDX_W-1:0]                      ram_waddr;
+  logic [    LINE_W-1:0]                      ram_wdata;
+  logic                                       ram_re;
+  logic [  WQ_IDX_W-1:0]                      ram_raddr;
+  logic [LINE_BYTES-1:0][           7:0]      ram_rdata;
 
-  logic [LINE_BYTES-1:0][7:0]                      ins_bytes;
-  logic [LINE_BYTES-1:0][7:0]                      fill_data_bytes;
+  logic [LINE_BYTES-1:0][           7:0]      ins_bytes;
+  logic [LINE_BYTES-1:0][           7:0]      fill_data_bytes;
 
   assign ins_merge       = i_ins_valid && i_ins_merge;
   assign ins_alloc       = i_ins_valid && !i_ins_merge;
@@ -117,15 +120,11 @@ module tmc_wbuf
   // masks
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      ins_hit[e]  = i_ins_valid && i_ins_idx == WQ_IDX_W'(e);
+      ins_hit[e] = i_ins_valid && i_ins_idx == WQ_IDX_W'(e);
       fill_hit[e] = i_fill_valid && i_fill_idx == WQ_IDX_W'(e);
-      mask_nxt[e] = mask_r[e];
-      if (ins_hit[e]) begin
-        mask_nxt[e] = i_ins_merge ? (mask_r[e] | i_ins_mask) : i_ins_mask;
-      end
-      if (fill_hit[e]) begin
-        mask_nxt[e] = '1;
-      end
+      // an allocation drops the old mask, a merge adds to it and a fill completes it
+      mask_nxt[e] = {MASK_W{fill_hit[e]}} | (ins_hit[e] ? i_ins_mask : '0) |
+        (ins_hit[e] && !i_ins_merge ? '0 : mask_r[e]);
     end
   end
 
@@ -138,7 +137,14 @@ module tmc_wbuf
   end
 
   // A fill takes the bytes still clear before this cycle, and an insert of the same cycle wins.
-  assign fill_bytes = ~mask_r[i_fill_idx];
+  always_comb begin
+    logic [MASK_W-1:0] old_mask;
+    old_mask = '0;
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      old_mask |= fill_hit[e] ? mask_r[e] : '0;
+    end
+    fill_bytes = ~old_mask;
+  end
 
   // poison and full flags
   always_ff @(posedge clk) begin
@@ -193,8 +199,8 @@ module tmc_wbuf
     end
   end
 
-  assign op_new    = (ins_new ? free_low : '0) | (fill_new ? free_high : '0);
-  assign ins_take  = (ins_new ? free_low : '0) | (ins_merge ? ins_match : '0);
+  assign op_new = (ins_new ? free_low : '0) | (fill_new ? free_high : '0);
+  assign ins_take = (ins_new ? free_low : '0) | (ins_merge ? ins_match : '0);
   assign fill_take = (fill_new ? free_high : '0) | (fill_shared ? free_low : '0) |
     (i_fill_valid ? fill_match : '0);
 
@@ -206,7 +212,7 @@ module tmc_wbuf
     end
   end
 
-  assign op_release = (wb_go ? wb_op : '0) | dying;
+  assign op_release   = (wb_go ? wb_op : '0) | dying;
   assign op_valid_nxt = (op_valid_r & ~op_release) | op_new;
 
   always_ff @(posedge clk) begin
@@ -225,11 +231,17 @@ module tmc_wbuf
       op_mask_r[s] <= (op_new[s] ? '0 : op_mask_r[s]) | (ins_take[s] ? i_ins_mask : '0) |
         (fill_take[s] ? fill_bytes : '0);
       for (int b = 0; b < LINE_BYTES; b++) begin
-        if (ins_take[s] && i_ins_mask[b]) begin
-          op_data_r[s][b] <= ins_bytes[b];
-        end else if (fill_take[s] && fill_bytes[b]) begin
-          op_data_r[s][b] <= fill_data_bytes[b];
-        end
+        op_data_r[s][b] <= (ins_bytes[b] & {8{take_ins[s][b]}}) |
+          (fill_data_bytes[b] & {8{take_fill[s][b]}}) | (op_data_r[s][b] & {8{take_none[s][b]}});
+      end
+    end
+
+    // one-hot byte sources, so that each data bit is a single AND-OR
+    always_comb begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        take_ins[s][b]  = ins_take[s] && i_ins_mask[b];
+        take_fill[s][b] = !take_ins[s][b] && fill_take[s] && fill_bytes[b];
+        take_none[s][b] = !take_ins[s][b] && !take_fill[s][b];
       end
     end
   end
@@ -270,11 +282,11 @@ module tmc_wbuf
   assign rmw_cand = op_valid_r & ~rmw_r & ~dying;
 
   always_comb begin
+    logic [NUM_OPS-1:0] upper;
+    upper    = rmw_cand & ~((NUM_OPS'(1) << turn_r) - NUM_OPS'(1));
     rmw_pick = '0;
-    for (int k = NUM_OPS - 1; k >= 0; k--) begin
-      logic [OP_IDX_W-1:0] s;
-      s = turn_r + OP_IDX_W'(k);
-      if (rmw_cand[s]) begin
+    for (int s = NUM_OPS - 1; s >= 0; s--) begin
+      if (upper == '0 ? rmw_cand[s] : upper[s]) begin
         rmw_pick    = '0;
         rmw_pick[s] = 1'b1;
       end
@@ -292,7 +304,7 @@ module tmc_wbuf
       if (rmw_go) begin
         for (int s = 0; s < NUM_OPS; s++) begin
           if (rmw_pick[s]) begin
-            turn_r <= OP_IDX_W'(s + 1);
+            turn_r <= s == NUM_OPS - 1 ? '0 : OP_IDX_W'(s + 1);
           end
         end
       end
@@ -312,26 +324,31 @@ module tmc_wbuf
     end
   end
 
-  // write-back of the slot read in the previous cycle
+  // One select serves the write-back and the read data. A cycle that delivers read data used
+  // the read port for it in the previous cycle, so it has no write-back.
+  assign wb_op  = rmw_r & op_valid_r;
+  assign sel_op = wb_op | (o_rd_valid ? out_op : '0);
+
   always_comb begin
-    wb_idx  = '0;
-    wb_mask = '0;
-    wb_data = '0;
+    wb_idx   = '0;
+    sel_mask = '0;
+    sel_data = '0;
     for (int s = 0; s < NUM_OPS; s++) begin
       wb_idx |= wb_op[s] ? op_idx_r[s] : '0;
-      wb_mask |= wb_op[s] ? op_mask_r[s] : '0;
-      wb_data |= wb_op[s] ? op_data_r[s] : '0;
+      sel_mask |= sel_op[s] ? op_mask_r[s] : '0;
+      sel_data |= sel_op[s] ? op_data_r[s] : '0;
+    end
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      sel_line[b] = sel_mask[b] ? sel_data[b] : ram_rdata[b];
     end
   end
 
-  assign wb_op = rmw_r & op_valid_r;
-
   // An allocation takes the write port, and a read of the same entry in this cycle would see
   // the old line, so in both cases the slot keeps its bytes and reads again later.
-  assign wb_go = |wb_op && !ins_alloc && !(req_valid_r && req_idx_r == wb_idx);
+  assign wb_go     = |wb_op && !ins_alloc && !(req_valid_r && req_idx_r == wb_idx);
 
   // merges and fills of this cycle join the write-back of their slot
-  assign ins_join = ins_merge && |(ins_match & wb_op);
+  assign ins_join  = ins_merge && |(ins_match & wb_op);
   assign fill_join = i_fill_valid && |(fill_match & wb_op);
 
   always_comb begin
@@ -340,10 +357,8 @@ module tmc_wbuf
         wb_line[b] = ins_bytes[b];
       end else if (fill_join && fill_bytes[b]) begin
         wb_line[b] = fill_data_bytes[b];
-      end else if (wb_mask[b]) begin
-        wb_line[b] = wb_data[b];
       end else begin
-        wb_line[b] = ram_rdata[b];
+        wb_line[b] = sel_line[b];
       end
     end
   end
@@ -383,18 +398,7 @@ module tmc_wbuf
     end
   end
 
-  always_comb begin
-    logic [LINE_BYTES-1:0][7:0] line;
-    line = ram_rdata;
-    for (int s = 0; s < NUM_OPS; s++) begin
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        if (out_op[s] && op_mask_r[s][b]) begin
-          line[b] = op_data_r[s][b];
-        end
-      end
-    end
-    o_rd_data = line;
-  end
+  assign o_rd_data = sel_line;
 
 `ifndef SYNTHESIS
   a_no_fill_on_alloc :
@@ -406,13 +410,18 @@ module tmc_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) i_rd_valid |-> full_r[i_rd_idx])
   else $error("write buffer read of an incomplete line");
 
+  a_one_select :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|wb_op && o_rd_valid))
+  else $error("write-back in a cycle that delivers read data");
+
   a_hold_insert :
   assert property (@(posedge clk) disable iff (!rst_n) o_hold |-> !i_ins_valid && !i_rd_valid)
   else $error("insert or read while the write buffer holds");
 
   a_slot_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ins_new && fill_new) |-> $countones(~op_valid_r) >= 2)
+  assert property (@(posedge clk) disable iff (!rst_n) (ins_new && fill_new) |-> $countones(
+    ~op_valid_r
+  ) >= 2)
   else $error("write buffer op slots overflow");
 
   a_slot_free :
@@ -420,8 +429,13 @@ module tmc_wbuf
   else $error("write buffer op slots overflow");
 
   a_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(ins_match) <= 1 &&
-    $countones(fill_match) <= 1 && $countones(out_op) <= 1)
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    ins_match
+  ) <= 1 && $countones(
+    fill_match
+  ) <= 1 && $countones(
+    out_op
+  ) <= 1)
   else $error("two op slots hold one entry");
 
   // A slot left on a freed entry would be written back over the next allocation.

@@ -58,7 +58,8 @@ def main():
     if not rows:
         rows = [header]
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows[1:]}
-    next_id = len(rows)
+    # ids continue after the highest one, because rows whose line is gone leave gaps
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
     for spec in (HERE / "units.txt").read_text().splitlines():
         if not spec.strip() or spec.startswith("#"):
             continue
