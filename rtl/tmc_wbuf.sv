@@ -38,11 +38,9 @@ module tmc_wbuf
 
   localparam int NUM_OPS = 5;
   localparam int OP_IDX_W = $clog2(NUM_OPS);
-  localparam int OP_CNT_W = $clog2(NUM_OPS + 1);
-  // An insert and a fill can each take a slot in the cycle that raises the hold, and three more
-  // fills can arrive before the first write-back under hold frees one. With five slots the hold
-  // is therefore up whenever a slot is busy.
-  localparam int HOLD_FREE = 5;
+  // The cycle before the hold can bring a merge and a fill, and three more fills can arrive
+  // before the first write-back under hold frees a slot, hence five slots.
+  localparam logic [NUM_OPS-1:0] INS_SLOT = NUM_OPS'(1);
 
   // byte masks, poison and full flags
   logic [  WQ_DEPTH-1:0][    MASK_W-1:0]      mask_r;
@@ -58,26 +56,18 @@ module tmc_wbuf
   logic [   NUM_OPS-1:0][    MASK_W-1:0]      op_mask_r;
   logic [   NUM_OPS-1:0][LINE_BYTES-1:0][7:0] op_data_r;
   logic [   NUM_OPS-1:0]                      op_valid_nxt;
-  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_ins;
-  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_fill;
-  logic [   NUM_OPS-1:0][LINE_BYTES-1:0]      take_none;
 
   logic                                       ins_merge;
   logic                                       ins_alloc;
   logic [    MASK_W-1:0]                      fill_bytes;
-  logic [   NUM_OPS-1:0]                      ins_match;
   logic [   NUM_OPS-1:0]                      fill_match;
-  logic                                       ins_new;
   logic                                       fill_new;
   logic                                       fill_shared;
-  logic [   NUM_OPS-1:0]                      free_low;
   logic [   NUM_OPS-1:0]                      free_high;
-  logic [   NUM_OPS-1:0]                      ins_take;
   logic [   NUM_OPS-1:0]                      fill_take;
   logic [   NUM_OPS-1:0]                      op_new;
   logic [   NUM_OPS-1:0]                      op_release;
   logic [   NUM_OPS-1:0]                      dying;
-  logic [  OP_CNT_W-1:0]                      free_count;
 
   // read port and write-back
   logic                                       req_valid_r;
@@ -96,8 +86,6 @@ module tmc_wbuf
   logic [    MASK_W-1:0]                      sel_mask;
   logic [LINE_BYTES-1:0][           7:0]      sel_data;
   logic [LINE_BYTES-1:0][           7:0]      sel_line;
-  logic                                       wb_go;
-  logic                                       ins_join;
   logic                                       fill_join;
   logic [LINE_BYTES-1:0][           7:0]      wb_line;
   logic [   NUM_OPS-1:0]                      out_op;
@@ -170,27 +158,19 @@ module tmc_wbuf
   // slot lookup
   always_comb begin
     for (int s = 0; s < NUM_OPS; s++) begin
-      ins_match[s]  = op_valid_r[s] && op_idx_r[s] == i_ins_idx;
       fill_match[s] = op_valid_r[s] && op_idx_r[s] == i_fill_idx;
       out_op[s]     = op_valid_r[s] && op_idx_r[s] == out_idx_r;
     end
   end
 
-  // A merge without a slot takes the lowest free one and a fill the highest, so the two never
-  // meet unless they share an entry.
-  assign ins_new     = ins_merge && !(|ins_match);
-  assign fill_shared = ins_new && i_fill_valid && i_fill_idx == i_ins_idx;
+  // An insert comes only while every slot is free, so a merge always takes slot 0. A fill joins
+  // the slot of its entry, shares slot 0 with a merge of its entry, or takes the highest free
+  // slot.
+  assign fill_shared = ins_merge && i_fill_valid && i_fill_idx == i_ins_idx;
   assign fill_new    = i_fill_valid && !(|fill_match) && !fill_shared;
 
   always_comb begin
-    free_low  = '0;
     free_high = '0;
-    for (int s = NUM_OPS - 1; s >= 0; s--) begin
-      if (!op_valid_r[s]) begin
-        free_low    = '0;
-        free_low[s] = 1'b1;
-      end
-    end
     for (int s = 0; s < NUM_OPS; s++) begin
       if (!op_valid_r[s]) begin
         free_high    = '0;
@@ -199,9 +179,8 @@ module tmc_wbuf
     end
   end
 
-  assign op_new = (ins_new ? free_low : '0) | (fill_new ? free_high : '0);
-  assign ins_take = (ins_new ? free_low : '0) | (ins_merge ? ins_match : '0);
-  assign fill_take = (fill_new ? free_high : '0) | (fill_shared ? free_low : '0) |
+  assign op_new = (ins_merge ? INS_SLOT : '0) | (fill_new ? free_high : '0);
+  assign fill_take = (fill_new ? free_high : '0) | (fill_shared ? INS_SLOT : '0) |
     (i_fill_valid ? fill_match : '0);
 
   // A WR issue read that took its entry's slot through the bypass ends that slot, because the
@@ -212,7 +191,7 @@ module tmc_wbuf
     end
   end
 
-  assign op_release   = (wb_go ? wb_op : '0) | dying;
+  assign op_release   = wb_op | dying;
   assign op_valid_nxt = (op_valid_r & ~op_release) | op_new;
 
   always_ff @(posedge clk) begin
@@ -223,43 +202,30 @@ module tmc_wbuf
     end
   end
 
+  // slot 0 takes merges and fills, the others fills only
   for (genvar s = 0; s < NUM_OPS; s++) begin : g_op
+    logic [LINE_BYTES-1:0] take_ins;
+    logic [LINE_BYTES-1:0] take_fill;
+
+    assign take_ins  = INS_SLOT[s] && ins_merge ? i_ins_mask : '0;
+    assign take_fill = fill_take[s] ? fill_bytes & ~take_ins : '0;
+
     always_ff @(posedge clk) begin
       if (op_new[s]) begin
-        op_idx_r[s] <= ins_new && free_low[s] ? i_ins_idx : i_fill_idx;
+        op_idx_r[s] <= INS_SLOT[s] && ins_merge ? i_ins_idx : i_fill_idx;
       end
-      op_mask_r[s] <= (op_new[s] ? '0 : op_mask_r[s]) | (ins_take[s] ? i_ins_mask : '0) |
-        (fill_take[s] ? fill_bytes : '0);
+      op_mask_r[s] <= (op_new[s] ? '0 : op_mask_r[s]) | take_ins | take_fill;
       for (int b = 0; b < LINE_BYTES; b++) begin
-        op_data_r[s][b] <= (ins_bytes[b] & {8{take_ins[s][b]}}) |
-          (fill_data_bytes[b] & {8{take_fill[s][b]}}) | (op_data_r[s][b] & {8{take_none[s][b]}});
-      end
-    end
-
-    // one-hot byte sources, so that each data bit is a single AND-OR
-    always_comb begin
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        take_ins[s][b]  = ins_take[s] && i_ins_mask[b];
-        take_fill[s][b] = !take_ins[s][b] && fill_take[s] && fill_bytes[b];
-        take_none[s][b] = !take_ins[s][b] && !take_fill[s][b];
+        if (take_ins[b]) begin
+          op_data_r[s][b] <= ins_bytes[b];
+        end else if (take_fill[b]) begin
+          op_data_r[s][b] <= fill_data_bytes[b];
+        end
       end
     end
   end
 
-  always_comb begin
-    free_count = '0;
-    for (int s = 0; s < NUM_OPS; s++) begin
-      free_count += OP_CNT_W'(!op_valid_nxt[s]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      o_hold <= 1'b0;
-    end else begin
-      o_hold <= free_count < OP_CNT_W'(HOLD_FREE);
-    end
-  end
+  assign o_hold = |op_valid_r;
 
   // read request stage
   always_ff @(posedge clk) begin
@@ -343,19 +309,12 @@ module tmc_wbuf
     end
   end
 
-  // An allocation takes the write port, and a read of the same entry in this cycle would see
-  // the old line, so in both cases the slot keeps its bytes and reads again later.
-  assign wb_go     = |wb_op && !ins_alloc && !(req_valid_r && req_idx_r == wb_idx);
-
-  // merges and fills of this cycle join the write-back of their slot
-  assign ins_join  = ins_merge && |(ins_match & wb_op);
+  // a fill of this cycle joins the write-back of its slot
   assign fill_join = i_fill_valid && |(fill_match & wb_op);
 
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
-      if (ins_join && i_ins_mask[b]) begin
-        wb_line[b] = ins_bytes[b];
-      end else if (fill_join && fill_bytes[b]) begin
+      if (fill_join && fill_bytes[b]) begin
         wb_line[b] = fill_data_bytes[b];
       end else begin
         wb_line[b] = sel_line[b];
@@ -363,7 +322,7 @@ module tmc_wbuf
     end
   end
 
-  assign ram_we    = ins_alloc || wb_go;
+  assign ram_we    = ins_alloc || |wb_op;
   assign ram_waddr = ins_alloc ? i_ins_idx : wb_idx;
   assign ram_wdata = ins_alloc ? i_ins_data : wb_line;
 
@@ -414,34 +373,27 @@ module tmc_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) !(|wb_op && o_rd_valid))
   else $error("write-back in a cycle that delivers read data");
 
-  a_hold_insert :
+  a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) o_hold |-> !i_ins_valid && !i_rd_valid)
   else $error("insert or read while the write buffer holds");
 
-  a_slot_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (ins_new && fill_new) |-> $countones(
-    ~op_valid_r
-  ) >= 2)
-  else $error("write buffer op slots overflow");
+  // The hold keeps allocations and reads away from every write-back.
+  a_write_back_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) |wb_op |-> !ins_alloc && !req_valid_r)
+  else $error("write-back beside an allocation or a read");
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (ins_new || fill_new) |-> !(&op_valid_r))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_new |-> !(&(op_valid_r | op_new & INS_SLOT)))
   else $error("write buffer op slots overflow");
 
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-    ins_match
-  ) <= 1 && $countones(
     fill_match
   ) <= 1 && $countones(
     out_op
   ) <= 1)
   else $error("two op slots hold one entry");
-
-  // A slot left on a freed entry would be written back over the next allocation.
-  a_alloc_no_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) ins_alloc |-> !(|(ins_match & ~dying)))
-  else $error("allocation of an entry with an op slot");
 `endif
 
 endmodule
