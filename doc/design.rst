@@ -267,12 +267,68 @@ or by later merges.
 Write buffer
 ~~~~~~~~~~~~
 
-``tmc_wbuf`` holds the 32 lines of a subchannel with their masks as per-entry registers in four
-byte-lane slices of 128 data and 16 mask bits, so no memory is inferred. It is written by
-inserts, merges and RMW fills, and read for WR issue and for forwards. A read requested in
-cycle t delivers the line in t+2, the encoder adds one cycle, and the PHY interface receives
-the burst in t+3. The entry is freed one cycle after its WR, once the write-buffer read has
-taken the line.
+``tmc_wbuf`` keeps the 32 lines of a subchannel in one ``tmc_ram_1r1w`` of 32 by 512 bits,
+which maps onto twelve fakeregfile_32x46 macros. The byte masks, the poison flags and the full
+flags stay in flops. The macros have no write mask, so every write covers a whole line. An
+allocation therefore writes its line straight into the RAM, and the bytes outside its mask are
+don't-care until a merge or the fill replaces them.
+
+A read requested in cycle t reads the RAM in t+1 and delivers the line in t+2, the encoder adds
+one cycle, and the PHY interface receives the burst in t+3. The read has the RAM's read port to
+itself, and nothing else uses the port in t+1.
+
+A merge into a queued entry and an RMW fill are read-modify-writes. Each one goes into one of
+five op slots, which holds the new bytes with a mask of the bytes to write. In a cycle with a
+free read port the next busy slot in turn reads its line, and in the following cycle we lay
+the slot's bytes over the RAM line and write it back, which frees the slot. An entry has at
+most one slot. A fill of an entry that already has a slot joins it, even in the slot's
+write-back cycle, in which case the fill's bytes go into the write as well. A fill takes only
+the bytes whose mask bit was clear before its cycle, so a merge that lands first, or in the
+same cycle, keeps its bytes.
+
+A read of an entry that has a slot takes the slot's bytes through a bypass in t+2, over the
+line read from the RAM. This covers a merge in the read's own cycle, which lands in a slot
+after the read has been accepted. A WR read ends the slot of its entry once it has delivered
+the line, because the write queue frees the entry in t+2 and a late write-back must never land
+on the next allocation of that entry.
+
+While any slot is busy the buffer asserts ``o_hold``. The write queue then takes no insert
+(host write, merge or scrub write-back), and the issue stage drops a WR or forward candidate
+as if it had failed its re-check, so it is picked again later. As a result a merge only
+arrives while every slot is free and always takes slot 0, a write-back never meets an
+allocation on the write port or a read of its own entry, and no read starts while an RMW of
+its entry is in flight. Fills are not held, because they come from reads issued long before.
+Five slots are enough: the cycle before the hold can bring a merge and a fill, and three more
+fills can arrive before the first write-back under the hold frees a slot.
+
+.. list-table:: Write-buffer ports beyond the insert, fill and read groups
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``o_full``
+     - out
+     - Per entry, the byte mask is complete. Registered, it shows an insert or fill of cycle t
+       in t+1.
+   * - ``o_hold``
+     - out
+     - At least one op slot is busy. Driven from the slot flags. While it is asserted no
+       insert and no WR or forward read may be presented.
+
+.. list-table:: Synthesis of tmc_wbuf alone (``make synth TOP=tmc_wbuf``, slow corner,
+   2,080 ps, 40% I/O budgets)
+   :header-rows: 1
+
+   * - Cells
+     - Macros
+     - Worst setup slack
+     - Worst path
+   * - CELLS_TBD
+     - 12 fakeregfile_32x46
+     - SLACK_TBD
+     - PATH_TBD
 
 Fence
 ~~~~~
@@ -894,5 +950,5 @@ Layout                            every layout target under about 60,000 cells, 
 ================================= ===========================================================
 
 The paths to watch are the 64-entry age-matrix pick with its field select (marginal), the
-issue-stage loop, the insert stage, the 32-to-1 write-buffer read of 512 bits, the ECC decode
+issue-stage loop, the insert stage, the write-buffer read-modify-write, the ECC decode
 and the R output select. Each has a stage of its own.

@@ -151,7 +151,8 @@ Review of the interface decisions
 
 The interface decisions fixed between the units (port lookup and insert validation, the ABO
 reference cycle, the alert quiet time, timing-safe refresh and the age cap) changed the
-architecture, so they were reviewed the same way.
+architecture, so they were reviewed the same way. The later move of the write buffer into
+register-file macros was reviewed the same way, and its finding is the last row.
 
 .. list-table:: Review of the interface decisions
    :header-rows: 1
@@ -212,3 +213,15 @@ architecture, so they were reviewed the same way.
        issues.
      - Fixed in the specification (Interface, Scheduling) and the scheduler pick
      - Scheduler unit c5_stream
+   * - 6
+     - With the write buffer in register-file macros, which have no write mask, a merge or a
+       fill rewrites the whole line. If a fill and a host merge to one entry read the line in
+       consecutive cycles, each writes its own copy back and the second one drops the first
+       one's bytes. The line then goes to DRAM with good ECC, so the corruption is silent.
+     - High
+     - At most one read-modify-write per entry is in flight. A later fill joins the entry's
+       op slot, even in its write-back cycle, a merge waits while any slot is busy, and a read
+       of the entry takes the slot's bytes through a bypass.
+     - Fixed in the write buffer and in the scheduler's hold of inserts and write-buffer reads
+     - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
+       tests. Top-level merge_race and merge_race_seed33

@@ -249,6 +249,13 @@ module tb_wbuf;
   int        fill_due   [WQ_DEPTH];
   int        fill_count;
   int        merge_count;
+  plan_t     last;
+  // races seen, each on one entry: merge and read in one cycle, read then merge, merge and fill
+  // in one cycle, merge then fill
+  int        race_merge_read;
+  int        race_read_merge;
+  int        race_fill_merge;
+  int        race_merge_fill;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -278,8 +285,17 @@ module tb_wbuf;
     end else begin
       model.step(cur);
       if (cur.fill_valid) fill_count++;
-      if (cur.ins_valid && cur.ins_merge) merge_count++;
+      if (cur.ins_valid && cur.ins_merge) begin
+        merge_count++;
+        if (cur.rd_valid && cur.rd_idx == cur.ins_idx) race_merge_read++;
+        if (last.rd_valid && last.rd_idx == cur.ins_idx) race_read_merge++;
+        if (cur.fill_valid && cur.fill_idx == cur.ins_idx) race_fill_merge++;
+      end
+      if (cur.fill_valid && last.ins_valid && last.ins_merge && last.ins_idx == cur.fill_idx) begin
+        race_merge_fill++;
+      end
     end
+    last = rst_n ? cur : idle();
     cycle++;
     model.cycle = cycle;
   end
@@ -529,7 +545,9 @@ module tb_wbuf;
           p = with_merge(p, open[$urandom_range(open.size() - 1)], rand_mask(15));
         end else if (free.size() > 0 && $urandom_range(99) < 60) begin
           int e = free[$urandom_range(free.size() - 1)];
-          if (!(p.fill_valid && p.fill_idx == e)) p = with_alloc(p, e, rand_mask(100 - partial_pct));
+          if (!(p.fill_valid && p.fill_idx == e)) begin
+            p = with_alloc(p, e, rand_mask(100 - partial_pct));
+          end
         end
 
         for (int e = 0; e < busy_entries; e++) begin
@@ -586,6 +604,7 @@ module tb_wbuf;
     rst_n = 1'b0;
     model = new();
     cur   = idle();
+    last  = idle();
     cycle = 0;
     for (int e = 0; e < WQ_DEPTH; e++) fill_due[e] = -1;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -670,6 +689,17 @@ module tb_wbuf;
     drain();
     $display("reads checked %0d, merges %0d, fills %0d, cycles with hold %0d", reads_checked,
              merge_count, fill_count, hold_cycles);
+    $display("races: merge and read %0d, read then merge %0d, merge and fill %0d, %s %0d",
+             race_merge_read, race_read_merge, race_fill_merge, "merge then fill",
+             race_merge_fill);
+    // the directed tests must have produced the races they are named for
+    case (test)
+      "merge_read": if (race_merge_read == 0 || race_read_merge == 0) model.fail("race missing");
+      "fill_race": if (race_fill_merge == 0 || race_merge_fill == 0) model.fail("race missing");
+      "merge_burst": if (race_fill_merge == 0) model.fail("race missing");
+      "forward_stream": if (race_merge_read == 0) model.fail("race missing");
+      default: ;
+    endcase
     if (model.reads.size() != 0) model.fail("reads left without data");
     if (reads_checked == 0) model.fail("no read was checked");
     if (hold_cycles < min_hold) model.fail($sformatf("hold seen in %0d cycles, at least %0d wanted",
