@@ -325,10 +325,11 @@ fills can arrive before the first write-back under the hold frees a slot.
      - Macros
      - Worst setup slack
      - Worst path
-   * - CELLS_TBD
+   * - 27,285
      - 12 fakeregfile_32x46
-     - SLACK_TBD
-     - PATH_TBD
+     - +495 ps
+     - ``i_ins_valid`` to the macros' write enable. The read data path from ``out_idx_r``
+       through the bypass to ``o_rd_data`` has +653 ps.
 
 Fence
 ~~~~~

@@ -134,10 +134,11 @@ test or run that covers it.
        cells and with the scheduler about 90,000 in one layout target. As a plain array it
        also breaks the flow's 4,096-bit memory limit.
      - High
-     - tmc_wbuf is a layout target of its own, built as per-entry registers in four
-       byte-lane slices.
-     - make pnr of tmc_wbuf and tmc_sched (not run). make synth gives tmc_wbuf 128,783 cells,
-       over the 60,000-cell target, with no split planned yet
+     - tmc_wbuf is a layout target of its own. It was first built as per-entry registers in
+       four byte-lane slices and now keeps its lines in register-file macros.
+     - make pnr of tmc_wbuf and tmc_sched (not run). The flop buffer synthesized to 128,783
+       cells. In register-file macros, make synth TOP=tmc_wbuf gives 27,285 cells and 12
+       macros
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight
 fakeregfile_128x64 macros, the RS(10,8) locate and correct fits in one stage, and the host side

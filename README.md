@@ -151,12 +151,14 @@ placement the reset net is one unbuffered net, so data pins only are timed. A un
 only when a file below it changes. `make synth TOP=<unit>` times one unit alone, with the
 SDC's I/O budgets of 40% of the period on its ports.
 
-The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version.
+The whole design had 1,241,930 standard cells and 58 register-file macros before the write
+buffer moved into register-file macros. Every netlist of that linked run comes from the RTL of
+this version except tmc_wbuf and tmc_sched, which have changed since. The tmc_wbuf row below
+is from `make synth TOP=tmc_wbuf` of this version, and the linked run has not been repeated.
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
-| tmc_wbuf | 2 | 128,783 | +743 ps | +681 ps |
+| tmc_wbuf | 2 | 27,285 and 12 register-file macros | +495 ps | not run for this version |
 | tmc_sched | 2 | 127,058 | −483 ps (input-to-output paths only) | +209 ps |
 | tmc_phy_if | 2 | 90,308 | +171 ps | +84 ps |
 | tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps | +468 ps |
@@ -208,12 +210,11 @@ target is to stay under about 60,000 cells, the size a 24 GB machine routes. The
 
 | unit | layout |
 |---|---|
-| tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh | whole |
+| tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh, tmc_wbuf | whole |
 | tmc_sched | by its read queue (52,407 cells), the read queue's age matrix (12,607), the write queue with its age matrix (34,758) and the issue stage (21,342) |
 | tmc_rob | by bank (about 9,900 cells and 21 macros each), fetch side per port (about 7,700 and 4 macros) and beat side per port (about 8,500) |
 | tmc_timing | by timer row: bank ACT (21,302), bank PRE (21,978), bank column (11,735) and the rest (24,330) |
 | tmc_phy_if | by its read side (38,722) and write side (43,433) |
-| tmc_wbuf | not planned yet: its four byte-lane slices are not modules of their own and its size is not a parameter |
 
 The paths between split targets are timed by `make synth`. Targets whose instances take
 parameters other than their defaults need them in the flow's top parameters, which has not been
@@ -221,15 +222,15 @@ checked for each target.
 
 ### Verification
 
-`make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
+`make test` runs 299 tests and checks in 13 testbenches (the top level and the units with
 benches of their own), of which the two listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once and requires each to fire. Expected ECC
 values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine and init sequencer): 38 rows, of which 34 are killed by a test, 2
-are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
+PRAC manager, refresh engine, init sequencer and write buffer): 42 rows, of which 38 are killed
+by a test, 2 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
 runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
 left the table because their lines are gone: the host arbiter was restructured, and M26's line
 became the mutant's own text when both queues were made to take an insert in the first cycle
@@ -295,14 +296,16 @@ Missed targets and open weaknesses:
 - tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
   from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
   row of 64 timers is the path to take off.
-- Sizes: tmc_wbuf (128,783 cells), tmc_sched (127,058), tmc_phy_if (90,308), tmc_rob (84,718)
-  and tmc_timing (83,335) are over the 60,000-cell layout size and are to be laid out by their
-  parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
-  apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
+- Sizes: tmc_sched (127,058 cells), tmc_phy_if (90,308), tmc_rob (84,718) and tmc_timing
+  (83,335) are over the 60,000-cell layout size and are to be laid out by their parts (see
+  Layout). The scheduler's read queue alone is 52,407 cells with its age matrix apart. Only
+  tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
-  it was written for, so we take the pass to come from the changed traffic timing at its seed.
-  An Alert raised while the sequencer owns
+- alert_sleep passed after the reorder buffer was reworked and fails again since the write
+  buffer holds inserts and write-buffer reads during its read-modify-writes. Nothing was changed
+  for the case it was written for either time, so we take both to come from traffic timing at
+  its seed: it now fails with the first RFMab after the ABO deadline after the second speed
+  change. An Alert raised while the sequencer owns
   the slots after a speed change (SRX and the speed-change program) still cannot be answered
   within its window, because no RFMab can issue then and tXS is longer than the window at
   DDR5-3200. The test stays listed in `dv/known_issues.txt`.
