@@ -57,7 +57,7 @@ module tmc_sched_issue
   output logic             [    RANK_W-1:0]                 o_drain_rank,
   // results
   output tmc_issue_t       [ NUM_SLOTS-1:0]                 o_issue,
-  input  logic                                              i_wbuf_hold,
+  input  logic                                              i_wbuf_rd_hold,
   output logic                                              o_wbuf_rd_valid,
   output logic             [  WQ_IDX_W-1:0]                 o_wbuf_rd_idx,
   output logic                                              o_wbuf_rd_fwd,
@@ -260,11 +260,11 @@ module tmc_sched_issue
     endcase
     col_live = 1'b0;
     if (col_r.kind == COL_FWD) begin
-      col_live = i_wq_pending[col_r.tie] && credit_r != '0 && !i_wbuf_hold;
+      col_live = i_wq_pending[col_r.tie] && credit_r != '0 && !i_wbuf_rd_hold;
     end else begin
       col_live = col_open && col_bank_row == col_r.addr.row && !col_gated && !i_col_drop &&
         !(o_drain_valid && col_r.addr.rank == o_drain_rank) &&
-        !(col_r.kind == COL_RMW && i_rmw_stale) && !(col_r.kind == COL_WR && i_wbuf_hold);
+        !(col_r.kind == COL_RMW && i_rmw_stale) && !(col_r.kind == COL_WR && i_wbuf_rd_hold);
     end
   end
 

@@ -38,7 +38,7 @@ module tmc_sched_wq
   output logic             [   WQ_DEPTH-1:0]                  o_fwd_ok,
   // write buffer state and fill
   input  logic             [   WQ_DEPTH-1:0]                  i_full,
-  input  logic                                                i_wbuf_hold,
+  input  logic                                                i_wbuf_ins_hold,
   input  logic                                                i_fill_valid,
   input  logic             [   WQ_IDX_W-1:0]                  i_fill_idx,
   input  logic                                                i_fill_ue,
@@ -197,10 +197,10 @@ module tmc_sched_wq
   // An entry picked by stage 2 is closed until stage 3 decides, so the write waits.
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
   // The write buffer's hold stops every insert that would use it.
-  assign o_ready = rst_n && (i_fence || (!i_wbuf_hold && (merge_hit ? merge_open : free_r)));
+  assign o_ready = rst_n && (i_fence || (!i_wbuf_ins_hold && (merge_hit ? merge_open : free_r)));
 
-  assign do_merge = i_ins_valid && !i_fence && !i_wbuf_hold && merge_hit && merge_open;
-  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_hold && !merge_hit && free_r;
+  assign do_merge = i_ins_valid && !i_fence && !i_wbuf_ins_hold && merge_hit && merge_open;
+  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !merge_hit && free_r;
 
   // Scrub write-back: taken only in a cycle without a host write, never merged, and dropped
   // when any entry (issued or not) still holds the line, because that write is newer than the
@@ -213,7 +213,7 @@ module tmc_sched_wq
   assign scrub_match = |(scrub_seen_r & valid_r) ||
     (wins_prev_valid_r && wins_prev_line_r == i_scrub.line);
   assign o_scrub_ready = rst_n && !i_ins_valid && scrub_checked_r &&
-    scrub_line_r == i_scrub.line && (i_fence || scrub_match || (free_r && !i_wbuf_hold));
+    scrub_line_r == i_scrub.line && (i_fence || scrub_match || (free_r && !i_wbuf_ins_hold));
   assign o_scrub_drop = i_scrub_valid && o_scrub_ready && (i_fence || scrub_match);
   assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
 

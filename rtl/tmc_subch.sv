@@ -97,7 +97,8 @@ module tmc_subch
   logic            [  WQ_IDX_W-1:0]                 wbuf_ins_idx;
   logic                                             wbuf_ins_merge;
   logic            [  WQ_DEPTH-1:0]                 wbuf_full;
-  logic                                             wbuf_hold;
+  logic                                             wbuf_ins_hold;
+  logic                                             wbuf_rd_hold;
   logic                                             wbuf_rd_valid;
   logic            [  WQ_IDX_W-1:0]                 wbuf_rd_idx;
   logic                                             wbuf_rd_fwd;
@@ -247,7 +248,8 @@ module tmc_subch
     .o_wbuf_ins_idx  (wbuf_ins_idx),
     .o_wbuf_ins_merge(wbuf_ins_merge),
     .i_wbuf_full     (wbuf_full),
-    .i_wbuf_hold     (wbuf_hold),
+    .i_wbuf_ins_hold (wbuf_ins_hold),
+    .i_wbuf_rd_hold  (wbuf_rd_hold),
     .o_wbuf_rd_valid (wbuf_rd_valid),
     .o_wbuf_rd_idx   (wbuf_rd_idx),
     .o_wbuf_rd_fwd   (wbuf_rd_fwd),
@@ -307,7 +309,8 @@ module tmc_subch
     .o_rd_data    (wline_data),
     .o_rd_poison  (wline_poison),
     .o_full       (wbuf_full),
-    .o_hold       (wbuf_hold)
+    .o_ins_hold   (wbuf_ins_hold),
+    .o_rd_hold    (wbuf_rd_hold)
   );
 
   tmc_timing u_timing (

@@ -2,8 +2,8 @@
 //
 // An allocation writes its whole line into the RAM. A merge or an RMW fill goes into an op slot,
 // which reads the old line in a free read cycle and writes the combined line back in the next.
-// An entry has at most one slot, which later merges and fills join even in its write-back
-// cycle, and issue and forward reads take the slot's bytes through a bypass.
+// An entry has at most one slot, which a later fill joins even in its write-back cycle, and a
+// read of the entry takes the slot's bytes through a bypass.
 module tmc_wbuf
   import tmc_pkg::*;
 (
@@ -32,14 +32,16 @@ module tmc_wbuf
   output logic                 o_rd_poison,
   // entries whose byte mask is complete
   output logic [ WQ_DEPTH-1:0] o_full,
-  // no insert and no WR or forward read may start while asserted
-  output logic                 o_hold
+  // no insert, or no WR or forward read, may start while asserted
+  output logic                 o_ins_hold,
+  output logic                 o_rd_hold
 );
 
   localparam int NUM_OPS = 5;
   localparam int OP_IDX_W = $clog2(NUM_OPS);
-  // The cycle before the hold can bring a merge and a fill, and three more fills can arrive
-  // before the first write-back under hold frees a slot, hence five slots.
+  // Inserts wait while any slot is busy, and reads while two are. The cycle before the read
+  // hold can bring a merge and a fill, and three more fills can arrive before the first
+  // write-back under that hold frees a slot, hence five slots.
   localparam logic [NUM_OPS-1:0] INS_SLOT = NUM_OPS'(1);
 
   // byte masks, poison and full flags
@@ -81,6 +83,7 @@ module tmc_wbuf
   logic [   NUM_OPS-1:0]                      rmw_pick;
   logic                                       rmw_go;
   logic [   NUM_OPS-1:0]                      wb_op;
+  logic                                       wb_go;
   logic [  WQ_IDX_W-1:0]                      wb_idx;
   logic [   NUM_OPS-1:0]                      sel_op;
   logic [    MASK_W-1:0]                      sel_mask;
@@ -191,7 +194,7 @@ module tmc_wbuf
     end
   end
 
-  assign op_release   = wb_op | dying;
+  assign op_release   = (wb_go ? wb_op : '0) | dying;
   assign op_valid_nxt = (op_valid_r & ~op_release) | op_new;
 
   always_ff @(posedge clk) begin
@@ -225,7 +228,8 @@ module tmc_wbuf
     end
   end
 
-  assign o_hold = |op_valid_r;
+  assign o_ins_hold = |op_valid_r;
+  assign o_rd_hold  = $countones(op_valid_r) > 1;
 
   // read request stage
   always_ff @(posedge clk) begin
@@ -309,7 +313,9 @@ module tmc_wbuf
     end
   end
 
-  // a fill of this cycle joins the write-back of its slot
+  // A read of the same entry in this cycle would see the old line, so the slot keeps its bytes
+  // and reads again later. A fill of this cycle joins the write-back of its slot.
+  assign wb_go     = |wb_op && !(req_valid_r && req_idx_r == wb_idx);
   assign fill_join = i_fill_valid && |(fill_match & wb_op);
 
   always_comb begin
@@ -322,7 +328,7 @@ module tmc_wbuf
     end
   end
 
-  assign ram_we    = ins_alloc || |wb_op;
+  assign ram_we    = ins_alloc || wb_go;
   assign ram_waddr = ins_alloc ? i_ins_idx : wb_idx;
   assign ram_wdata = ins_alloc ? i_ins_data : wb_line;
 
@@ -373,14 +379,18 @@ module tmc_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) !(|wb_op && o_rd_valid))
   else $error("write-back in a cycle that delivers read data");
 
-  a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) o_hold |-> !i_ins_valid && !i_rd_valid)
-  else $error("insert or read while the write buffer holds");
+  a_ins_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) o_ins_hold |-> !i_ins_valid)
+  else $error("insert while the write buffer holds");
 
-  // The hold keeps allocations and reads away from every write-back.
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) o_rd_hold |-> !i_rd_valid)
+  else $error("write-buffer read while the write buffer holds");
+
+  // The insert hold keeps allocations away from every write-back.
   a_write_back_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) |wb_op |-> !ins_alloc && !req_valid_r)
-  else $error("write-back beside an allocation or a read");
+  assert property (@(posedge clk) disable iff (!rst_n) |wb_op |-> !ins_alloc)
+  else $error("write-back beside an allocation");
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -213,7 +213,8 @@ module tb_wbuf;
   logic [   LINE_W-1:0] out_data;
   logic                 out_poison;
   logic [ WQ_DEPTH-1:0] full;
-  logic                 hold;
+  logic                 ins_hold;
+  logic                 rd_hold;
 
   tmc_wbuf dut (
     .clk          (clk),
@@ -237,7 +238,8 @@ module tb_wbuf;
     .o_rd_data    (out_data),
     .o_rd_poison  (out_poison),
     .o_full       (full),
-    .o_hold       (hold)
+    .o_ins_hold   (ins_hold),
+    .o_rd_hold    (rd_hold)
   );
 
   wbuf_model model;
@@ -245,14 +247,16 @@ module tb_wbuf;
   int        cycle;
   int        reads_checked;
   int        hold_cycles;
+  int        rd_hold_cycles;
   int        slot_counter;
   int        fill_due   [WQ_DEPTH];
   int        fill_count;
   int        merge_count;
   plan_t     last;
-  // races seen, each on one entry: merge and read in one cycle, read then merge, merge and fill
-  // in one cycle, merge then fill
+  // races seen, each on one entry: merge and read in one cycle, merge then read, read then
+  // merge, merge and fill in one cycle, merge then fill
   int        race_merge_read;
+  int        race_merge_then_read;
   int        race_read_merge;
   int        race_fill_merge;
   int        race_merge_fill;
@@ -291,6 +295,9 @@ module tb_wbuf;
         if (last.rd_valid && last.rd_idx == cur.ins_idx) race_read_merge++;
         if (cur.fill_valid && cur.fill_idx == cur.ins_idx) race_fill_merge++;
       end
+      if (cur.rd_valid && last.ins_valid && last.ins_merge && last.ins_idx == cur.rd_idx) begin
+        race_merge_then_read++;
+      end
       if (cur.fill_valid && last.ins_valid && last.ins_merge && last.ins_idx == cur.fill_idx) begin
         race_merge_fill++;
       end
@@ -303,7 +310,8 @@ module tb_wbuf;
   always @(negedge clk) begin
     if (rst_n) begin
       reads_checked += model.check_read(out_valid, out_fwd, out_slot, out_data, out_poison);
-      if (hold) hold_cycles++;
+      if (ins_hold) hold_cycles++;
+      if (rd_hold) rd_hold_cycles++;
     end
     if (model.errors >= MAX_ERRORS) begin
       $display("TEST FAILED: too many errors");
@@ -370,10 +378,10 @@ module tb_wbuf;
     return p;
   endfunction
 
-  // Apply one cycle's plan. An insert or a read waits while the buffer holds, as the
+  // Apply one cycle's plan. An insert or a read waits while the buffer holds it, as the
   // scheduler would, and the rest of the plan waits with it.
   task automatic run(plan_t p);
-    while (hold && (p.ins_valid || p.rd_valid)) begin
+    while ((ins_hold && p.ins_valid) || (rd_hold && p.rd_valid)) begin
       cur = idle();
       @(posedge clk);
       #1;
@@ -539,7 +547,7 @@ module tb_wbuf;
         fill_due[e] = -1;
       end
 
-      if (!hold) begin
+      if (!ins_hold) begin
         bit do_merge = open.size() > 0 && ($urandom_range(99) < merge_pct || free.size() == 0);
         if (do_merge) begin
           p = with_merge(p, open[$urandom_range(open.size() - 1)], rand_mask(15));
@@ -549,7 +557,9 @@ module tb_wbuf;
             p = with_alloc(p, e, rand_mask(100 - partial_pct));
           end
         end
+      end
 
+      if (!rd_hold) begin
         for (int e = 0; e < busy_entries; e++) begin
           if (model.can_read(e, 1'b0)) readable.push_back(e);
         end
@@ -687,14 +697,19 @@ module tb_wbuf;
     endcase
 
     drain();
-    $display("reads checked %0d, merges %0d, fills %0d, cycles with hold %0d", reads_checked,
-             merge_count, fill_count, hold_cycles);
-    $display("races: merge and read %0d, read then merge %0d, merge and fill %0d, %s %0d",
-             race_merge_read, race_read_merge, race_fill_merge, "merge then fill",
-             race_merge_fill);
+    $display("reads checked %0d, merges %0d, fills %0d, cycles with insert hold %0d, %s %0d",
+             reads_checked, merge_count, fill_count, hold_cycles, "with read hold",
+             rd_hold_cycles);
+    $display("races: merge and read %0d, merge then read %0d, read then merge %0d, %s %0d, %s %0d",
+             race_merge_read, race_merge_then_read, race_read_merge, "merge and fill",
+             race_fill_merge, "merge then fill", race_merge_fill);
     // the directed tests must have produced the races they are named for
     case (test)
-      "merge_read": if (race_merge_read == 0 || race_read_merge == 0) model.fail("race missing");
+      "merge_read": begin
+        if (race_merge_read == 0 || race_merge_then_read == 0 || race_read_merge == 0) begin
+          model.fail("race missing");
+        end
+      end
       "fill_race": if (race_fill_merge == 0 || race_merge_fill == 0) model.fail("race missing");
       "merge_burst": if (race_fill_merge == 0) model.fail("race missing");
       "forward_stream": if (race_merge_read == 0) model.fail("race missing");
@@ -702,8 +717,10 @@ module tb_wbuf;
     endcase
     if (model.reads.size() != 0) model.fail("reads left without data");
     if (reads_checked == 0) model.fail("no read was checked");
-    if (hold_cycles < min_hold) model.fail($sformatf("hold seen in %0d cycles, at least %0d wanted",
-                                                     hold_cycles, min_hold));
+    if (rd_hold_cycles < min_hold) begin
+      model.fail($sformatf("read hold seen in %0d cycles, at least %0d wanted", rd_hold_cycles,
+                           min_hold));
+    end
     if (model.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", model.errors);
     $finish;
