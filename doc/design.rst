@@ -287,19 +287,23 @@ the bytes whose mask bit was clear before its cycle, so a merge that lands first
 same cycle, keeps its bytes.
 
 A read of an entry that has a slot takes the slot's bytes through a bypass in t+2, over the
-line read from the RAM. This covers a merge in the read's own cycle, which lands in a slot
-after the read has been accepted. A WR read ends the slot of its entry once it has delivered
-the line, because the write queue frees the entry in t+2 and a late write-back must never land
-on the next allocation of that entry.
+line read from the RAM. This covers a merge in the read's own cycle or just before it, which
+sits in a slot while the read is served. If the slot's write-back falls in t+1, the cycle of the
+read's RAM access, the write-back is cancelled and retried later, because the macro returns
+undefined data for a read of the line it is writing. The RMW of that entry therefore gives way
+to the read rather than the other way round. A WR read ends the slot of its entry once it has
+delivered the line, because the write queue frees the entry in t+2 and a late write-back must
+never land on the next allocation of that entry.
 
-While any slot is busy the buffer asserts ``o_hold``. The write queue then takes no insert
-(host write, merge or scrub write-back), and the issue stage drops a WR or forward candidate
-as if it had failed its re-check, so it is picked again later. As a result a merge only
-arrives while every slot is free and always takes slot 0, a write-back never meets an
-allocation on the write port or a read of its own entry, and no read starts while an RMW of
-its entry is in flight. Fills are not held, because they come from reads issued long before.
-Five slots are enough: the cycle before the hold can bring a merge and a fill, and three more
-fills can arrive before the first write-back under the hold frees a slot.
+The buffer holds the scheduler with two signals. ``o_ins_hold`` is asserted while any slot is
+busy, and the write queue then takes no insert (host write, merge or scrub write-back).
+``o_rd_hold`` is asserted while two or more slots are busy, and the issue stage then drops a
+WR or forward candidate as if it had failed its re-check, so it is picked again later. A merge
+therefore only arrives while every slot is free and always takes slot 0, and a write-back never
+meets an allocation on the write port. With one slot busy, reads keep the read port and the
+slot waits for a free read cycle. Fills are not held, because they come from reads issued long
+before. Five slots are enough: the cycle before the read hold can bring a merge and a fill, and
+three more fills can arrive before the first write-back under that hold frees a slot.
 
 .. list-table:: Write-buffer ports beyond the insert, fill and read groups
    :header-rows: 1
@@ -312,10 +316,14 @@ fills can arrive before the first write-back under the hold frees a slot.
      - out
      - Per entry, the byte mask is complete. Registered, it shows an insert or fill of cycle t
        in t+1.
-   * - ``o_hold``
+   * - ``o_ins_hold``
      - out
      - At least one op slot is busy. Driven from the slot flags. While it is asserted no
-       insert and no WR or forward read may be presented.
+       insert may be presented.
+   * - ``o_rd_hold``
+     - out
+     - At least two op slots are busy. Driven from the slot flags. While it is asserted no
+       WR or forward read may be presented.
 
 .. list-table:: Synthesis of tmc_wbuf alone (``make synth TOP=tmc_wbuf``, slow corner,
    2,080 ps, 40% I/O budgets)
@@ -325,11 +333,11 @@ fills can arrive before the first write-back under the hold frees a slot.
      - Macros
      - Worst setup slack
      - Worst path
-   * - 27,285
+   * - 28,245
      - 12 fakeregfile_32x46
-     - +495 ps
+     - +465 ps
      - ``i_ins_valid`` to the macros' write enable. The read data path from ``out_idx_r``
-       through the bypass to ``o_rd_data`` has +653 ps.
+       through the bypass to ``o_rd_data`` has +670 ps.
 
 Fence
 ~~~~~

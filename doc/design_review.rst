@@ -137,7 +137,7 @@ test or run that covers it.
      - tmc_wbuf is a layout target of its own. It was first built as per-entry registers in
        four byte-lane slices and now keeps its lines in register-file macros.
      - make pnr of tmc_wbuf and tmc_sched (not run). The flop buffer synthesized to 128,783
-       cells. In register-file macros, make synth TOP=tmc_wbuf gives 27,285 cells and 12
+       cells. In register-file macros, make synth TOP=tmc_wbuf gives 28,245 cells and 12
        macros
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight
@@ -222,7 +222,8 @@ register-file macros was reviewed the same way, and its finding is the last row.
      - High
      - At most one read-modify-write per entry is in flight. A later fill joins the entry's
        op slot, even in its write-back cycle, a merge waits while any slot is busy, and a read
-       of the entry takes the slot's bytes through a bypass.
+       of the entry takes the slot's bytes through a bypass while a write-back that meets it
+       retries.
      - Fixed in the write buffer and in the scheduler's hold of inserts and write-buffer reads
      - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
        tests. Top-level merge_race and merge_race_seed33
