@@ -394,7 +394,7 @@ module tmc_wbuf
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_new |-> !(&(op_valid_r | op_new & INS_SLOT)))
+    fill_new |-> |(~op_valid_r & ~(ins_merge ? INS_SLOT : '0)))
   else $error("write buffer op slots overflow");
 
   a_one_slot :
