@@ -222,8 +222,8 @@ checked for each target.
 
 ### Verification
 
-`make test` runs 299 tests and checks in 13 testbenches (the top level and the units with
-benches of their own), of which the two listed under Known issues fail. `checker_selftest`
+`make test` runs 301 tests and checks in 13 testbenches (the top level and the units with
+benches of their own), of which the three listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once and requires each to fire. Expected ECC
 values come from vector files built with galois and cross-checked with reedsolo.
 
