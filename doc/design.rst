@@ -288,7 +288,9 @@ same cycle, keeps its bytes.
 
 A read of an entry that has a slot takes the slot's bytes through a bypass in t+2, over the
 line read from the RAM. This covers a merge in the read's own cycle or just before it, which
-sits in a slot while the read is served. If the slot's write-back falls in t+1, the cycle of the
+sits in a slot while the read is served. The slot is chosen in t+1, so a merge in t+1 (only a
+forward's entry can take one) stays out, and every read returns the line as it was at the end
+of t. If the slot's write-back falls in t+1, the cycle of the
 read's RAM access, the write-back is cancelled and retried later, because the macro returns
 undefined data for a read of the line it is writing. The RMW of that entry therefore gives way
 to the read rather than the other way round. A WR read ends the slot of its entry once it has

@@ -76,7 +76,6 @@ module tmc_wbuf
   logic [  WQ_IDX_W-1:0]                      req_idx_r;
   logic                                       req_fwd_r;
   logic [ ROB_IDX_W-1:0]                      req_slot_r;
-  logic [  WQ_IDX_W-1:0]                      out_idx_r;
   logic [   NUM_OPS-1:0]                      rmw_r;
   logic [  OP_IDX_W-1:0]                      turn_r;
   logic [   NUM_OPS-1:0]                      rmw_cand;
@@ -91,7 +90,8 @@ module tmc_wbuf
   logic [LINE_BYTES-1:0][           7:0]      sel_line;
   logic                                       fill_join;
   logic [LINE_BYTES-1:0][           7:0]      wb_line;
-  logic [   NUM_OPS-1:0]                      out_op;
+  logic [   NUM_OPS-1:0]                      req_op;
+  logic [   NUM_OPS-1:0]                      out_op_r;
 
   logic                                       ram_we;
   logic [  WQ_IDX_W-1:0]                      ram_waddr;
@@ -162,7 +162,7 @@ module tmc_wbuf
   always_comb begin
     for (int s = 0; s < NUM_OPS; s++) begin
       fill_match[s] = op_valid_r[s] && op_idx_r[s] == i_fill_idx;
-      out_op[s]     = op_valid_r[s] && op_idx_r[s] == out_idx_r;
+      req_op[s]     = op_valid_r[s] && op_idx_r[s] == req_idx_r;
     end
   end
 
@@ -190,7 +190,7 @@ module tmc_wbuf
   // entry is freed next and its next allocation must not meet an old write-back.
   always_comb begin
     for (int s = 0; s < NUM_OPS; s++) begin
-      dying[s] = o_rd_valid && !o_rd_fwd && out_op[s];
+      dying[s] = o_rd_valid && !o_rd_fwd && out_op_r[s];
     end
   end
 
@@ -297,7 +297,7 @@ module tmc_wbuf
   // One select serves the write-back and the read data. A cycle that delivers read data used
   // the read port for it in the previous cycle, so it has no write-back.
   assign wb_op  = rmw_r & op_valid_r;
-  assign sel_op = wb_op | (o_rd_valid ? out_op : '0);
+  assign sel_op = wb_op | (o_rd_valid ? out_op_r : '0);
 
   always_comb begin
     wb_idx   = '0;
@@ -345,7 +345,9 @@ module tmc_wbuf
     .o_rdata(ram_rdata)
   );
 
-  // read data stage: the slot of the entry, if any, lies over the RAM line
+  // Read data stage: the slot of the entry, if any, lies over the RAM line. The slot is chosen
+  // with the RAM read, so a merge that lands then stays out and the line is that of the
+  // request cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_rd_valid <= 1'b0;
@@ -359,7 +361,7 @@ module tmc_wbuf
       o_rd_fwd    <= req_fwd_r;
       o_rd_slot   <= req_slot_r;
       o_rd_poison <= poison_r[req_idx_r];
-      out_idx_r   <= req_idx_r;
+      out_op_r    <= req_op;
     end
   end
 
@@ -401,7 +403,7 @@ module tmc_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
     fill_match
   ) <= 1 && $countones(
-    out_op
+    req_op
   ) <= 1)
   else $error("two op slots hold one entry");
 `endif

@@ -33,8 +33,6 @@ module tb_wbuf;
     bit [WQ_IDX_W-1:0]  idx;
     line_t              line;
     bit                 poison;
-    bit                 has_late;
-    line_t              late_line;
   } read_expect_t;
 
   typedef enum int {
@@ -45,8 +43,7 @@ module tb_wbuf;
 
   // Reference model of the 32 lines as the write queue sees them. A write is visible in its
   // insert cycle, a fill fills the bytes that no write has set before its cycle, and a write of
-  // the same cycle wins. A read returns the line at the end of its request cycle, and a forward
-  // may also return it one cycle later, because a write of that cycle is concurrent with it.
+  // the same cycle wins. A read returns the line as it is at the end of its request cycle.
   class wbuf_model;
     line_t                line     [WQ_DEPTH];
     bit    [   MASK_W-1:0] mask     [WQ_DEPTH];
@@ -131,14 +128,6 @@ module tb_wbuf;
         end
       end
 
-      // the forwards of the previous cycle may also see this cycle's writes
-      foreach (reads[k]) begin
-        if (reads[k].fwd && reads[k].due == cycle + 1) begin
-          reads[k].has_late  = 1'b1;
-          reads[k].late_line = line[reads[k].idx];
-        end
-      end
-
       if (p.rd_valid) begin
         read_expect_t r;
         r.due      = cycle + READ_LATENCY;
@@ -147,7 +136,6 @@ module tb_wbuf;
         r.idx      = p.rd_idx;
         r.line     = line[p.rd_idx];
         r.poison   = poison[p.rd_idx];
-        r.has_late = 1'b0;
         reads.push_back(r);
         if (!p.rd_fwd) begin
           state[p.rd_idx]   = ENTRY_CLOSED;
@@ -174,12 +162,12 @@ module tb_wbuf;
           fail($sformatf("read of entry %0d did not return", r.idx));
           return 0;
         end
-        ok_line = data == r.line || (r.has_late && data == r.late_line);
+        ok_line = data == r.line;
         if (!ok_line) begin
           for (int b = 0; b < LINE_BYTES; b++) begin
             if (data[b] != r.line[b]) begin
-              $display("  entry %0d byte %0d: got %02x, expected %02x%s", r.idx, b, data[b],
-                       r.line[b], r.has_late ? $sformatf(" or %02x", r.late_line[b]) : "");
+              $display("  entry %0d byte %0d: got %02x, expected %02x", r.idx, b, data[b],
+                       r.line[b]);
             end
           end
           fail($sformatf("read of entry %0d returned wrong data", r.idx));
