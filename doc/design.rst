@@ -335,11 +335,11 @@ three more fills can arrive before the first write-back under that hold frees a 
      - Macros
      - Worst setup slack
      - Worst path
-   * - 28,245
+   * - 25,386
      - 12 fakeregfile_32x46
-     - +465 ps
-     - ``i_ins_valid`` to the macros' write enable. The read data path from ``out_idx_r``
-       through the bypass to ``o_rd_data`` has +670 ps.
+     - +479.5 ps
+     - ``i_ins_merge`` to the macros' write enable. The read data path through the bypass to
+       ``o_rd_data`` has +700 ps.
 
 Fence
 ~~~~~

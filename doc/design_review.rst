@@ -137,7 +137,7 @@ test or run that covers it.
      - tmc_wbuf is a layout target of its own. It was first built as per-entry registers in
        four byte-lane slices and now keeps its lines in register-file macros.
      - make pnr of tmc_wbuf and tmc_sched (not run). The flop buffer synthesized to 128,783
-       cells. In register-file macros, make synth TOP=tmc_wbuf gives 28,245 cells and 12
+       cells. In register-file macros, make synth TOP=tmc_wbuf gives 25,386 cells and 12
        macros
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight

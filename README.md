@@ -158,7 +158,7 @@ is from `make synth TOP=tmc_wbuf` of this version, and the linked run has not be
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
-| tmc_wbuf | 2 | 28,245 and 12 register-file macros | +465 ps | not run for this version |
+| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +479.5 ps | not run for this version |
 | tmc_sched | 2 | 127,058 | −483 ps (input-to-output paths only) | +209 ps |
 | tmc_phy_if | 2 | 90,308 | +171 ps | +84 ps |
 | tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps | +468 ps |
