@@ -135,10 +135,11 @@ test or run that covers it.
        cells and with the scheduler about 90,000 in one layout target. As a plain array it
        also breaks the flow's 4,096-bit memory limit.
      - High
-     - tmc_wbuf is a layout target of its own, built as per-entry registers in four
-       byte-lane slices.
-     - make pnr of tmc_wbuf and tmc_sched (not run). make synth gives tmc_wbuf 128,783 cells,
-       over the 60,000-cell target, with no split planned yet
+     - tmc_wbuf is a layout target of its own. It was first built as per-entry registers in
+       four byte-lane slices and now keeps its lines in register-file macros.
+     - make pnr of tmc_wbuf and tmc_sched (not run). The flop buffer synthesized to 128,783
+       cells. In register-file macros, make synth TOP=tmc_wbuf gives 25,386 cells and 12
+       macros
 
 The review also confirmed several budgets: each reorder-buffer bank maps onto eight
 fakeregfile_128x64 macros, the RS(10,8) locate and correct fits in one stage, and the host side
@@ -152,7 +153,8 @@ Review of the interface decisions
 
 The interface decisions fixed between the units (port lookup and insert validation, the ABO
 reference cycle, the alert quiet time, timing-safe refresh and the age cap) changed the
-architecture, so they were reviewed the same way.
+architecture, so they were reviewed the same way. The later move of the write buffer into
+register-file macros was reviewed the same way, and its finding is the last row.
 
 .. list-table:: Review of the interface decisions
    :header-rows: 1
@@ -214,3 +216,16 @@ architecture, so they were reviewed the same way.
        issues.
      - Fixed in the specification (Interface, Scheduling) and the scheduler pick
      - Scheduler unit c5_stream
+   * - 6
+     - With the write buffer in register-file macros, which have no write mask, a merge or a
+       fill rewrites the whole line. If a fill and a host merge to one entry read the line in
+       consecutive cycles, each writes its own copy back and the second one drops the first
+       one's bytes. The line then goes to DRAM with good ECC, so the corruption is silent.
+     - High
+     - At most one read-modify-write per entry is in flight. A later fill joins the entry's
+       op slot, even in its write-back cycle, a merge waits while any slot is busy, and a read
+       of the entry takes the slot's bytes through a bypass while a write-back that meets it
+       retries.
+     - Fixed in the write buffer and in the scheduler's hold of inserts and write-buffer reads
+     - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
+       tests. Top-level merge_race and merge_race_seed33

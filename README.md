@@ -167,7 +167,7 @@ this version.
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
-| tmc_wbuf | 2 | 128,783 | +743 ps | +681 ps |
+| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +479.5 ps | not run for this version |
 | tmc_sched | 2 | 127,058 | −483 ps (input-to-output paths only) | +209 ps |
 | tmc_phy_if | 2 | 90,308 | +171 ps | +84 ps |
 | tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps | +468 ps |
@@ -219,12 +219,11 @@ target is to stay under about 60,000 cells, the size a 24 GB machine routes. The
 
 | unit | layout |
 |---|---|
-| tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh | whole |
+| tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh, tmc_wbuf | whole |
 | tmc_sched | by its read queue (52,407 cells), the read queue's age matrix (12,607), the write queue with its age matrix (34,758) and the issue stage (21,342) |
 | tmc_rob | by bank (about 9,900 cells and 21 macros each), fetch side per port (about 7,700 and 4 macros) and beat side per port (about 8,500) |
 | tmc_timing | by timer row: bank ACT (21,302), bank PRE (21,978), bank column (11,735) and the rest (24,330) |
 | tmc_phy_if | by its read side (38,722) and write side (43,433) |
-| tmc_wbuf | not planned yet: its four byte-lane slices are not modules of their own and its size is not a parameter |
 
 The paths between split targets are timed by `make synth`. Targets whose instances take
 parameters other than their defaults need them in the flow's top parameters, which has not been
@@ -232,21 +231,20 @@ checked for each target.
 
 ### Verification
 
-`make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
-benches of their own), of which the two listed under Known issues fail. `checker_selftest`
+`make test` runs 301 tests and checks in 13 testbenches (the top level and the units with
+benches of their own), of which the three listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once and requires each to fire. Expected ECC
 values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine and init sequencer): 39 rows, of which 35 are killed by a test, 2
-are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
-runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. M47, on the
-sequencer's pre-emption, was added by hand after the draw and is killed by `preempt_r2`. Rows
-M09 and M26 left the table because their lines are gone: the host arbiter was restructured, and
-M26's line became the mutant's own text when both queues were made to take an insert in the
-first cycle after reset. The register block's three rows stay out of CI because M44 survives
-(see Known issues).
+PRAC manager, refresh engine, init sequencer and write buffer): 42 rows, of which 38 are killed
+by a test, 2 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
+runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
+left the table because their lines are gone: the host arbiter was restructured, and M26's line
+became the mutant's own text when both queues were made to take an insert in the first cycle
+after reset. The register block's three rows stay out of CI because M44 survives (see Known
+issues).
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
@@ -316,10 +314,10 @@ Missed targets and open weaknesses:
 - tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
   from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
   row of 64 timers is the path to take off.
-- Sizes: tmc_wbuf (128,783 cells), tmc_sched (127,058), tmc_phy_if (90,308), tmc_rob (84,718)
-  and tmc_timing (83,335) are over the 60,000-cell layout size and are to be laid out by their
-  parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
-  apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
+- Sizes: tmc_sched (127,058 cells), tmc_phy_if (90,308), tmc_rob (84,718) and tmc_timing
+  (83,335) are over the 60,000-cell layout size and are to be laid out by their parts (see
+  Layout). The scheduler's read queue alone is 52,407 cells with its age matrix apart. Only
+  tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
