@@ -574,6 +574,8 @@ module tmc_init_seq
   else $error("timing set copy while a timer still runs");
 
   logic [NUM_SC-1:0] req_valid;
+  logic [NUM_SC-1:0] req_valid_d1;
+  logic [NUM_SC-1:0] req_valid_d2;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -581,8 +583,19 @@ module tmc_init_seq
     end
   end
 
+  // The acknowledge comes back through the subchannel's request and acknowledge registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_d1 <= '0;
+      req_valid_d2 <= '0;
+    end else begin
+      req_valid_d1 <= req_valid;
+      req_valid_d2 <= req_valid_d1;
+    end
+  end
+
   a_ack_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (i_seq_maint_ack & ~req_valid) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (i_seq_maint_ack & ~req_valid_d2) == '0)
   else $error("maintenance acknowledge without a sequencer request");
 
   a_clock_change_asleep :

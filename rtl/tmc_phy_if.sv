@@ -1,7 +1,8 @@
 // PHY interface: slots registered with unused fields zeroed, write data placement, read tracking
-// and assembly, and Alert sampling. Each read enters the tracker with its tag and DRAM address. A
-// RD carries no row, so we keep the row that each bank was opened with. The Alert pin is
-// registered once and passed on with no filter.
+// and assembly, and Alert sampling. The slot register is the scheduler's boundary register: the
+// PHY outputs come straight from it, and every other unit takes the slots from here. Each read
+// enters the tracker with its tag and DRAM address. A RD carries no row, so we keep the row that
+// each bank was opened with. The Alert pin is registered once and passed on with no filter.
 module tmc_phy_if
   import tmc_pkg::*;
 (
@@ -12,8 +13,9 @@ module tmc_phy_if
   input  tmc_cfg_t                               i_cfg,
   input  tmc_timing_t                            i_tim,
   // verilator lint_on UNUSEDSIGNAL
-  // issued commands
+  // issued commands, and the same slots registered for the other units
   input  tmc_issue_t   [NUM_SLOTS-1:0]           i_issue,
+  output tmc_issue_t   [NUM_SLOTS-1:0]           o_issue,
   // write bursts in WR issue order
   input  logic                                   i_wr_burst_valid,
   input  logic         [  BURST_W-1:0]           i_wr_burst,
@@ -108,6 +110,13 @@ module tmc_phy_if
         tag_r[s] <= i_issue[s].tag;
       end
       o_alert <= i_phy_alert;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      o_issue[s].cmd = o_phy_cmd[s];
+      o_issue[s].tag = tag_r[s];
     end
   end
 

@@ -317,13 +317,18 @@ package tmc_pkg;
     PWR_SR    = 2'd2
   } tmc_pwr_e;
 
-  // column-command and ACT gates from the PRAC manager, registered, per rank or bank or port
+  // Column-command and ACT gates from the PRAC manager, registered, per rank or bank or port.
+  // The manager sees each command a cycle after it issues, so every ACT gate comes twice: as it
+  // stands, and as it will stand once one more ACT that the manager has not seen is counted.
   typedef struct packed {
     logic [MAX_RANKS-1:0] act_block;
+    logic [MAX_RANKS-1:0] act_block_next;
     logic [MAX_RANKS-1:0] rd_block;
     logic [MAX_RANKS-1:0] wr_block;
     logic [NUM_BANKS-1:0] bank_act_block;
+    logic [NUM_BANKS-1:0] bank_act_block_next;
     logic [NUM_PORTS-1:0] port_act_block;
+    logic [NUM_PORTS-1:0] port_act_block_next;
   } tmc_act_gate_t;
 
   // refresh engine settings

@@ -4,7 +4,10 @@
 // by one tmc_prac_abo per rank, and the windows turn into one registered maintenance request
 // (RFMab, with drain once the cut-offs have passed) and the ACT and column gates. The timing-
 // safe cadence, the RAA counters and the Alert-rate throttle sit beside them and share the
-// request register. Everything the issue stage sees is a flop or an OR of flops.
+// request register. Everything the issue stage sees is a flop or an OR of flops. We take the
+// command slots from the PHY interface's register, so we see the commands of the cycle that is
+// on the pins, and each ACT gate also comes as it will stand after one more ACT we have not
+// seen yet. The issue stage picks between the two.
 module tmc_prac
   import tmc_pkg::*;
 (
@@ -35,8 +38,11 @@ module tmc_prac
 
   // Cut-offs stop commands this many CK before the deadline. It covers one cycle of the ranks
   // taking turns plus a column command on the CA bus, once before the PREab and once before
-  // the RFMab, with a cycle to spare.
+  // the RFMab, with a cycle to spare. A gate is used a cycle after the commands it was formed
+  // from were on the pins, and the drain request passes one more register on its way.
   localparam int MARGIN_CK = 48;
+  localparam int GATE_LAG_CK = NUM_PHASES;
+  localparam int DRAIN_LAG_CK = 2 * NUM_PHASES;
   localparam int LEFT_W = 15;
   localparam int CUT_W = TIM_W + 2;
 
@@ -68,6 +74,8 @@ module tmc_prac
   // per-rank windows
   logic           [MAX_RANKS-1:0]              ranks;
   logic           [MAX_RANKS-1:0]              rank_start;
+  logic           [MAX_RANKS-1:0]              start_r;
+  logic           [MAX_RANKS-1:0]              rank_open;
   logic           [MAX_RANKS-1:0]              start_block;
   logic           [          2:0]              count;
   logic           [MAX_RANKS-1:0]              abo_need;
@@ -76,6 +84,9 @@ module tmc_prac
   logic           [MAX_RANKS-1:0]              abo_due_nxt;
   logic           [MAX_RANKS-1:0]              abo_drain_nxt;
   logic           [MAX_RANKS-1:0]              abo_act_block;
+  logic           [MAX_RANKS-1:0]              abo_act_block_next;
+  logic           [NUM_BANKS-1:0]              raa_block_next;
+  logic           [NUM_PORTS-1:0]              port_block_next;
   logic           [MAX_RANKS-1:0]              abo_rd_block;
   logic           [MAX_RANKS-1:0]              abo_wr_block;
   logic           [MAX_RANKS-1:0]              obligation_r;
@@ -104,14 +115,17 @@ module tmc_prac
   assign count = i_prac_cfg.rfm_count inside {3'd1, 3'd2} ? i_prac_cfg.rfm_count : 3'd4;
 
   // Alert edge. The pin was registered once in the PHY interface and every command we issue
-  // is registered once more on its way out, so the commands of the cycle that sees the edge
-  // (A + 1) are on the pins in cycle R = A + 2. The window therefore opens in that same cycle.
+  // is registered once more on its way out, so the commands issued in the cycle that sees the
+  // edge (A + 1) are on the pins in cycle R = A + 2. We see them in R as well, so the window
+  // opens a cycle after the edge, and the gates cover A + 1 and R until then.
   assign rise  = i_alert && !alert_r;
   assign start = rise && i_prac_cfg.prac_en;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_start[r] = start && ranks[r] && i_pwr[r] != PWR_SR;
+      // The power state we see in R includes an SRE issued in the cycle before the edge.
+      rank_open[r]  = start_r[r] && i_pwr[r] != PWR_SR;
     end
   end
 
@@ -120,8 +134,10 @@ module tmc_prac
       alert_r       <= 1'b0;
       alert_count_r <= '0;
       alert_event_r <= 1'b0;
+      start_r       <= '0;
     end else begin
       alert_r       <= i_alert;
+      start_r       <= {MAX_RANKS{start}} & ranks;
       alert_count_r <= alert_count_r + 32'(rise);
       alert_event_r <= rise;
     end
@@ -154,10 +170,10 @@ module tmc_prac
       wr_thr_r    <= '0;
       drain_thr_r <= '0;
     end else begin
-      act_thr_r   <= LEFT_W'(act_cut) + LEFT_W'(7 + MARGIN_CK);
-      rd_thr_r    <= LEFT_W'(rd_cut) + LEFT_W'(7 + MARGIN_CK);
-      wr_thr_r    <= LEFT_W'(wr_cut) + LEFT_W'(7 + MARGIN_CK);
-      drain_thr_r <= LEFT_W'(min_cut) + LEFT_W'(7 + MARGIN_CK + 24);
+      act_thr_r   <= LEFT_W'(act_cut) + LEFT_W'(7 + MARGIN_CK + GATE_LAG_CK);
+      rd_thr_r    <= LEFT_W'(rd_cut) + LEFT_W'(7 + MARGIN_CK + GATE_LAG_CK);
+      wr_thr_r    <= LEFT_W'(wr_cut) + LEFT_W'(7 + MARGIN_CK + GATE_LAG_CK);
+      drain_thr_r <= LEFT_W'(min_cut) + LEFT_W'(7 + MARGIN_CK + 24 + DRAIN_LAG_CK);
     end
   end
 
@@ -195,31 +211,32 @@ module tmc_prac
     tmc_prac_abo #(
       .LEFT_W(LEFT_W)
     ) u_abo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_start    (rank_start[r]),
-      .i_count    (count),
-      .i_limit    (i_prac_cfg.act_limit),
-      .i_t_abo    (i_tim.t_abo),
-      .i_t_rfc    (i_tim.t_rfc),
-      .i_t_rfm    (i_tim.t_rfm),
-      .i_act_thr  (act_thr_r),
-      .i_rd_thr   (rd_thr_r),
-      .i_wr_thr   (wr_thr_r),
-      .i_drain_thr(drain_thr_r),
-      .i_pwr      (i_pwr[r]),
-      .i_act      (act[r]),
-      .i_rfm      (rfm[r]),
-      .i_refab    (refab[r]),
-      .i_phase    (phase[r]),
-      .o_need     (abo_need[r]),
-      .o_first    (abo_first[r]),
-      .o_need_nxt (abo_need_nxt[r]),
-      .o_due_nxt  (abo_due_nxt[r]),
-      .o_drain_nxt(abo_drain_nxt[r]),
-      .o_act_block(abo_act_block[r]),
-      .o_rd_block (abo_rd_block[r]),
-      .o_wr_block (abo_wr_block[r])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_start         (start_r[r]),
+      .i_count         (count),
+      .i_limit         (i_prac_cfg.act_limit),
+      .i_t_abo         (i_tim.t_abo),
+      .i_t_rfc         (i_tim.t_rfc),
+      .i_t_rfm         (i_tim.t_rfm),
+      .i_act_thr       (act_thr_r),
+      .i_rd_thr        (rd_thr_r),
+      .i_wr_thr        (wr_thr_r),
+      .i_drain_thr     (drain_thr_r),
+      .i_pwr           (i_pwr[r]),
+      .i_act           (act[r]),
+      .i_rfm           (rfm[r]),
+      .i_refab         (refab[r]),
+      .i_phase         (phase[r]),
+      .o_need          (abo_need[r]),
+      .o_first         (abo_first[r]),
+      .o_need_nxt      (abo_need_nxt[r]),
+      .o_due_nxt       (abo_due_nxt[r]),
+      .o_drain_nxt     (abo_drain_nxt[r]),
+      .o_act_block     (abo_act_block[r]),
+      .o_act_block_next(abo_act_block_next[r]),
+      .o_rd_block      (abo_rd_block[r]),
+      .o_wr_block      (abo_wr_block[r])
     );
   end
 
@@ -247,33 +264,35 @@ module tmc_prac
 
   // RAA counters
   tmc_prac_raa u_raa (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .i_enable   (i_prac_cfg.raa_en),
-    .i_imt      (i_prac_cfg.raa_imt),
-    .i_mmt      (i_prac_cfg.raa_mmt),
-    .i_rfm_dec  (i_prac_cfg.raa_rfm_dec),
-    .i_ref_dec  (i_prac_cfg.raa_ref_dec),
-    .i_issue    (i_issue),
-    .o_need     (raa_need),
-    .o_act_block(raa_block),
-    .o_rfm_event(o_raa_rfm)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_enable        (i_prac_cfg.raa_en),
+    .i_imt           (i_prac_cfg.raa_imt),
+    .i_mmt           (i_prac_cfg.raa_mmt),
+    .i_rfm_dec       (i_prac_cfg.raa_rfm_dec),
+    .i_ref_dec       (i_prac_cfg.raa_ref_dec),
+    .i_issue         (i_issue),
+    .o_need          (raa_need),
+    .o_act_block     (raa_block),
+    .o_act_block_next(raa_block_next),
+    .o_rfm_event     (o_raa_rfm)
   );
 
   // Alert-rate throttle
   tmc_prac_throttle u_throttle (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .i_enable     (i_prac_cfg.thr_en),
-    .i_interval   (i_prac_cfg.thr_interval),
-    .i_alerts     (i_prac_cfg.thr_alerts),
-    .i_budget     (i_prac_cfg.thr_budget),
-    .i_alert      (rise),
-    .i_act        (any_act),
-    .i_act_port   (i_act_port),
-    .o_port_block (port_block),
-    .o_throttled  (o_throttled),
-    .o_throttle_on(o_throttle_on)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .i_enable         (i_prac_cfg.thr_en),
+    .i_interval       (i_prac_cfg.thr_interval),
+    .i_alerts         (i_prac_cfg.thr_alerts),
+    .i_budget         (i_prac_cfg.thr_budget),
+    .i_alert          (rise),
+    .i_act            (any_act),
+    .i_act_port       (i_act_port),
+    .o_port_block     (port_block),
+    .o_port_block_next(port_block_next),
+    .o_throttled      (o_throttled),
+    .o_throttle_on    (o_throttle_on)
   );
 
   // Request choice. ABO ranks take turns every cycle, because we cannot see which one the
@@ -336,37 +355,64 @@ module tmc_prac
 
   assign o_req        = req_r;
   // The start cycle is shown at once so that no SRE, PDE or REFab goes out in cycle R.
-  assign o_obligation = obligation_r | rank_start;
+  assign o_obligation = obligation_r | rank_start | rank_open;
   assign o_abo_start  = rank_start;
   assign o_wake       = wake_r;
 
-  // gates
+  // Gates. In A + 1 the window counts no ACT yet, and the one issued before is on the pins
+  // ahead of it. In R it holds the ACT issued in A + 1, which is the one we have not seen.
   assign start_block  = rank_start & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}};
 
   always_comb begin
-    o_gate                = '0;
-    o_gate.act_block      = abo_act_block | start_block | {MAX_RANKS{window_r}};
-    o_gate.rd_block       = abo_rd_block | {MAX_RANKS{window_r}};
-    o_gate.wr_block       = abo_wr_block | {MAX_RANKS{window_r}};
+    o_gate = '0;
+    o_gate.act_block           = abo_act_block | start_block |
+      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}}) | {MAX_RANKS{window_r}};
+    o_gate.act_block_next      = abo_act_block_next | start_block |
+      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit <= 2'd1}}) | {MAX_RANKS{window_r}};
+    o_gate.rd_block = abo_rd_block | {MAX_RANKS{window_r}};
+    o_gate.wr_block = abo_wr_block | {MAX_RANKS{window_r}};
     o_gate.bank_act_block = raa_block;
+    o_gate.bank_act_block_next = raa_block_next;
     o_gate.port_act_block = port_block;
+    o_gate.port_act_block_next = port_block_next;
   end
 
 `ifndef SYNTHESIS
+  // A command we see now issued in the previous cycle, against that cycle's gates.
+  // verilator lint_off UNUSEDSIGNAL
+  // the rank gates only
+  tmc_act_gate_t                 gate_d;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [MAX_RANKS-1:0] act_d;
+  logic                          gate_d_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_d       <= '0;
+      act_d        <= '0;
+      gate_d_valid <= 1'b0;
+    end else begin
+      gate_d       <= o_gate;
+      act_d        <= act;
+      gate_d_valid <= 1'b1;
+    end
+  end
+
   a_act_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(act & o_gate.act_block)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gate_d_valid |-> !(|(act & (gate_d.act_block | (act_d & gate_d.act_block_next)))))
   else $error("ACT to a rank whose gate is closed");
 
   a_rd_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(i_issue[0].cmd.valid && i_issue[0].cmd.cmd inside {CMD_RD, CMD_RDA} &&
-      o_gate.rd_block[i_issue[0].cmd.rank]))
+      gate_d.rd_block[i_issue[0].cmd.rank]))
   else $error("read to a rank whose gate is closed");
 
   a_wr_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(i_issue[0].cmd.valid && i_issue[0].cmd.cmd inside {CMD_WR, CMD_WRA} &&
-      o_gate.wr_block[i_issue[0].cmd.rank]))
+      gate_d.wr_block[i_issue[0].cmd.rank]))
   else $error("write to a rank whose gate is closed");
 
   a_req_awake :

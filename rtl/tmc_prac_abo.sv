@@ -1,10 +1,10 @@
 // ABO window of one rank: remaining RFMab count, ACT count and deadline of the open obligation
 //
-// The start pulse comes in the cycle that the registered Alert edge is seen, which is the
-// issue cycle whose commands reach the pins in cycle R. The window therefore already covers
-// the commands of the start cycle: its ACT is counted and its RFMab is the first of the new
-// sequence. The deadline is kept as a CK countdown from phase 0 of the current issue cycle,
-// and the gates are registered from next-state values.
+// The start pulse comes in cycle R, whose commands on the pins are the ones we see. The window
+// therefore already covers the commands of the start cycle: its ACT is counted and its RFMab is
+// the first of the new sequence. The deadline is kept as a CK countdown from phase 0 of the
+// cycle on the pins, and the gates are registered from next-state values, the ACT gate also
+// for one more ACT than we have seen.
 module tmc_prac_abo
   import tmc_pkg::*;
 #(
@@ -34,6 +34,7 @@ module tmc_prac_abo
   output logic                      o_due_nxt,
   output logic                      o_drain_nxt,
   output logic                      o_act_block,
+  output logic                      o_act_block_next,
   output logic                      o_rd_block,
   output logic                      o_wr_block
 );
@@ -59,6 +60,7 @@ module tmc_prac_abo
   logic signed [LEFT_W-1:0] start_left;
   logic        [       2:0] start_need;
   logic                     act_block_r;
+  logic                     act_block_next_r;
   logic                     rd_block_r;
   logic                     wr_block_r;
   logic                     drain_nxt;
@@ -136,15 +138,16 @@ module tmc_prac_abo
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      need_r      <= '0;
-      acts_r      <= '0;
-      first_r     <= 1'b0;
-      hold_r      <= 1'b0;
-      left_r      <= '0;
-      busy_r      <= '0;
-      act_block_r <= 1'b0;
-      rd_block_r  <= 1'b0;
-      wr_block_r  <= 1'b0;
+      need_r           <= '0;
+      acts_r           <= '0;
+      first_r          <= 1'b0;
+      hold_r           <= 1'b0;
+      left_r           <= '0;
+      busy_r           <= '0;
+      act_block_r      <= 1'b0;
+      act_block_next_r <= 1'b0;
+      rd_block_r       <= 1'b0;
+      wr_block_r       <= 1'b0;
     end else begin
       need_r <= need_nxt;
       acts_r <= acts_nxt;
@@ -154,19 +157,22 @@ module tmc_prac_abo
       busy_r <= busy_nxt;
       act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= i_limit ||
         left_nxt < i_act_thr);
+      act_block_next_r <= open_nxt && (first_nxt || hold_nxt || {1'b0, acts_nxt} + 3'd1 >=
+        {1'b0, i_limit} || left_nxt < i_act_thr);
       rd_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_rd_thr);
       wr_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_wr_thr);
     end
   end
 
-  assign o_need      = need_r != '0;
-  assign o_first     = first_r;
-  assign o_need_nxt  = open_nxt;
-  assign o_due_nxt   = open_nxt && !first_nxt;
-  assign o_drain_nxt = drain_nxt;
-  assign o_act_block = act_block_r;
-  assign o_rd_block  = rd_block_r;
-  assign o_wr_block  = wr_block_r;
+  assign o_need           = need_r != '0;
+  assign o_first          = first_r;
+  assign o_need_nxt       = open_nxt;
+  assign o_due_nxt        = open_nxt && !first_nxt;
+  assign o_drain_nxt      = drain_nxt;
+  assign o_act_block      = act_block_r;
+  assign o_act_block_next = act_block_next_r;
+  assign o_rd_block       = rd_block_r;
+  assign o_wr_block       = wr_block_r;
 
 `ifndef SYNTHESIS
   a_act_limit :
@@ -188,6 +194,11 @@ module tmc_prac_abo
   assert property (@(posedge clk) disable iff (!rst_n)
     !(need_r != '0 && !first_r && acts_r >= i_limit && !act_block_r))
   else $error("ACT gate open at the ACT limit");
+
+  a_gate_next_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(need_r != '0 && !first_r && {1'b0, acts_r} + 3'd1 >= {1'b0, i_limit} && !act_block_next_r))
+  else $error("ACT gate for one more ACT open at the ACT limit");
 `endif
 
 endmodule

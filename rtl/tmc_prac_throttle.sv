@@ -12,6 +12,8 @@ module tmc_prac_throttle
   input  logic                 i_act,
   input  logic [   PORT_W-1:0] i_act_port,
   output logic [NUM_PORTS-1:0] o_port_block,
+  // the same after one more ACT from the port
+  output logic [NUM_PORTS-1:0] o_port_block_next,
   output logic                 o_throttled,
   output logic                 o_throttle_on
 );
@@ -24,6 +26,7 @@ module tmc_prac_throttle
   logic [NUM_PORTS-1:0][11:0] spent_r;
   logic [NUM_PORTS-1:0][11:0] spent_nxt;
   logic [NUM_PORTS-1:0]       block_r;
+  logic [NUM_PORTS-1:0]       block_next_r;
   logic                       interval_end;
   logic                       throttled_nxt;
 
@@ -51,13 +54,14 @@ module tmc_prac_throttle
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      timer_r     <= '0;
-      alerts_r    <= '0;
-      throttled_r <= 1'b0;
-      on_pulse_r  <= 1'b0;
-      run_r       <= 1'b0;
-      spent_r     <= '0;
-      block_r     <= '0;
+      timer_r      <= '0;
+      alerts_r     <= '0;
+      throttled_r  <= 1'b0;
+      on_pulse_r   <= 1'b0;
+      run_r        <= 1'b0;
+      spent_r      <= '0;
+      block_r      <= '0;
+      block_next_r <= '0;
     end else begin
       run_r <= i_enable;
       if (!i_enable || !run_r || interval_end) begin
@@ -73,14 +77,16 @@ module tmc_prac_throttle
       on_pulse_r  <= throttled_nxt && !throttled_r;
       spent_r     <= spent_nxt;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        block_r[p] <= throttled_nxt && spent_nxt[p] >= i_budget;
+        block_r[p]      <= throttled_nxt && spent_nxt[p] >= i_budget;
+        block_next_r[p] <= throttled_nxt && {1'b0, spent_nxt[p]} + 13'd1 >= {1'b0, i_budget};
       end
     end
   end
 
-  assign o_port_block  = block_r;
-  assign o_throttled   = throttled_r;
-  assign o_throttle_on = on_pulse_r;
+  assign o_port_block      = block_r;
+  assign o_port_block_next = block_next_r;
+  assign o_throttled       = throttled_r;
+  assign o_throttle_on     = on_pulse_r;
 
 `ifndef SYNTHESIS
   a_budget :

@@ -8,81 +8,88 @@
 module tmc_sched
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 (
-  input  logic                                             clk,
-  input  logic                                             rst_n,
-  input  tmc_cfg_t                                         i_cfg,
-  input  tmc_timing_t                                      i_tim,
+  input  logic                                            clk,
+  input  logic                                            rst_n,
+  input  tmc_cfg_t                                        i_cfg,
+  input  tmc_timing_t                                     i_tim,
   // read insert
-  input  logic                                             i_rd_ins_valid,
-  input  tmc_rd_ins_t                                      i_rd_ins,
-  output logic                                             o_rq_ready,
+  input  logic                                            i_rd_ins_valid,
+  input  tmc_rd_ins_t                                     i_rd_ins,
+  output logic                                            o_rq_ready,
   // write insert
-  input  logic                                             i_wr_ins_valid,
-  input  tmc_req_t                                         i_wr_ins,
-  input  logic           [    MASK_W-1:0]                  i_wr_ins_mask,
-  output logic                                             o_wr_ins_ready,
+  input  logic                                            i_wr_ins_valid,
+  input  tmc_req_t                                        i_wr_ins,
+  input  logic           [   MASK_W-1:0]                  i_wr_ins_mask,
+  output logic                                            o_wr_ins_ready,
   // scrub read and write-back
-  input  logic                                             i_scrub_rd_valid,
-  input  tmc_req_t                                         i_scrub_rd,
-  output logic                                             o_scrub_rd_ready,
-  input  logic                                             i_scrub_wr_valid,
-  input  tmc_req_t                                         i_scrub_wr,
-  output logic                                             o_scrub_wr_ready,
-  output logic                                             o_scrub_wr_drop,
+  input  logic                                            i_scrub_rd_valid,
+  input  tmc_req_t                                        i_scrub_rd,
+  output logic                                            o_scrub_rd_ready,
+  input  logic                                            i_scrub_wr_valid,
+  input  tmc_req_t                                        i_scrub_wr,
+  output logic                                            o_scrub_wr_ready,
+  output logic                                            o_scrub_wr_drop,
   // write buffer control
-  output logic                                             o_wbuf_ins_valid,
-  output logic           [  WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
-  output logic                                             o_wbuf_ins_merge,
-  output logic                                             o_wbuf_ins_scrub,
-  input  logic           [  WQ_DEPTH-1:0]                  i_wbuf_full,
-  output logic                                             o_wbuf_rd_valid,
-  output logic           [  WQ_IDX_W-1:0]                  o_wbuf_rd_idx,
-  output logic                                             o_wbuf_rd_fwd,
-  output logic           [ ROB_IDX_W-1:0]                  o_wbuf_rd_slot,
+  output logic                                            o_wbuf_ins_valid,
+  output logic           [ WQ_IDX_W-1:0]                  o_wbuf_ins_idx,
+  output logic                                            o_wbuf_ins_merge,
+  output logic                                            o_wbuf_ins_scrub,
+  input  logic           [ WQ_DEPTH-1:0]                  i_wbuf_full,
+  output logic                                            o_wbuf_rd_valid,
+  output logic           [ WQ_IDX_W-1:0]                  o_wbuf_rd_idx,
+  output logic                                            o_wbuf_rd_fwd,
+  output logic           [ROB_IDX_W-1:0]                  o_wbuf_rd_slot,
   // lookup state for the ports
-  output logic           [  WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_wq_line,
-  output logic           [  WQ_DEPTH-1:0]                  o_wq_pending,
-  output logic           [ NUM_BANKS-1:0]                  o_bank_open,
-  output logic           [ NUM_BANKS-1:0][      ROW_W-1:0] o_bank_row,
+  output logic           [ WQ_DEPTH-1:0][LINE_ADDR_W-1:0] o_wq_line,
+  output logic           [ WQ_DEPTH-1:0]                  o_wq_pending,
+  output logic           [NUM_BANKS-1:0]                  o_bank_open,
+  output logic           [NUM_BANKS-1:0][      ROW_W-1:0] o_bank_row,
   // timing engine
-  input  logic           [ NUM_BANKS-1:0][ NUM_PHASES-1:0] i_act_mask,
-  input  logic           [ NUM_BANKS-1:0][ NUM_PHASES-1:0] i_rd_mask,
-  input  logic           [ NUM_BANKS-1:0][ NUM_PHASES-1:0] i_wr_mask,
-  input  logic           [ NUM_BANKS-1:0][ NUM_PHASES-1:0] i_pre_mask,
-  input  tmc_rank_mask_t [ MAX_RANKS-1:0]                  i_rank_mask,
-  input  logic           [NUM_PHASES-1:0]                  i_ca_mask,
-  input  logic           [ NUM_BANKS-1:0]                  i_act_soon,
-  input  logic           [ NUM_BANKS-1:0]                  i_rd_soon,
-  input  logic           [ NUM_BANKS-1:0]                  i_wr_soon,
-  input  logic           [ NUM_BANKS-1:0]                  i_pre_soon,
+  input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_act_mask,
+  input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_rd_mask,
+  input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_wr_mask,
+  input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_pre_mask,
+  input  tmc_rank_mask_t [MAX_RANKS-1:0]                  i_rank_mask,
+  input  logic           [MAX_RANKS-1:0][ NUM_PHASES-1:0] i_faw_next_mask,
+  input  tmc_delay_t                                      i_delay_next    [NUM_DELAYS],
+  input  logic           [NUM_BANKS-1:0]                  i_act_soon,
+  input  logic           [NUM_BANKS-1:0]                  i_rd_soon,
+  input  logic           [NUM_BANKS-1:0]                  i_wr_soon,
+  input  logic           [NUM_BANKS-1:0]                  i_pre_soon,
   // issue
-  output tmc_issue_t     [ NUM_SLOTS-1:0]                  o_issue,
-  output logic           [    PORT_W-1:0]                  o_act_port,
-  output logic           [ MAX_RANKS-1:0]                  o_rank_pending,
-  output logic                                             o_idle,
+  output tmc_issue_t     [NUM_SLOTS-1:0]                  o_issue,
+  output logic           [   PORT_W-1:0]                  o_act_port,
+  output logic           [MAX_RANKS-1:0]                  o_rank_pending,
+  output logic                                            o_idle,
   // RMW fill result
-  input  logic                                             i_fill_valid,
-  input  logic           [  WQ_IDX_W-1:0]                  i_fill_idx,
-  input  logic                                             i_fill_ue,
-  input  logic                                             i_fill_fenced,
+  input  logic                                            i_fill_valid,
+  input  logic           [ WQ_IDX_W-1:0]                  i_fill_idx,
+  input  logic                                            i_fill_ue,
+  input  logic                                            i_fill_fenced,
   // forward buffer credit
-  input  logic                                             i_fwd_credit,
+  input  logic                                            i_fwd_credit,
   // PHY timeout fence
-  input  logic                                             i_fence,
-  output logic                                             o_err_valid,
-  output logic           [ ROB_IDX_W-1:0]                  o_err_slot,
-  input  logic                                             i_err_ready,
-  output logic                                             o_wq_discard,
+  input  logic                                            i_fence,
+  output logic                                            o_err_valid,
+  output logic           [ROB_IDX_W-1:0]                  o_err_slot,
+  input  logic                                            i_err_ready,
+  output logic                                            o_wq_discard,
   // maintenance
-  input  tmc_maint_req_t                                   i_maint,
-  output logic                                             o_maint_ack,
-  input  tmc_act_gate_t                                    i_gate
+  input  tmc_maint_req_t                                  i_maint,
+  output logic                                            o_maint_ack,
+  input  tmc_act_gate_t                                   i_gate,
+  // registered Alert and open obligations, for self-refresh and power-down entry
+  input  logic                                            i_alert,
+  input  logic           [MAX_RANKS-1:0]                  i_obligation
 );
 
   logic                                               rd_ins;
   logic                                               scrub_rd_ins;
   logic                                               rq_ins_valid;
+  logic             [  MAX_RANKS-1:0]                 pending_r;
   tmc_rd_ins_t                                        rq_ins;
   tmc_req_t                                           scrub_rd_req;
   tmc_req_t                                           scrub_wr_req;
@@ -181,6 +188,24 @@ module tmc_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_ins        = i_rd_ins_valid && o_rq_ready;
+
+  // Ranks with a queued entry, and the ranks of this cycle's inserts, for the issue stage's
+  // PDE check. Registered, this covers every entry queued in the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= o_rank_pending;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if ((rd_ins && i_rd_ins.req.addr.rank == RANK_W'(r)) ||
+            (scrub_rd_ins && i_scrub_rd.addr.rank == RANK_W'(r)) ||
+            (i_wr_ins_valid && o_wr_ins_ready && i_wr_ins.addr.rank == RANK_W'(r)) ||
+            (i_scrub_wr_valid && o_scrub_wr_ready && i_scrub_wr.addr.rank == RANK_W'(r))) begin
+          pending_r[r] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Ages are kept as the cycle at which an entry passes the cap, so each entry compares its
   // stamp with one shared counter instead of counting down.
@@ -419,7 +444,8 @@ module tmc_sched
     .i_wr_mask      (i_wr_mask),
     .i_pre_mask     (i_pre_mask),
     .i_rank_mask    (i_rank_mask),
-    .i_ca_mask      (i_ca_mask),
+    .i_faw_next_mask(i_faw_next_mask),
+    .i_delay_next   (i_delay_next),
     .i_act_soon     (i_act_soon),
     .i_pre_soon     (i_pre_soon),
     .o_miss_ok      (miss_ok),
@@ -434,6 +460,9 @@ module tmc_sched
     .o_credits_home (credits_home),
     .i_maint        (i_maint),
     .o_maint_ack    (o_maint_ack),
+    .i_rank_pending (pending_r),
+    .i_alert        (i_alert),
+    .i_obligation   (i_obligation),
     .i_gate         (i_gate),
     .o_act_port     (o_act_port),
     .o_drain_valid  (drain_valid),

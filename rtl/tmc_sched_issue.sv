@@ -1,14 +1,18 @@
 // Scheduler stage 3: re-check the two candidates, choose phases and fill the slots
 //
 // Stage 2 registers a column and a row candidate with a one-hot bank select, so the timing
-// masks of the candidate's bank come out of a 64-way AND-OR. The column slot takes its first
-// legal phase, then the row slot (maintenance first, then the row candidate, then an idle
-// precharge) takes the first legal phase that does not overlap it on the CA bus. This stage
-// also owns the bank table, the forward credits, the write recovery counters and the open-page
-// idle timers.
+// masks of the candidate's bank come out of a 64-way AND-OR. Those masks lack the commands of
+// the previous cycle, which every other unit sees only from the PHY interface's register, so
+// we AND in our own correction from a registered copy of that cycle's slots, and we count our
+// unseen ACT against the PRAC manager's gates. The column slot takes its first legal phase,
+// then the row slot (maintenance first, then the row candidate, then an idle precharge) takes
+// the first legal phase that does not overlap it on the CA bus. This stage also owns the bank
+// table, the forward credits, the write recovery counters and the open-page idle timers.
 module tmc_sched_issue
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 (
   input  logic                                              clk,
   input  logic                                              rst_n,
@@ -33,7 +37,8 @@ module tmc_sched_issue
   input  logic             [ NUM_BANKS-1:0][NUM_PHASES-1:0] i_wr_mask,
   input  logic             [ NUM_BANKS-1:0][NUM_PHASES-1:0] i_pre_mask,
   input  tmc_rank_mask_t   [ MAX_RANKS-1:0]                 i_rank_mask,
-  input  logic             [NUM_PHASES-1:0]                 i_ca_mask,
+  input  logic             [ MAX_RANKS-1:0][NUM_PHASES-1:0] i_faw_next_mask,
+  input  tmc_delay_t                                        i_delay_next   [NUM_DELAYS],
   input  logic             [ NUM_BANKS-1:0]                 i_act_soon,
   input  logic             [ NUM_BANKS-1:0]                 i_pre_soon,
   output logic             [ NUM_BANKS-1:0]                 o_miss_ok,
@@ -51,6 +56,9 @@ module tmc_sched_issue
   // maintenance and command gates
   input  tmc_maint_req_t                                    i_maint,
   output logic                                              o_maint_ack,
+  input  logic             [ MAX_RANKS-1:0]                 i_rank_pending,
+  input  logic                                              i_alert,
+  input  logic             [ MAX_RANKS-1:0]                 i_obligation,
   input  tmc_act_gate_t                                     i_gate,
   output logic             [    PORT_W-1:0]                 o_act_port,
   output logic                                              o_drain_valid,
@@ -109,6 +117,28 @@ module tmc_sched_issue
   logic             [ NUM_BANKS-1:0]                recovery_load;
 
   logic             [ MAX_RANKS-1:0]                act_gate;
+  logic             [ NUM_BANKS-1:0]                bank_gate;
+  logic             [ NUM_PORTS-1:0]                port_gate;
+
+  // commands of the previous cycle and the correction they need
+  tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                prev_r;
+  logic                                             prev_act;
+  logic             [BANK_IDX_W-1:0]                prev_act_bank;
+  logic             [    PORT_W-1:0]                act_port_r;
+  logic             [NUM_PHASES-1:0]                col_corr_rd;
+  logic             [NUM_PHASES-1:0]                col_corr_wr;
+  logic             [NUM_PHASES-1:0]                row_corr_act;
+  logic             [NUM_PHASES-1:0]                row_corr_pre;
+  logic             [NUM_PHASES-1:0]                idle_corr_pre;
+  logic             [NUM_PHASES-1:0]                maint_corr;
+  logic             [NUM_PHASES-1:0]                maint_corr_mrr;
+  logic             [NUM_PHASES-1:0]                col_corr;
+  logic             [NUM_PHASES-1:0]                maint_corr_sel;
+
+  // maintenance grant hold and late drops
+  logic             [           1:0]                maint_hold_r;
+  logic                                             maint_valid;
+  logic                                             maint_stale;
   logic             [ NUM_BANKS-1:0]                col_sel;
   logic                                             col_gated;
   logic                                             row_act_gated;
@@ -222,15 +252,105 @@ module tmc_sched_issue
   assign o_row   = row_r;
   assign col_sel = col_rd_sel_r | col_wr_sel_r;
 
-  // ACT gate
+  // previous cycle's slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_r     <= '0;
+      act_port_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        prev_r[s] <= issue[s].cmd;
+      end
+      if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) begin
+        act_port_r <= row_r.port;
+      end
+    end
+  end
+
+  assign prev_act      = prev_r[1].valid && prev_r[1].cmd == CMD_ACT;
+  assign prev_act_bank = {prev_r[1].rank, prev_r[1].bg, prev_r[1].ba};
+
+  // verilator lint_off PINCONNECTEMPTY
+  // each candidate needs the masks of its own commands only
+  tmc_sched_corr u_col_corr (
+    .i_prev    (prev_r),
+    .i_delay   (i_delay_next),
+    .i_faw_next(i_faw_next_mask),
+    .i_rank    (col_r.addr.rank),
+    .i_bg      (col_r.addr.bg),
+    .i_ba      (col_r.addr.ba),
+    .o_act     (),
+    .o_rd      (col_corr_rd),
+    .o_wr      (col_corr_wr),
+    .o_pre     (),
+    .o_maint   (),
+    .o_mrr     ()
+  );
+
+  tmc_sched_corr u_row_corr (
+    .i_prev    (prev_r),
+    .i_delay   (i_delay_next),
+    .i_faw_next(i_faw_next_mask),
+    .i_rank    (row_r.addr.rank),
+    .i_bg      (row_r.addr.bg),
+    .i_ba      (row_r.addr.ba),
+    .o_act     (row_corr_act),
+    .o_rd      (),
+    .o_wr      (),
+    .o_pre     (row_corr_pre),
+    .o_maint   (),
+    .o_mrr     ()
+  );
+
+  tmc_sched_corr u_idle_corr (
+    .i_prev    (prev_r),
+    .i_delay   (i_delay_next),
+    .i_faw_next(i_faw_next_mask),
+    .i_rank    (idle_bank_r[BANK_IDX_W-1-:RANK_W]),
+    .i_bg      (idle_bank_r[BA_W+:BG_W]),
+    .i_ba      (idle_bank_r[BA_W-1:0]),
+    .o_act     (),
+    .o_rd      (),
+    .o_wr      (),
+    .o_pre     (idle_corr_pre),
+    .o_maint   (),
+    .o_mrr     ()
+  );
+
+  tmc_sched_corr u_maint_corr (
+    .i_prev    (prev_r),
+    .i_delay   (i_delay_next),
+    .i_faw_next(i_faw_next_mask),
+    .i_rank    (i_maint.rank),
+    .i_bg      ('0),
+    .i_ba      (i_maint.ba),
+    .o_act     (),
+    .o_rd      (),
+    .o_wr      (),
+    .o_pre     (),
+    .o_maint   (maint_corr),
+    .o_mrr     (maint_corr_mrr)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ACT gates, with our own ACT of the previous cycle counted where the gate has not seen it
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      act_gate[r] = i_gate.act_block[r] || (i_maint.valid && (i_maint.block_act || i_maint.drain) &&
-        i_maint.rank == RANK_W'(r));
+      act_gate[r] = i_gate.act_block[r] ||
+        (prev_act && prev_r[1].rank == RANK_W'(r) && i_gate.act_block_next[r]) ||
+        (i_maint.valid && (i_maint.block_act || i_maint.drain) && i_maint.rank == RANK_W'(r));
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_gate[b] = i_gate.bank_act_block[b] ||
+        (prev_act && prev_act_bank == BANK_IDX_W'(b) && i_gate.bank_act_block_next[b]);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gate[p] = i_gate.port_act_block[p] ||
+        (prev_act && act_port_r == PORT_W'(p) && i_gate.port_act_block_next[p]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_miss_ok[b] = open_r[b] ? (i_pre_soon[b] && !claim_r[b]) :
-        (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK] && !i_gate.bank_act_block[b]);
+        (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK] && !bank_gate[b]);
     end
   end
 
@@ -267,7 +387,8 @@ module tmc_sched_issue
     end
   end
 
-  assign col_phases = col_r.kind == COL_FWD ? '1 : (col_mask & i_ca_mask);
+  assign col_corr = col_r.kind == COL_WR ? col_corr_wr : col_corr_rd;
+  assign col_phases = col_r.kind == COL_FWD ? '1 : (col_mask & col_corr);
   assign col_go = col_r.valid && !i_fence && col_live && |col_phases;
   // A column command that fails only for want of a phase has no first phase either, so the CA
   // window of the row slot is formed without waiting for the OR of the phases.
@@ -333,14 +454,33 @@ module tmc_sched_issue
     endcase
   end
 
+  // The request is registered on its way here, and its source sees our grant a cycle later
+  // still, so a granted request stays up for two more cycles. It is not served again then.
+  // A PDE is dropped when an entry for its rank has come in since the sequencer decided, and
+  // a PDE or SRE while an Alert is up or an obligation is open.
+  assign maint_stale = (i_maint.cmd == CMD_PDE && (i_rank_pending[i_maint.rank] || |i_obligation))
+    || (i_maint.cmd == CMD_SRE && (i_alert || |i_obligation));
+  assign maint_valid = i_maint.valid && maint_hold_r == '0 && !maint_stale;
+  assign maint_corr_sel = maint_cmd == CMD_MRR ? maint_corr_mrr : maint_corr;
+
   // A maintenance command never shares its cycle with a column command to its rank.
   assign maint_first = select_fit(
-    first_fits(maint_mask & i_ca_mask, is_two_ck(maint_cmd)), col_slot
+    first_fits(maint_mask & maint_corr_sel, is_two_ck(maint_cmd)), col_slot
   );
-  assign maint_go = rst_n && i_maint.valid && (maint_pre || maint_ready) && |fit(
-    maint_mask & i_ca_mask, busy, is_two_ck(maint_cmd)
+  assign maint_go = rst_n && maint_valid && (maint_pre || maint_ready) && |fit(
+    maint_mask & maint_corr_sel, busy, is_two_ck(maint_cmd)
   ) && !(col_cmd_go && col_r.addr.rank == i_maint.rank);
   assign o_maint_ack = maint_go && !maint_pre;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_hold_r <= '0;
+    end else if (o_maint_ack) begin
+      maint_hold_r <= 2'd2;
+    end else if (maint_hold_r != '0) begin
+      maint_hold_r <= maint_hold_r - 2'd1;
+    end
+  end
 
   // row candidate: ACT or PRE from the live bank state
   always_comb begin
@@ -354,7 +494,7 @@ module tmc_sched_issue
       row_claimed |= row_sel_r[b] && claim_r[b];
       act_sel_mask |= row_sel_r[b] ? i_act_mask[b] : '0;
       pre_sel_mask |= row_sel_r[b] ? i_pre_mask[b] : '0;
-      idle_mask |= idle_sel_r[b] && open_r[b] ? i_pre_mask[b] : '0;
+      idle_mask |= idle_sel_r[b] && open_r[b] ? i_pre_mask[b] & idle_corr_pre : '0;
       row_open |= row_sel_r[b] && open_r[b];
       row_bank_row |= row_sel_r[b] ? row_of_r[b] : '0;
     end
@@ -362,8 +502,8 @@ module tmc_sched_issue
 
   assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
   assign row_hit_wait = i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW];
-  assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & i_gate.bank_act_block) ||
-    i_gate.port_act_block[row_r.port];
+  assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & bank_gate) ||
+    port_gate[row_r.port];
   assign row_need_act = !row_open && !row_act_gated;
   // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
   assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
@@ -379,26 +519,26 @@ module tmc_sched_issue
 
   always_comb begin
     if (row_need_act) begin
-      row_mask = act_sel_mask;
+      row_mask = act_sel_mask & row_corr_act;
     end else if (row_need_pre) begin
-      row_mask = pre_sel_mask;
+      row_mask = pre_sel_mask & row_corr_pre;
     end else begin
       row_mask = '0;
     end
   end
 
-  assign row_first = select_fit(first_fits(row_mask & i_ca_mask, row_need_act), col_slot);
+  assign row_first = select_fit(first_fits(row_mask, row_need_act), col_slot);
 
   assign row_ok = row_r.valid && !row_same_bank && !row_blocked && |fit(
-    row_mask & i_ca_mask, busy, row_need_act
+    row_mask, busy, row_need_act
   );
   assign row_go = row_ok && !maint_go;
 
   // open page: close an idle bank when the row slot is free
-  assign idle_first = select_fit(first_fits(idle_mask & i_ca_mask, 1'b0), col_slot);
+  assign idle_first = select_fit(first_fits(idle_mask, 1'b0), col_slot);
   assign idle_blocked = i_rq_chk_hit[CHK_IDLE] || i_wq_chk_hit[CHK_IDLE];
   assign idle_go = idle_valid_r && !idle_blocked && !maint_go && !row_go && |fit(
-    idle_mask & i_ca_mask, busy, 1'b0
+    idle_mask, busy, 1'b0
   ) && !(col_cmd_go && bank_index(
     col_r.addr
   ) == idle_bank_r);
@@ -451,7 +591,7 @@ module tmc_sched_issue
   end
 
   assign o_issue    = issue;
-  assign o_act_port = row_r.port;
+  assign o_act_port = act_port_r;
 
   // write buffer read and queue results
   // The write-buffer read needs only the WR masks, so it skips the combined column mask.
@@ -462,7 +602,7 @@ module tmc_sched_issue
       wr_mask |= col_wr_sel_r[b] ? i_wr_mask[b] : '0;
     end
     o_wbuf_rd_valid = col_r.valid && !i_fence && col_live &&
-      (col_r.kind == COL_FWD || (col_r.kind == COL_WR && |(wr_mask & i_ca_mask)));
+      (col_r.kind == COL_FWD || (col_r.kind == COL_WR && |(wr_mask & col_corr_wr)));
   end
   assign o_wbuf_rd_idx  = col_r.kind == COL_FWD ? col_r.tie : col_r.idx[WQ_IDX_W-1:0];
   assign o_wbuf_rd_fwd  = col_r.kind == COL_FWD;
@@ -747,9 +887,9 @@ module tmc_sched_issue
   a_act_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank] &&
-      !i_gate.bank_act_block[{
+      !bank_gate[{
     issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
-  }] && !i_gate.port_act_block[o_act_port])
+  }] && !port_gate[row_r.port])
   else $error("ACT through a closed gate");
 
   a_col_gate :

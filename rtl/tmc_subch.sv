@@ -2,6 +2,8 @@
 // manager and refresh engine
 module tmc_subch
   import tmc_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 (
   input  logic                                               clk,
   input  logic                                               rst_n,
@@ -15,6 +17,7 @@ module tmc_subch
   input  tmc_maint_req_t                                     i_seq_maint,
   input  logic                                               i_seq_own,
   output logic                                               o_seq_maint_ack,
+  // command slots as registered onto the PHY
   output tmc_issue_t        [NUM_SLOTS-1:0]                  o_issue,
   output logic              [MAX_RANKS-1:0]                  o_wake,
   output logic              [MAX_RANKS-1:0]                  o_rank_pending,
@@ -75,89 +78,96 @@ module tmc_subch
   input  logic              [   NUM_UI-1:0][       UI_W-1:0] i_phy_rdata,
   input  logic              [   NUM_UI-1:0]                  i_phy_rdata_valid,
   input  logic                                               i_phy_alert,
+  output logic                                               o_alert,
   // status
   output tmc_sc_status_t                                     o_status,
   output logic                                               o_settled
 );
 
-  tmc_issue_t      [ NUM_SLOTS-1:0]                 issue;
-  logic            [ NUM_BANKS-1:0][NUM_PHASES-1:0] act_mask;
-  logic            [ NUM_BANKS-1:0][NUM_PHASES-1:0] rd_mask;
-  logic            [ NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask;
-  logic            [ NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask;
-  tmc_rank_mask_t  [ MAX_RANKS-1:0]                 rank_mask;
-  logic            [NUM_PHASES-1:0]                 ca_mask;
-  logic            [ NUM_BANKS-1:0]                 act_soon;
-  logic            [ NUM_BANKS-1:0]                 rd_soon;
-  logic            [ NUM_BANKS-1:0]                 wr_soon;
-  logic            [ NUM_BANKS-1:0]                 pre_soon;
-  logic            [ MAX_RANKS-1:0]                 quiet;
+  tmc_issue_t      [NUM_SLOTS-1:0]                 issue;
+  tmc_issue_t      [NUM_SLOTS-1:0]                 issue_r;
+  logic            [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  tmc_delay_t                                      delay_next       [NUM_DELAYS];
+  logic                                            timing_settled;
+  logic            [NUM_BANKS-1:0][NUM_PHASES-1:0] act_mask;
+  logic            [NUM_BANKS-1:0][NUM_PHASES-1:0] rd_mask;
+  logic            [NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask;
+  logic            [NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask;
+  tmc_rank_mask_t  [MAX_RANKS-1:0]                 rank_mask;
+  logic            [NUM_BANKS-1:0]                 act_soon;
+  logic            [NUM_BANKS-1:0]                 rd_soon;
+  logic            [NUM_BANKS-1:0]                 wr_soon;
+  logic            [NUM_BANKS-1:0]                 pre_soon;
+  logic            [MAX_RANKS-1:0]                 quiet;
 
-  logic                                             wbuf_ins_valid;
-  logic            [  WQ_IDX_W-1:0]                 wbuf_ins_idx;
-  logic                                             wbuf_ins_merge;
-  logic            [  WQ_DEPTH-1:0]                 wbuf_full;
-  logic                                             wbuf_rd_valid;
-  logic            [  WQ_IDX_W-1:0]                 wbuf_rd_idx;
-  logic                                             wbuf_rd_fwd;
-  logic            [ ROB_IDX_W-1:0]                 wbuf_rd_slot;
-  logic                                             wline_valid;
-  logic                                             wline_fwd;
-  logic            [ ROB_IDX_W-1:0]                 wline_slot;
-  logic            [    LINE_W-1:0]                 wline_data;
-  logic                                             wline_poison;
+  logic                                            wbuf_ins_valid;
+  logic            [ WQ_IDX_W-1:0]                 wbuf_ins_idx;
+  logic                                            wbuf_ins_merge;
+  logic            [ WQ_DEPTH-1:0]                 wbuf_full;
+  logic                                            wbuf_rd_valid;
+  logic            [ WQ_IDX_W-1:0]                 wbuf_rd_idx;
+  logic                                            wbuf_rd_fwd;
+  logic            [ROB_IDX_W-1:0]                 wbuf_rd_slot;
+  logic                                            wline_valid;
+  logic                                            wline_fwd;
+  logic            [ROB_IDX_W-1:0]                 wline_slot;
+  logic            [   LINE_W-1:0]                 wline_data;
+  logic                                            wline_poison;
 
-  logic                                             enc_valid;
-  logic            [   BURST_W-1:0]                 enc_burst;
+  logic                                            enc_valid;
+  logic            [  BURST_W-1:0]                 enc_burst;
 
-  logic                                             rd_valid;
-  tmc_tag_t                                         rd_tag;
-  logic            [   BURST_W-1:0]                 rd_burst;
-  logic                                             rd_fenced;
-  logic                                             dec_hint_valid;
-  tmc_tag_t                                         dec_hint_tag;
-  logic                                             dec_valid;
-  tmc_tag_t                                         dec_tag;
-  logic            [    LINE_W-1:0]                 dec_data;
-  tmc_ecc_status_e                                  dec_status;
-  logic            [   2*SYM_W-1:0]                 dec_syndrome;
-  logic            [           3:0]                 dec_device;
-  logic                                             dec_bad;
+  logic                                            rd_valid;
+  tmc_tag_t                                        rd_tag;
+  logic            [  BURST_W-1:0]                 rd_burst;
+  logic                                            rd_fenced;
+  logic                                            dec_hint_valid;
+  tmc_tag_t                                        dec_hint_tag;
+  logic                                            dec_valid;
+  tmc_tag_t                                        dec_tag;
+  logic            [   LINE_W-1:0]                 dec_data;
+  tmc_ecc_status_e                                 dec_status;
+  logic            [  2*SYM_W-1:0]                 dec_syndrome;
+  logic            [          3:0]                 dec_device;
+  logic                                            dec_bad;
 
-  logic                                             fill_valid;
-  logic                                             alert;
-  logic                                             fence;
-  logic                                             wq_discard;
-  logic                                             timeout;
-  logic                                             rdata_unexpected;
+  logic                                            fill_valid;
+  logic                                            alert;
+  logic                                            fence;
+  logic                                            wq_discard;
+  logic                                            timeout;
+  logic                                            rdata_unexpected;
 
-  tmc_daddr_t                                       rd_addr;
-  tmc_daddr_t                                       dec_addr;
-  logic            [           2:0]                 dec_codeword;
-  logic                                             wbuf_ins_scrub;
-  logic                                             scrub_wr_drop;
-  logic            [    PORT_W-1:0]                 act_port;
+  tmc_daddr_t                                      rd_addr;
+  tmc_daddr_t                                      dec_addr;
+  logic            [          2:0]                 dec_codeword;
+  logic                                            wbuf_ins_scrub;
+  logic                                            scrub_wr_drop;
+  logic            [   PORT_W-1:0]                 act_port;
 
   // maintenance
-  tmc_maint_src_t                                   prac_req;
-  tmc_act_gate_t                                    prac_gate;
-  tmc_act_gate_t                                    act_gate;
-  logic            [ MAX_RANKS-1:0]                 prac_wake;
-  logic            [ MAX_RANKS-1:0]                 ref_wake;
-  logic            [ MAX_RANKS-1:0]                 ref_act_block;
-  tmc_maint_req_t                                   ref_maint;
-  tmc_maint_req_t                                   maint;
-  tmc_maint_req_t                                   maint_pick;
-  logic            [ MAX_RANKS-1:0]                 abo_start;
-  logic                                             maint_ack;
-  logic                                             seq_sel;
-  logic            [          31:0]                 alert_count;
-  logic                                             alert_event;
-  logic                                             throttled;
-  logic                                             throttle_on;
-  logic                                             raa_rfm;
-  logic                                             refsb_fallback;
-  logic            [ MAX_RANKS-1:0][           4:0] ref_debt;
+  tmc_maint_src_t                                  prac_req;
+  tmc_act_gate_t                                   prac_gate;
+  tmc_act_gate_t                                   act_gate;
+  logic            [MAX_RANKS-1:0]                 prac_wake;
+  logic            [MAX_RANKS-1:0]                 ref_wake;
+  logic            [MAX_RANKS-1:0]                 ref_act_block;
+  tmc_maint_req_t                                  ref_maint;
+  tmc_maint_req_t                                  maint;
+  tmc_maint_req_t                                  maint_pick;
+  tmc_maint_req_t                                  maint_r;
+  logic                                            seq_sel_r;
+  logic                                            seq_ack_r;
+  logic            [MAX_RANKS-1:0]                 abo_start;
+  logic                                            maint_ack;
+  logic                                            seq_sel;
+  logic            [         31:0]                 alert_count;
+  logic                                            alert_event;
+  logic                                            throttled;
+  logic                                            throttle_on;
+  logic                                            raa_rfm;
+  logic                                            refsb_fallback;
+  logic            [MAX_RANKS-1:0][           4:0] ref_debt;
 
   tmc_prac u_prac (
     .clk          (clk),
@@ -166,7 +176,7 @@ module tmc_subch
     .i_tim        (i_tim),
     .i_prac_cfg   (i_prac_cfg),
     .i_alert      (alert),
-    .i_issue      (issue),
+    .i_issue      (issue_r),
     .i_act_port   (act_port),
     .i_pwr        (i_pwr),
     .o_req        (prac_req),
@@ -189,7 +199,7 @@ module tmc_subch
     .i_ref_cfg       (i_ref_cfg),
     .i_prac_cfg      (i_prac_cfg),
     .i_temp_high     (i_temp_high),
-    .i_issue         (issue),
+    .i_issue         (issue_r),
     .i_pwr           (i_pwr),
     .i_rank_pending  (o_rank_pending),
     .i_prac_req      (prac_req),
@@ -201,16 +211,34 @@ module tmc_subch
   );
 
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
-  // subchannel, which holds the PRAC and refresh requests back.
-  assign seq_sel         = i_seq_own || i_seq_maint.valid;
-  assign maint_pick      = seq_sel ? i_seq_maint : ref_maint;
-  assign o_seq_maint_ack = seq_sel && maint_ack;
+  // subchannel, which holds the PRAC and refresh requests back. The chosen request is
+  // registered on its way to the issue stage, and so is the acknowledge on its way back.
+  assign seq_sel    = i_seq_own || i_seq_maint.valid;
+  assign maint_pick = seq_sel ? i_seq_maint : ref_maint;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_r   <= '0;
+      seq_sel_r <= 1'b0;
+      seq_ack_r <= 1'b0;
+    end else begin
+      maint_r   <= maint_pick;
+      seq_sel_r <= seq_sel;
+      seq_ack_r <= seq_sel_r && maint_ack;
+    end
+  end
+
+  assign o_seq_maint_ack = seq_ack_r;
 
   // A REFab on the pins in cycle R would not postpone the new window but still keep the rank
-  // busy for tRFC, past the deadline. We hold it back for that one cycle.
+  // busy for tRFC, past the deadline. We hold it back for that one cycle. The sequencer's sleep
+  // entries and refreshes also step aside for an obligation that opened after its request.
   always_comb begin
-    maint = maint_pick;
-    if (maint_pick.cmd == CMD_REFAB && abo_start[maint_pick.rank]) begin
+    maint = maint_r;
+    if (maint_r.cmd == CMD_REFAB && abo_start[maint_r.rank]) begin
+      maint.valid = 1'b0;
+    end
+    if (seq_sel_r && maint_r.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB} && |o_obligation) begin
       maint.valid = 1'b0;
     end
   end
@@ -259,7 +287,8 @@ module tmc_subch
     .i_wr_mask       (wr_mask),
     .i_pre_mask      (pre_mask),
     .i_rank_mask     (rank_mask),
-    .i_ca_mask       (ca_mask),
+    .i_faw_next_mask (faw_next_mask),
+    .i_delay_next    (delay_next),
     .i_act_soon      (act_soon),
     .i_rd_soon       (rd_soon),
     .i_wr_soon       (wr_soon),
@@ -280,7 +309,9 @@ module tmc_subch
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_gate          (act_gate)
+    .i_gate          (act_gate),
+    .i_alert         (alert),
+    .i_obligation    (o_obligation)
   );
 
   tmc_wbuf u_wbuf (
@@ -308,24 +339,28 @@ module tmc_subch
   );
 
   tmc_timing u_timing (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .i_cfg      (i_cfg),
-    .i_tim      (i_tim),
-    .i_issue    (issue),
-    .o_act_mask (act_mask),
-    .o_rd_mask  (rd_mask),
-    .o_wr_mask  (wr_mask),
-    .o_pre_mask (pre_mask),
-    .o_rank_mask(rank_mask),
-    .o_ca_mask  (ca_mask),
-    .o_act_soon (act_soon),
-    .o_rd_soon  (rd_soon),
-    .o_wr_soon  (wr_soon),
-    .o_pre_soon (pre_soon),
-    .o_quiet    (quiet),
-    .o_settled  (o_settled)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .i_cfg          (i_cfg),
+    .i_tim          (i_tim),
+    .i_issue        (issue_r),
+    .o_act_mask     (act_mask),
+    .o_rd_mask      (rd_mask),
+    .o_wr_mask      (wr_mask),
+    .o_pre_mask     (pre_mask),
+    .o_rank_mask    (rank_mask),
+    .o_faw_next_mask(faw_next_mask),
+    .o_delay_next   (delay_next),
+    .o_act_soon     (act_soon),
+    .o_rd_soon      (rd_soon),
+    .o_wr_soon      (wr_soon),
+    .o_pre_soon     (pre_soon),
+    .o_quiet        (quiet),
+    .o_settled      (timing_settled)
   );
+
+  // The engine has not seen the slots on the PHY yet.
+  assign o_settled = timing_settled && !issue_r[0].cmd.valid && !issue_r[1].cmd.valid;
 
   tmc_ecc_enc u_ecc_enc (
     .clk     (clk),
@@ -344,6 +379,7 @@ module tmc_subch
     .i_cfg             (i_cfg),
     .i_tim             (i_tim),
     .i_issue           (issue),
+    .o_issue           (issue_r),
     .i_wr_burst_valid  (enc_valid),
     .i_wr_burst        (enc_burst),
     .o_phy_cmd         (o_phy_cmd),
@@ -399,7 +435,8 @@ module tmc_subch
   assign o_fwd_slot = wline_slot;
   assign o_fwd_data = wline_data;
 
-  assign o_issue = issue;
+  assign o_issue = issue_r;
+  assign o_alert = alert;
   assign o_quiet = quiet;
 
   // MRR data is raw UI 0 of the burst, ahead of the decoder

@@ -1,38 +1,43 @@
 // DDR5 timing engine: per-bank, bank-group and rank timers folded into phase masks
 //
-// Every constraint is a timer holding the CK left to its earliest legal CK. Each slot picks its
-// reload values once, from the derived delays and its own issue phase, and a timer only sees a
-// load enable for its address. The legal phases of each command next cycle are the registered
-// AND of its timers, and a sleeping rank accepts only its exit command.
+// Every constraint is a timer holding the CK left to its earliest legal CK. The engine takes the
+// command slots from the PHY interface's register, a cycle after they issue, and counts each
+// timer from the command's own CK. Each slot picks its reload values once, from the derived
+// delays and its issue phase, and a timer only sees a load enable for its address. The legal
+// phases of each command next cycle are the registered AND of its timers, and a sleeping rank
+// accepts only its exit command. The cycle the engine has not seen yet is the issue stage's.
 module tmc_timing
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
 (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
+  input  logic                                           clk,
+  input  logic                                           rst_n,
   // verilator lint_off UNUSEDSIGNAL
   // only the rank and bank counts matter here
-  input  tmc_cfg_t                                        i_cfg,
+  input  tmc_cfg_t                                       i_cfg,
   // verilator lint_on UNUSEDSIGNAL
-  input  tmc_timing_t                                     i_tim,
-  // commands issued this cycle
-  input  tmc_issue_t     [ NUM_SLOTS-1:0]                 i_issue,
+  input  tmc_timing_t                                    i_tim,
+  // commands issued in the previous cycle, from the PHY interface's slot register
+  input  tmc_issue_t     [NUM_SLOTS-1:0]                 i_issue,
   // legal phases in the coming cycle
-  output logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] o_act_mask,
-  output logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] o_rd_mask,
-  output logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] o_wr_mask,
-  output logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] o_pre_mask,
-  output tmc_rank_mask_t [ MAX_RANKS-1:0]                 o_rank_mask,
-  output logic           [NUM_PHASES-1:0]                 o_ca_mask,
+  output logic           [NUM_BANKS-1:0][NUM_PHASES-1:0] o_act_mask,
+  output logic           [NUM_BANKS-1:0][NUM_PHASES-1:0] o_rd_mask,
+  output logic           [NUM_BANKS-1:0][NUM_PHASES-1:0] o_wr_mask,
+  output logic           [NUM_BANKS-1:0][NUM_PHASES-1:0] o_pre_mask,
+  output tmc_rank_mask_t [MAX_RANKS-1:0]                 o_rank_mask,
+  // ACT phases under tFAW once one more ACT to the rank is counted
+  output logic           [MAX_RANKS-1:0][NUM_PHASES-1:0] o_faw_next_mask,
+  // delays less one cycle, for the issue stage's own correction
+  output tmc_delay_t                                     o_delay_next   [NUM_DELAYS],
   // legal within the next two cycles
-  output logic           [ NUM_BANKS-1:0]                 o_act_soon,
-  output logic           [ NUM_BANKS-1:0]                 o_rd_soon,
-  output logic           [ NUM_BANKS-1:0]                 o_wr_soon,
-  output logic           [ NUM_BANKS-1:0]                 o_pre_soon,
+  output logic           [NUM_BANKS-1:0]                 o_act_soon,
+  output logic           [NUM_BANKS-1:0]                 o_rd_soon,
+  output logic           [NUM_BANKS-1:0]                 o_wr_soon,
+  output logic           [NUM_BANKS-1:0]                 o_pre_soon,
   // alert quiet time over
-  output logic           [ MAX_RANKS-1:0]                 o_quiet,
+  output logic           [MAX_RANKS-1:0]                 o_quiet,
   // every timer has run out
-  output logic                                            o_settled
+  output logic                                           o_settled
 );
 
   localparam int NUM_RANK_BGS = MAX_RANKS * NUM_BGS_PER_RANK;
@@ -85,7 +90,6 @@ module tmc_timing
   tmc_reload_pick_t row_wr_other;
   logic row_opens_bank;
   logic bank_act_first;
-  logic bank_pre_first;
   logic quiet_first;
   logic pden_first;
 
@@ -134,7 +138,7 @@ module tmc_timing
   tmc_legal_t rank_quiet_legal[MAX_RANKS];
   tmc_legal_t rank_pden_legal[MAX_RANKS];
   tmc_legal_t faw_legal[MAX_RANKS];
-  tmc_legal_t ca_legal;
+  tmc_legal_t faw_next_legal[MAX_RANKS];
 
   // every timer of a row at zero before this cycle's reloads
   logic bank_act_settled;
@@ -175,12 +179,14 @@ module tmc_timing
   logic [NUM_BANKS-1:0] wr_soon_nxt;
   logic [NUM_BANKS-1:0] pre_soon_nxt;
   tmc_rank_mask_t [MAX_RANKS-1:0] rank_mask_nxt;
+  logic [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_nxt;
   logic [MAX_RANKS-1:0] quiet_nxt;
 
   tmc_timing_table u_table (
-    .clk    (clk),
-    .i_tim  (i_tim),
-    .o_delay(delay)
+    .clk         (clk),
+    .i_tim       (i_tim),
+    .o_delay     (delay),
+    .o_delay_next(o_delay_next)
   );
 
   // decode and phase add
@@ -282,7 +288,6 @@ module tmc_timing
 
     // larger reload where both slots load the same timer
     bank_act_first = col_act.value >= row_act.value;
-    bank_pre_first = col_pre.value >= row_pre.value;
     quiet_first = rank_quiet_reload[SLOT_COL].value >= rank_quiet_reload[SLOT_ROW].value;
     pden_first = rank_pden_reload[SLOT_COL].value >= rank_pden_reload[SLOT_ROW].value;
   end
@@ -390,7 +395,7 @@ module tmc_timing
     .rst_n         (rst_n),
     .i_reload      (bank_pre_reload),
     .i_select      (bank_pre_select),
-    .i_first_wins  (bank_pre_first),
+    .i_first_wins  (1'b0),
     .o_legal_aged  (bank_pre_aged),
     .o_legal_nxt   (bank_pre_legal),
     .o_settled_aged(bank_pre_settled)
@@ -641,6 +646,9 @@ module tmc_timing
       end
       faw_legal[r] = act_here ? legal_after_cycle(faw_r[r][FAW_ACTS-2]) :
         legal_after_cycle(faw_r[r][FAW_ACTS-1]);
+      faw_next_legal[r] = act_here ? legal_after_cycle(faw_r[r][FAW_ACTS-3]) :
+        legal_after_cycle(faw_r[r][FAW_ACTS-2]);
+      faw_next_nxt[r] = faw_next_legal[r].mask;
     end
   end
 
@@ -765,7 +773,7 @@ module tmc_timing
         faw_zero[FAW_ACTS-1];
     end
 
-    settled_nxt = ca_legal.mask[0] && &rows_settled && &reloads_zero && &rank_terms;
+    settled_nxt = &rows_settled && &reloads_zero && &rank_terms;
   end
 
   always_ff @(posedge clk) begin
@@ -773,18 +781,6 @@ module tmc_timing
       o_settled <= 1'b0;
     end else begin
       o_settled <= settled_nxt;
-    end
-  end
-
-  // CA bus: a two-CK command at phase 7 holds phase 0 of the next cycle
-  always_comb begin
-    ca_legal = LEGAL_ALL;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (i_issue[s].cmd.valid && is_two_ck(
-          i_issue[s].cmd.cmd
-        ) && i_issue[s].cmd.phase == PHASE_W'(NUM_PHASES - 1)) begin
-        ca_legal.mask[0] = 1'b0;
-      end
     end
   end
 
@@ -806,7 +802,7 @@ module tmc_timing
       logic       [NUM_PHASES-1:0] idle;
       logic       [NUM_PHASES-1:0] sleep;
       live                   = rank_live[r] ? LEGAL_ALL : '0;
-      any                    = rank_any_legal[r] & ca_legal;
+      any                    = rank_any_legal[r];
 
       // shared by every bank of the rank
       rank_act_part[r]       = rank_act_legal[r] & faw_legal[r] & any & live;
@@ -872,29 +868,29 @@ module tmc_timing
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      o_act_mask  <= '0;
-      o_rd_mask   <= '0;
-      o_wr_mask   <= '0;
-      o_pre_mask  <= '0;
-      o_rank_mask <= '0;
-      o_ca_mask   <= '1;
-      o_act_soon  <= '0;
-      o_rd_soon   <= '0;
-      o_wr_soon   <= '0;
-      o_pre_soon  <= '0;
-      o_quiet     <= '0;
+      o_act_mask      <= '0;
+      o_rd_mask       <= '0;
+      o_wr_mask       <= '0;
+      o_pre_mask      <= '0;
+      o_rank_mask     <= '0;
+      o_act_soon      <= '0;
+      o_rd_soon       <= '0;
+      o_wr_soon       <= '0;
+      o_pre_soon      <= '0;
+      o_quiet         <= '0;
+      o_faw_next_mask <= '0;
     end else begin
-      o_act_mask  <= act_mask_nxt;
-      o_rd_mask   <= rd_mask_nxt;
-      o_wr_mask   <= wr_mask_nxt;
-      o_pre_mask  <= pre_mask_nxt;
-      o_rank_mask <= rank_mask_nxt;
-      o_ca_mask   <= ca_legal.mask;
-      o_act_soon  <= act_soon_nxt;
-      o_rd_soon   <= rd_soon_nxt;
-      o_wr_soon   <= wr_soon_nxt;
-      o_pre_soon  <= pre_soon_nxt;
-      o_quiet     <= quiet_nxt;
+      o_act_mask      <= act_mask_nxt;
+      o_rd_mask       <= rd_mask_nxt;
+      o_wr_mask       <= wr_mask_nxt;
+      o_pre_mask      <= pre_mask_nxt;
+      o_rank_mask     <= rank_mask_nxt;
+      o_act_soon      <= act_soon_nxt;
+      o_rd_soon       <= rd_soon_nxt;
+      o_wr_soon       <= wr_soon_nxt;
+      o_pre_soon      <= pre_soon_nxt;
+      o_quiet         <= quiet_nxt;
+      o_faw_next_mask <= faw_next_nxt;
     end
   end
 
@@ -905,7 +901,14 @@ module tmc_timing
     if (!rst_n) begin
       prev_spill_r <= 1'b0;
     end else begin
-      prev_spill_r <= !ca_legal.mask[0];
+      prev_spill_r <= 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (i_issue[s].cmd.valid && is_two_ck(
+            i_issue[s].cmd.cmd
+          ) && i_issue[s].cmd.phase == PHASE_W'(NUM_PHASES - 1)) begin
+          prev_spill_r <= 1'b1;
+        end
+      end
     end
   end
 
@@ -949,9 +952,12 @@ module tmc_timing
       && (!i_issue[SLOT_ROW].cmd.valid || rank_on[i_issue[SLOT_ROW].cmd.rank]))
   else $error("command to a rank that is not configured");
 
-  a_ca_mask_only_phase0 :
-  assert property (@(posedge clk) disable iff (!rst_n) &o_ca_mask[NUM_PHASES-1:1])
-  else $error("CA mask cleared a phase other than 0");
+  // The bank PRE timers take no order between the slots: a column command and an ACT never
+  // address one bank in the same cycle, because one needs the bank open and the other closed.
+  a_bank_pre_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(col_pre.load && row_pre.load && |(bank_pre_select[SLOT_COL] & bank_pre_select[SLOT_ROW])))
+  else $error("both slots load one bank PRE timer");
 `endif
 
 endmodule

@@ -14,6 +14,11 @@ package tmc_timing_pkg;
   // count bits above the phase, in whole cycles
   localparam int CYC_W = CNT_W - PHASE_W;
 
+  // The controller's own share of the alert quiet time, from the issue stage to the pins and
+  // from the Alert pin to the issue stage's gate. Both take one cycle, and the phases of the
+  // command and of the Alert within their cycles can add up to one more.
+  localparam int ALERT_CTRL_CK = 2 * NUM_PHASES;
+
   // a command is "soon" when it is legal at phase 7 of the cycle after next
   localparam int SOON_CK = 3 * NUM_PHASES - 1;
 

@@ -1,10 +1,12 @@
 // Derived delays of the timing engine, split for the per-slot phase add
 //
-// A command at phase p with a delay of d CK makes the next command legal from CK p + d of the
-// issue cycle, which is p + d - 8 counted from the start of the following cycle. We register the
-// timing set, then d - 8 for every derived delay, so a timing set change takes effect two cycles
-// later. The cycle part and its flags come from that register for both carries of the phase add,
-// which leaves only a three-bit add on the issue path.
+// A command at phase p with a delay of d CK makes the next command legal from CK p + d of its
+// issue cycle. The engine sees the command a cycle after it issues, so its timers load
+// p + d - 16, counted from the start of the cycle after the one in which they see it. The issue
+// stage covers the cycle in between with p + d - 8. We register the timing set, then both
+// forms of every derived delay, so a timing set change takes effect two cycles later. The cycle
+// part and its flags come from those registers for both carries of the phase add, which leaves
+// only a three-bit add on the command's path.
 module tmc_timing_table
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
@@ -14,7 +16,8 @@ module tmc_timing_table
   // tREFI and the ABO window belong to the refresh engine and the PRAC manager
   input  tmc_timing_t i_tim,
   // verilator lint_on UNUSEDSIGNAL
-  output tmc_delay_t  o_delay[NUM_DELAYS]
+  output tmc_delay_t  o_delay     [NUM_DELAYS],
+  output tmc_delay_t  o_delay_next[NUM_DELAYS]
 );
 
   typedef logic signed [DLY_W-1:0] delay_t;
@@ -26,6 +29,7 @@ module tmc_timing_table
   delay_t      delay_nxt[NUM_DELAYS];
   delay_t      early_nxt[NUM_DELAYS];
   delay_t      early_r  [NUM_DELAYS];
+  delay_t      late_r   [NUM_DELAYS];
 
   function automatic delay_t ck(logic [TIM_W-1:0] value);
     return delay_t'({1'b0, value});
@@ -39,7 +43,9 @@ module tmc_timing_table
   always_comb begin
     delay_t write_end;
     delay_t rtw_rank_bus;
+    delay_t quiet;
     write_end = ck(tim_r.cwl) + delay_t'(BURST_CK);
+    quiet = ck(tim_r.t_alert_quiet) + delay_t'(ALERT_CTRL_CK);
     rtw_rank_bus = ((ck(tim_r.cl) + delay_t'(BURST_CK)) + ck(tim_r.t_rtrs)) - ck(tim_r.cwl);
 
     delay_nxt = '{default: '0};
@@ -73,9 +79,9 @@ module tmc_timing_table
     delay_nxt[DLY_CPDED] = ck(tim_r.t_cpded);
     delay_nxt[DLY_RFC] = ck(tim_r.t_rfc);
     delay_nxt[DLY_RFM] = ck(tim_r.t_rfm);
-    delay_nxt[DLY_QUIET] = ck(tim_r.t_alert_quiet);
-    delay_nxt[DLY_QUIET_RDA] = ck(tim_r.t_rtp) + ck(tim_r.t_alert_quiet);
-    delay_nxt[DLY_QUIET_WRA] = (write_end + ck(tim_r.t_wr)) + ck(tim_r.t_alert_quiet);
+    delay_nxt[DLY_QUIET] = quiet;
+    delay_nxt[DLY_QUIET_RDA] = ck(tim_r.t_rtp) + quiet;
+    delay_nxt[DLY_QUIET_WRA] = (write_end + ck(tim_r.t_wr)) + quiet;
     delay_nxt[DLY_RDPDEN] = ck(tim_r.t_rdpden);
     delay_nxt[DLY_WRPDEN] = ck(tim_r.t_wrpden);
 
@@ -90,28 +96,34 @@ module tmc_timing_table
     /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
       early_r[k] <= early_nxt[k];
+      late_r[k]  <= early_nxt[k] - delay_t'(NUM_PHASES);
     end
   end
 
   // cycle part and flags for a phase add without and with carry
+  function automatic tmc_delay_t split(delay_t early);
+    tmc_delay_t split_delay;
+    cycles_t    cycles;
+    cycles_t    cycles_carry;
+    cycles                   = cycles_t'(early >>> PHASE_W);
+    cycles_carry             = cycles + cycles_t'(1);
+    split_delay.cycles       = cycles[CYC_W-1:0];
+    split_delay.cycles_carry = cycles_carry[CYC_W-1:0];
+    split_delay.ck           = early[PHASE_W-1:0];
+    split_delay.neg          = cycles < 0;
+    split_delay.neg_carry    = cycles_carry < 0;
+    split_delay.zero         = cycles == '0;
+    split_delay.zero_carry   = cycles_carry == '0;
+    split_delay.soon         = cycles <= cycles_t'(2);
+    split_delay.soon_carry   = cycles_carry <= cycles_t'(2);
+    return split_delay;
+  endfunction
+
   always_comb begin
     /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
-      delay_t  early;
-      cycles_t cycles;
-      cycles_t cycles_carry;
-      early                   = early_r[k];
-      cycles                  = cycles_t'(early >>> PHASE_W);
-      cycles_carry            = cycles + cycles_t'(1);
-      o_delay[k].cycles       = cycles[CYC_W-1:0];
-      o_delay[k].cycles_carry = cycles_carry[CYC_W-1:0];
-      o_delay[k].ck           = early_r[k][PHASE_W-1:0];
-      o_delay[k].neg          = cycles < 0;
-      o_delay[k].neg_carry    = cycles_carry < 0;
-      o_delay[k].zero         = cycles == '0;
-      o_delay[k].zero_carry   = cycles_carry == '0;
-      o_delay[k].soon         = cycles <= cycles_t'(2);
-      o_delay[k].soon_carry   = cycles_carry <= cycles_t'(2);
+      o_delay[k]      = split(late_r[k]);
+      o_delay_next[k] = split(early_r[k]);
     end
   end
 

@@ -97,6 +97,8 @@ module tmc_top
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  wake;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  rank_pending;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
+  logic              [   NUM_SC-1:0]                                 sc_alert;
+  logic              [   NUM_SC-1:0]                                 clk_chg_req;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  quiet;
   logic              [   NUM_SC-1:0]                                 idle;
   logic              [   NUM_SC-1:0]                                 settled;
@@ -233,6 +235,14 @@ module tmc_top
     .o_irq         (o_irq)
   );
 
+  // The clock-change request waits while the registered Alert of its subchannel is up or an
+  // obligation is open there, because the sequencer decided on it a cycle or more earlier.
+  always_comb begin
+    for (int s = 0; s < NUM_SC; s++) begin
+      o_phy_clk_chg_req[s] = clk_chg_req[s] && !sc_alert[s] && !(|obligation[s]);
+    end
+  end
+
   // a RESET instruction of the init program holds the pin low whatever the register says
   assign o_dram_reset_n = dram_reset_n & dram_reset_n_hold;
 
@@ -262,7 +272,7 @@ module tmc_top
     .i_mrr_data         (mrr_data),
     .o_host_hold        (host_hold),
     .o_tim_copy         (tim_copy),
-    .o_phy_clk_chg_req  (o_phy_clk_chg_req),
+    .o_phy_clk_chg_req  (clk_chg_req),
     .i_phy_clk_chg_ack  (i_phy_clk_chg_ack),
     .o_dram_reset_n_hold(dram_reset_n_hold),
     .o_status           (seq_status)
@@ -416,6 +426,7 @@ module tmc_top
       .i_phy_rdata       (i_phy_rdata[s]),
       .i_phy_rdata_valid (i_phy_rdata_valid[s]),
       .i_phy_alert       (i_phy_alert[s]),
+      .o_alert           (sc_alert[s]),
       .o_status          (sc_status[s]),
       .i_ref_cfg         (ref_cfg),
       .i_prac_cfg        (prac_cfg),

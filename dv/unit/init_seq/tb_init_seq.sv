@@ -52,6 +52,21 @@ module tb_init_seq;
   logic            [   NUM_SC-1:0]                       dram_reset_n_hold;
   tmc_seq_status_t                                       status;
 
+  // The acknowledge reaches the sequencer through the subchannel's request and acknowledge
+  // registers, two cycles after the request it answers.
+  logic [NUM_SC-1:0] seq_ack_d1;
+  logic [NUM_SC-1:0] seq_ack_d2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_ack_d1 <= '0;
+      seq_ack_d2 <= '0;
+    end else begin
+      seq_ack_d1 <= seq_ack;
+      seq_ack_d2 <= seq_ack_d1;
+    end
+  end
+
   tmc_init_seq dut (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -62,7 +77,7 @@ module tb_init_seq;
     .i_issue            (issue),
     .o_seq_maint        (seq_maint),
     .o_seq_own          (seq_own),
-    .i_seq_maint_ack    (seq_ack),
+    .i_seq_maint_ack    (seq_ack_d2),
     .o_pwr              (pwr_out),
     .i_wake             (wake),
     .i_rank_pending     (pending),

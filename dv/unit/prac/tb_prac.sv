@@ -1,4 +1,7 @@
-// PRAC manager unit testbench: issue-stage model, window reference, cadence, RAA and throttle
+// PRAC manager unit testbench: issue-stage model, window reference, cadence, RAA and throttle.
+// The manager takes the slots, the ACT port and the power states a cycle late, as the PHY
+// interface and the sequencer register them, and the issue-stage model counts its own ACT of
+// the previous cycle against the gates for one more ACT.
 module tb_prac;
   import tmc_pkg::*;
 
@@ -46,7 +49,10 @@ module tb_prac;
   logic alert;
   tmc_issue_t [NUM_SLOTS-1:0] issue;
   logic [PORT_W-1:0] act_port;
+  tmc_issue_t [NUM_SLOTS-1:0] issue_r;
+  logic [PORT_W-1:0] act_port_r;
   tmc_pwr_e [MAX_RANKS-1:0] pwr;
+  tmc_pwr_e pwr_prev[MAX_RANKS];
   tmc_maint_src_t req;
   tmc_act_gate_t gate;
   logic [MAX_RANKS-1:0] obligation;
@@ -65,8 +71,8 @@ module tb_prac;
     .i_tim        (tim),
     .i_prac_cfg   (pcfg),
     .i_alert      (alert),
-    .i_issue      (issue),
-    .i_act_port   (act_port),
+    .i_issue      (issue_r),
+    .i_act_port   (act_port_r),
     .i_pwr        (pwr),
     .o_req        (req),
     .o_gate       (gate),
@@ -79,6 +85,30 @@ module tb_prac;
     .o_throttle_on(throttle_on),
     .o_raa_rfm    (raa_rfm)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_r    <= '0;
+      act_port_r <= '0;
+    end else begin
+      issue_r    <= issue;
+      act_port_r <= act_port;
+    end
+  end
+
+  // the ACT gates as the issue stage applies them, with its ACT of the previous cycle
+  function automatic bit prev_act_to(int r);
+    return issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT && int'(issue_r[1].cmd.rank) == r;
+  endfunction
+
+  function automatic bit act_gated(int r, logic [BANK_IDX_W-1:0] bi, int port);
+    bit prev_bank;
+    prev_bank = prev_act_to(r) && {issue_r[1].cmd.rank, issue_r[1].cmd.bg, issue_r[1].cmd.ba} == bi;
+    return gate.act_block[r] || (prev_act_to(r) && gate.act_block_next[r]) ||
+      gate.bank_act_block[bi] || (prev_bank && gate.bank_act_block_next[bi]) ||
+      gate.port_act_block[port] || (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT &&
+                                    int'(act_port_r) == port && gate.port_act_block_next[port]);
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -289,8 +319,7 @@ module tb_prac;
       bit held = m_valid && (m.drain || m.block_act) && m.rank == RANK_W'(r);
       bit [BANK_IDX_W-1:0] bi = {RANK_W'(r), BG_W'(b % 8), BA_W'(b / 8)};
       if (pwr_m[r] == PWR_AWAKE) begin
-        if (!open[r][b] && $urandom_range(99) < act_pct && !gate.act_block[r] && !held &&
-            !gate.bank_act_block[bi] && !gate.port_act_block[port]) begin
+        if (!open[r][b] && $urandom_range(99) < act_pct && !held && !act_gated(r, bi, port)) begin
           p = first_phase(max2(act_ok[r][b], rank_ok[r]), taken, 1);
           if (p >= 0) begin
             is[1].cmd.valid = 1;
@@ -484,18 +513,31 @@ module tb_prac;
 
   bit raa_need_prev[MAX_RANKS];
   bit raa_rfm_prev[MAX_RANKS];
+  int raa_cnt_seen[NUM_BANKS];
 
   task automatic raa_step();
     bit need[MAX_RANKS];
+    bit need_seen[MAX_RANKS];
     bit rfm_now[MAX_RANKS];
-    // Gates seen in this cycle come from the counts before it. The request comes from the
-    // counts a cycle earlier, and is withdrawn in the cycle after an RFMab to its rank.
+    // Gates seen in this cycle come from the counts before the previous cycle, whose commands
+    // the manager has not seen yet. The request comes from the counts a cycle earlier still,
+    // and is withdrawn in the second cycle after an RFMab to its rank.
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bit exp_block = pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_mmt);
+      bit exp_block = pcfg.raa_en && raa_cnt_seen[b] >= int'(pcfg.raa_mmt);
+      bit exp_next = pcfg.raa_en && raa_cnt_seen[b] + 1 >= int'(pcfg.raa_mmt);
       if (gate.bank_act_block[b] != exp_block)
-        fail($sformatf("bank %0d ACT block %0b, count %0d", b, gate.bank_act_block[b], raa_cnt[b]));
+        fail($sformatf("bank %0d ACT block %0b, count %0d", b, gate.bank_act_block[b],
+                       raa_cnt_seen[b]));
+      if (gate.bank_act_block_next[b] != exp_next)
+        fail($sformatf("bank %0d ACT block after one more ACT %0b, count %0d", b,
+                       gate.bank_act_block_next[b], raa_cnt_seen[b]));
       if (exp_block) raa_blocked_cycles++;
       if (pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_imt)) need[b/BANKS_PER_RANK] = 1;
+      if (pcfg.raa_en && raa_cnt_seen[b] >= int'(pcfg.raa_imt)) need_seen[b/BANKS_PER_RANK] = 1;
+    end
+    raa_cnt_seen = raa_cnt;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (issue_r[s].cmd.valid && issue_r[s].cmd.cmd == CMD_RFMAB) rfm_now[issue_r[s].cmd.rank] = 1;
     end
     for (int r = 0; r < ranks; r++) begin
       if (raa_need_prev[r] && !raa_rfm_prev[r] && pwr[r] == PWR_AWAKE && !pcfg.ts_en &&
@@ -510,7 +552,6 @@ module tb_prac;
       tmc_phy_cmd_t c = issue[s].cmd;
       if (!c.valid) continue;
       if (c.cmd == CMD_RFMAB && need[c.rank]) raa_pulses_exp++;
-      if (c.cmd == CMD_RFMAB) rfm_now[c.rank] = 1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bit same_rank = b / BANKS_PER_RANK == int'(c.rank);
         int bb = b % BANKS_PER_RANK;
@@ -521,7 +562,7 @@ module tb_prac;
           raa_cnt[b] = raa_cnt[b] > int'(pcfg.raa_ref_dec) ? raa_cnt[b] - int'(pcfg.raa_ref_dec) : 0;
       end
     end
-    raa_need_prev = need;
+    raa_need_prev = need_seen;
     raa_rfm_prev  = rfm_now;
   endtask
 
@@ -546,8 +587,15 @@ module tb_prac;
         fail($sformatf("port %0d block %0b, spent %0d", p, gate.port_act_block[p], thr_spent[p]));
       if (exp) thr_blocked++;
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit exp = thr_on && thr_spent[p] + 1 >= int'(pcfg.thr_budget);
+      if (gate.port_act_block_next[p] != exp)
+        fail($sformatf("port %0d block after one more ACT %0b, spent %0d", p,
+                       gate.port_act_block_next[p], thr_spent[p]));
+    end
     if (throttle_on) thr_on_pulses++;
-    if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) thr_spent[act_port]++;
+    // the manager counts an ACT in the cycle after it issues
+    if (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT) thr_spent[act_port_r]++;
     if (rise_now) thr_alerts_now++;
     if (pos == longint'(pcfg.thr_interval) - 1) begin
       bit was = thr_on;
@@ -593,6 +641,7 @@ module tb_prac;
       end
       rank_ok[r] = 0;
       pwr_m[r] = PWR_AWAKE;
+      pwr_prev[r] = PWR_AWAKE;
       ref_need[r] = 0;
       ref_acts[r] = 0;
       ref_first[r] = 0;
@@ -602,6 +651,7 @@ module tb_prac;
       wake_delay[r] = 0;
     end
     raa_cnt = '{default: 0};
+    raa_cnt_seen = '{default: 0};
     raa_need_prev = '{default: 0};
     raa_rfm_prev = '{default: 0};
     pending_r.delete();
@@ -633,7 +683,10 @@ module tb_prac;
     thr_spent = '{default: 0};
     for (int i = 0; i < n + tail; i++) begin
       @(negedge clk);
-      for (int r = 0; r < MAX_RANKS; r++) pwr[r] = pwr_m[r];
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        pwr[r]      = pwr_prev[r];
+        pwr_prev[r] = pwr_m[r];
+      end
       drive_alert(alerts && i < n);
       // let the gates follow the new Alert bit
       #1;

@@ -1,12 +1,13 @@
 rtl/tmc_pkg.sv
 rtl/tmc_sched_pkg.sv
+rtl/tmc_timing_pkg.sv
 rtl/tmc_age_matrix.sv
 rtl/tmc_sched_rq.sv
 rtl/tmc_sched_wq.sv
+rtl/tmc_sched_corr.sv
 rtl/tmc_sched_issue.sv
 rtl/tmc_sched.sv
 rtl/tmc_wbuf.sv
-rtl/tmc_timing_pkg.sv
 rtl/tmc_timing_table.sv
 rtl/tmc_timing_timer.sv
 rtl/tmc_timing.sv

@@ -1,6 +1,8 @@
 // Scheduler unit testbench: tmc_sched with tmc_wbuf and a timing engine
 module tb_sched;
   import tmc_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 
   localparam int LINE_POOL_MAX = 4096;
   localparam longint MAX_CYCLES_DEFAULT = 200000;
@@ -85,12 +87,15 @@ module tb_sched;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask;
   tmc_rank_mask_t [MAX_RANKS-1:0]       rank_mask;
-  logic [NUM_PHASES-1:0]                ca_mask;
   logic [NUM_BANKS-1:0]                 act_soon;
   logic [NUM_BANKS-1:0]                 rd_soon;
   logic [NUM_BANKS-1:0]                 wr_soon;
   logic [NUM_BANKS-1:0]                 pre_soon;
   tmc_issue_t [NUM_SLOTS-1:0]           issue;
+  // the slots as the PHY interface registers them for the timing engine
+  tmc_issue_t [NUM_SLOTS-1:0]           issue_r;
+  logic [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  tmc_delay_t                           delay_next[NUM_DELAYS];
   logic                                 fill_valid;
   logic [WQ_IDX_W-1:0]                  fill_idx;
   logic                                 fill_ue;
@@ -154,7 +159,8 @@ module tb_sched;
     .i_wr_mask       (wr_mask),
     .i_pre_mask      (pre_mask),
     .i_rank_mask     (rank_mask),
-    .i_ca_mask       (ca_mask),
+    .i_faw_next_mask (faw_next_mask),
+    .i_delay_next    (delay_next),
     .i_act_soon      (act_soon),
     .i_rd_soon       (rd_soon),
     .i_wr_soon       (wr_soon),
@@ -175,7 +181,9 @@ module tb_sched;
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_gate          (gate)
+    .i_gate          (gate),
+    .i_alert         (1'b0),
+    .i_obligation    ('0)
   );
 
   tmc_wbuf u_wbuf (
@@ -209,7 +217,6 @@ module tb_sched;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] eng_wr_mask;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] eng_pre_mask;
   tmc_rank_mask_t [MAX_RANKS-1:0]       eng_rank_mask;
-  logic [NUM_PHASES-1:0]                eng_ca_mask;
   logic [NUM_BANKS-1:0]                 eng_act_soon;
   logic [NUM_BANKS-1:0]                 eng_rd_soon;
   logic [NUM_BANKS-1:0]                 eng_wr_soon;
@@ -227,23 +234,32 @@ module tb_sched;
   logic [NUM_BANKS-1:0]                 mdl_pre_soon;
   bit                                   use_model;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_r <= '0;
+    end else begin
+      issue_r <= issue;
+    end
+  end
+
   tmc_timing u_timing (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .i_cfg      (cfg),
-    .i_tim      (tim),
-    .i_issue    (issue),
-    .o_act_mask (eng_act_mask),
-    .o_rd_mask  (eng_rd_mask),
-    .o_wr_mask  (eng_wr_mask),
-    .o_pre_mask (eng_pre_mask),
-    .o_rank_mask(eng_rank_mask),
-    .o_ca_mask  (eng_ca_mask),
-    .o_act_soon (eng_act_soon),
-    .o_rd_soon  (eng_rd_soon),
-    .o_wr_soon  (eng_wr_soon),
-    .o_pre_soon (eng_pre_soon),
-    .o_quiet    (eng_quiet)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .i_cfg          (cfg),
+    .i_tim          (tim),
+    .i_issue        (issue_r),
+    .o_act_mask     (eng_act_mask),
+    .o_rd_mask      (eng_rd_mask),
+    .o_wr_mask      (eng_wr_mask),
+    .o_pre_mask     (eng_pre_mask),
+    .o_rank_mask    (eng_rank_mask),
+    .o_faw_next_mask(faw_next_mask),
+    .o_delay_next   (delay_next),
+    .o_act_soon     (eng_act_soon),
+    .o_rd_soon      (eng_rd_soon),
+    .o_wr_soon      (eng_wr_soon),
+    .o_pre_soon     (eng_pre_soon),
+    .o_quiet        (eng_quiet)
   );
 
   tb_sched_timing u_model (
@@ -269,7 +285,6 @@ module tb_sched;
   assign wr_mask   = use_model ? mdl_wr_mask : eng_wr_mask;
   assign pre_mask  = use_model ? mdl_pre_mask : eng_pre_mask;
   assign rank_mask = use_model ? mdl_rank_mask : eng_rank_mask;
-  assign ca_mask   = use_model ? mdl_ca_mask : eng_ca_mask;
   assign act_soon  = use_model ? mdl_act_soon : eng_act_soon;
   assign rd_soon   = use_model ? mdl_rd_soon : eng_rd_soon;
   assign wr_soon   = use_model ? mdl_wr_soon : eng_wr_soon;
@@ -555,9 +570,22 @@ module tb_sched;
 
   // ---------------------------------------------------------------------------------------
   // command checker: masks, CA bus, bank state, addresses and the data model
+  bit                     act_seen;
+  int                     act_seen_bank;
+  logic [ROW_W-1:0]       act_seen_row;
+  logic [NUM_PORTS-1:0]   act_seen_block;
+
   task automatic check_issue();
     logic [NUM_PHASES:0] used;
     logic spill;
+    if (act_seen) begin
+      if (act_seen_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
+      if (!act_port_queued(act_seen_bank, act_seen_row, act_port)) begin
+        fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there",
+                       act_seen_bank, act_seen_row, act_port));
+      end
+      act_seen = 1'b0;
+    end
     used = '0;
     spill = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -570,7 +598,6 @@ module tb_sched;
       p = int'(c.phase);
 
       // CA bus
-      if (!ca_mask[p]) fail($sformatf("slot %0d phase %0d blocked by the CA mask", s, p));
       if (used[p] || (is_two_ck(c.cmd) && used[p+1])) fail("the two slots overlap on the CA bus");
       used[p] = 1'b1;
       if (is_two_ck(c.cmd)) begin
@@ -602,11 +629,11 @@ module tb_sched;
           if (tb_open[b]) fail($sformatf("ACT to open bank %0d", b));
           if (gate.act_block[c.rank]) fail("ACT while the ACT gate is closed");
           if (gate.bank_act_block[b]) fail($sformatf("ACT to bank %0d through its bank gate", b));
-          if (gate.port_act_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
-          if (!act_port_queued(b, c.row, act_port)) begin
-            fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there", b,
-                           c.row, act_port));
-          end
+          // the port comes with the registered slots, so it is checked in the next cycle
+          act_seen       = 1'b1;
+          act_seen_bank  = b;
+          act_seen_row   = c.row;
+          act_seen_block = gate.port_act_block;
           if (maint.valid && (maint.block_act || maint.drain) && maint.rank == c.rank) begin
             fail("ACT to a rank held by a maintenance request");
           end
@@ -826,6 +853,7 @@ module tb_sched;
       fwd_credit      <= 1'b0;
       fill_pend       = 1'b0;
       prev_spill      = 1'b0;
+      act_seen        = 1'b0;
       fwd_outstanding = 0;
       ret_q.delete();
       wexp_q.delete();

@@ -1,7 +1,12 @@
 // Random command streams against a history-based timing model, the quiet-time sequence and a
-// timing set change
+// timing set change. The engine takes the slots a cycle after they issue, as from the PHY
+// interface's register, so its masks are checked against the commands up to the cycle before
+// last. The issue stage's correction (tmc_sched_corr, one per bank here) ANDed with them is
+// checked against every command.
 module tb_timing_engine;
   import tmc_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 
   localparam int NUM_BGS_PER_RANK = 1 << BG_W;
   localparam int NUM_BAS = 1 << BA_W;
@@ -9,6 +14,8 @@ module tb_timing_engine;
   localparam int NEVER = -(1 << 30);
   localparam int SOON_CK = 23;
   localparam int MAX_ERRORS = 20;
+  // the specification's controller share of the alert quiet time
+  localparam int ALERT_CTRL_CK = 16;
 
   typedef struct {
     tmc_cmd_e cmd;
@@ -34,12 +41,21 @@ module tb_timing_engine;
   tmc_cfg_t                                        cfg;
   tmc_timing_t                                     tim;
   tmc_issue_t     [ NUM_SLOTS-1:0]                 issue;
+  tmc_issue_t     [ NUM_SLOTS-1:0]                 issue_late;
+  logic           [ MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  tmc_delay_t                                      delay_next    [NUM_DELAYS];
+  tmc_phy_cmd_t   [ NUM_SLOTS-1:0]                 prev_cmd;
+  logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_act;
+  logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_rd;
+  logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_wr;
+  logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_pre;
+  logic           [ MAX_RANKS-1:0][NUM_PHASES-1:0] corr_maint;
+  logic           [ MAX_RANKS-1:0][NUM_PHASES-1:0] corr_mrr;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] act_mask;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] rd_mask;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask;
   tmc_rank_mask_t [ MAX_RANKS-1:0]                 rank_mask;
-  logic           [NUM_PHASES-1:0]                 ca_mask;
   logic           [ NUM_BANKS-1:0]                 act_soon;
   logic           [ NUM_BANKS-1:0]                 rd_soon;
   logic           [ NUM_BANKS-1:0]                 wr_soon;
@@ -52,20 +68,51 @@ module tb_timing_engine;
     .rst_n      (rst_n),
     .i_cfg      (cfg),
     .i_tim      (tim),
-    .i_issue    (issue),
-    .o_act_mask (act_mask),
-    .o_rd_mask  (rd_mask),
-    .o_wr_mask  (wr_mask),
-    .o_pre_mask (pre_mask),
-    .o_rank_mask(rank_mask),
-    .o_ca_mask  (ca_mask),
-    .o_act_soon (act_soon),
-    .o_rd_soon  (rd_soon),
-    .o_wr_soon  (wr_soon),
-    .o_pre_soon (pre_soon),
-    .o_quiet    (quiet),
-    .o_settled  (settled)
+    .i_issue        (issue_late),
+    .o_act_mask     (act_mask),
+    .o_rd_mask      (rd_mask),
+    .o_wr_mask      (wr_mask),
+    .o_pre_mask     (pre_mask),
+    .o_rank_mask    (rank_mask),
+    .o_faw_next_mask(faw_next_mask),
+    .o_delay_next   (delay_next),
+    .o_act_soon     (act_soon),
+    .o_rd_soon      (rd_soon),
+    .o_wr_soon      (wr_soon),
+    .o_pre_soon     (pre_soon),
+    .o_quiet        (quiet),
+    .o_settled      (settled)
   );
+
+  // the issue stage's correction for every bank, from the slots of the previous cycle
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) prev_cmd[s] = issue_late[s].cmd;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_corr
+    logic [NUM_PHASES-1:0] maint;
+    logic [NUM_PHASES-1:0] mrr;
+
+    tmc_sched_corr u_corr (
+      .i_prev    (prev_cmd),
+      .i_delay   (delay_next),
+      .i_faw_next(faw_next_mask),
+      .i_rank    (RANK_W'(b / BANKS_OF_RANK)),
+      .i_bg      (BG_W'((b / NUM_BAS) % NUM_BGS_PER_RANK)),
+      .i_ba      (BA_W'(b % NUM_BAS)),
+      .o_act     (corr_act[b]),
+      .o_rd      (corr_rd[b]),
+      .o_wr      (corr_wr[b]),
+      .o_pre     (corr_pre[b]),
+      .o_maint   (maint),
+      .o_mrr     (mrr)
+    );
+
+    if (b % BANKS_OF_RANK == 0) begin : g_rank
+      assign corr_maint[b/BANKS_OF_RANK] = maint;
+      assign corr_mrr[b/BANKS_OF_RANK]   = mrr;
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -89,6 +136,10 @@ module tb_timing_engine;
   int          checks;
   bank_state_e bank_state [NUM_BANKS];
   rank_state_e rank_state [MAX_RANKS];
+  rank_state_e rank_seen  [MAX_RANKS];
+  rank_state_e rank_start [MAX_RANKS];
+  bit          rank_maint [MAX_RANKS];
+  int          corr_checks;
   int          rank_wait  [MAX_RANKS];
   int          maint_want [MAX_RANKS];
   int          issued     [tmc_cmd_e];
@@ -204,6 +255,43 @@ module tb_timing_engine;
         tim.t_rdpden      = 35;
         tim.t_wrpden      = 81;
       end
+      // every constraint that the issue stage corrects below 16 CK, each with its own value
+      "short": begin
+        tim               = '0;
+        tim.cl            = 6;
+        tim.cwl           = 2;
+        tim.t_rcd         = 12;
+        tim.t_rp          = 9;
+        tim.t_ras         = 14;
+        tim.t_rc          = 15;
+        tim.t_rrd_s       = 5;
+        tim.t_rrd_l       = 10;
+        tim.t_faw         = 15;
+        tim.t_ccd_s       = 8;
+        tim.t_ccd_l       = 11;
+        tim.t_ccd_l_wr    = 13;
+        tim.t_wtr_s       = 1;
+        tim.t_wtr_l       = 4;
+        tim.t_rtp         = 7;
+        tim.t_wr          = 3;
+        tim.t_rtrs        = 3;
+        tim.t_rtw         = 9;
+        tim.t_rfc         = 40;
+        tim.t_rfcsb       = 30;
+        tim.t_refsbrd     = 10;
+        tim.t_rfm         = 40;
+        tim.t_mrw         = 10;
+        tim.t_mrd         = 12;
+        tim.t_mrr         = 9;
+        tim.t_xp          = 10;
+        tim.t_xs          = 40;
+        tim.t_cpded       = 6;
+        tim.t_refi        = 1000;
+        tim.t_abo         = 100;
+        tim.t_alert_quiet = 5;
+        tim.t_rdpden      = 12;
+        tim.t_wrpden      = 14;
+      end
       // small random values reach every phase offset and a negative write-to-read gap
       default: begin
         tim.cl            = TIM_W'(8 + rnd_below(40));
@@ -283,7 +371,7 @@ module tb_timing_engine;
   // how long a command can constrain another one, used only to forget old history
   function automatic int reach(tmc_cmd_e c);
     int g;
-    g = 8 + ck_of(tim.t_alert_quiet);
+    g = 8 + ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK;
     case (c)
       CMD_ACT, CMD_PREPB, CMD_PREAB: begin
         g = imax(g, ck_of(tim.t_rc));
@@ -294,14 +382,15 @@ module tb_timing_engine;
         g = imax(g, ck_of(tim.t_rrd_l));
       end
       CMD_RD, CMD_RDA, CMD_MRR: begin
-        g = imax(g, ck_of(tim.t_rtp) + ck_of(tim.t_rp) + ck_of(tim.t_alert_quiet));
+        g = imax(g, ck_of(tim.t_rtp) + ck_of(tim.t_rp) + ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK);
         g = imax(g, ccd(tim.t_ccd_l) + ck_of(tim.t_rtrs));
         g = imax(g, ck_of(tim.cl) + 8 + ck_of(tim.t_rtw) + ck_of(tim.t_rtrs));
         g = imax(g, ck_of(tim.t_mrr));
         g = imax(g, ck_of(tim.t_rdpden));
       end
       CMD_WR, CMD_WRA: begin
-        g = imax(g, write_end() + ck_of(tim.t_wr) + ck_of(tim.t_rp) + ck_of(tim.t_alert_quiet));
+        g = imax(g, write_end() + ck_of(tim.t_wr) + ck_of(tim.t_rp) + ck_of(tim.t_alert_quiet) +
+                 ALERT_CTRL_CK);
         g = imax(g, write_end() + ck_of(tim.t_wtr_l) + ck_of(tim.t_wtr_s) + ck_of(tim.t_rtrs));
         g = imax(g, ccd(tim.t_ccd_l_wr) + ck_of(tim.t_rtrs));
         g = imax(g, ck_of(tim.t_wrpden));
@@ -321,8 +410,9 @@ module tb_timing_engine;
     return g + 8;
   endfunction
 
-  // Earliest legal CK of every command from the history, one rule at a time.
-  function automatic void compute_expected();
+  // Earliest legal CK of every command from the history, one rule at a time, over the commands
+  // issued before cycle `issued_before`.
+  function automatic void compute_expected(int issued_before);
     for (int b = 0; b < NUM_BANKS; b++) begin
       e_idle[b] = NEVER;
       e_act[b]  = NEVER;
@@ -338,8 +428,12 @@ module tb_timing_engine;
       e_refsbrd[r] = NEVER;
       e_faw[r]     = NEVER;
       e_quiet[r]   = NEVER;
-      if (last_acts[r].size() >= 4) begin
-        e_faw[r] = last_acts[r][last_acts[r].size()-4] + ck_of(tim.t_faw);
+      begin
+        int acts[$];
+        foreach (last_acts[r][i]) begin
+          if (last_acts[r][i] < 8 * issued_before) acts.push_back(last_acts[r][i]);
+        end
+        if (acts.size() >= 4) e_faw[r] = acts[acts.size()-4] + ck_of(tim.t_faw);
       end
     end
 
@@ -348,7 +442,7 @@ module tb_timing_engine;
       int    r;
       x = hist[i];
       r = x.rank;
-      if (x.ck + reach(x.cmd) < 8 * cycle) continue;
+      if (x.ck + reach(x.cmd) < 8 * cycle || x.ck >= 8 * issued_before) continue;
 
       // every command to the rank
       case (x.cmd)
@@ -371,11 +465,13 @@ module tb_timing_engine;
       // alert quiet time
       case (x.cmd)
         CMD_ACT, CMD_PREPB, CMD_PREAB:
-        e_quiet[r] = imax(e_quiet[r], x.ck + ck_of(tim.t_alert_quiet));
-        CMD_RDA: e_quiet[r] = imax(e_quiet[r], x.ck + ck_of(tim.t_rtp) + ck_of(tim.t_alert_quiet));
-        CMD_WRA:
+        e_quiet[r] = imax(e_quiet[r], x.ck + ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK);
+        CMD_RDA:
         e_quiet[r] =
-          imax(e_quiet[r], x.ck + write_end() + ck_of(tim.t_wr) + ck_of(tim.t_alert_quiet));
+          imax(e_quiet[r], x.ck + ck_of(tim.t_rtp) + ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK);
+        CMD_WRA:
+        e_quiet[r] = imax(e_quiet[r], x.ck + write_end() + ck_of(tim.t_wr) +
+                          ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK);
         default: ;
       endcase
 
@@ -464,10 +560,12 @@ module tb_timing_engine;
     end
   endfunction
 
-  function automatic logic [NUM_PHASES-1:0] mask_from(int earliest, bit exists);
+  // The engine leaves the CA bus to the issue stage, so only the corrected masks keep phase 0
+  // clear under a two-CK command of the previous cycle.
+  function automatic logic [NUM_PHASES-1:0] mask_from(int earliest, bit exists, bit ca = 1'b0);
     logic [NUM_PHASES-1:0] m;
     for (int q = 0; q < NUM_PHASES; q++) begin
-      m[q] = exists && cycle != 0 && (8 * cycle + q >= earliest) && !(q == 0 && spill_prev);
+      m[q] = exists && cycle != 0 && (8 * cycle + q >= earliest) && !(ca && q == 0 && spill_prev);
     end
     return m;
   endfunction
@@ -488,12 +586,80 @@ module tb_timing_engine;
   endfunction
 
   function automatic void check_outputs();
-    logic [NUM_PHASES-1:0] want_ca;
-    compute_expected();
-    want_ca = '1;
-    if (spill_prev) want_ca[0] = 1'b0;
-    compare_mask("ca_mask", 0, ca_mask, want_ca);
+    compute_expected(cycle - 1);
+    check_engine();
+    compute_expected(cycle);
+    check_corrected();
+  endfunction
 
+  // A corrected mask must equal the model's. Where a maintenance command went to the rank in
+  // the previous cycle, or any command for a maintenance mask, the correction closes the rank for
+  // the cycle, and the mask must then be empty.
+  function automatic void compare_corrected(string what, int index, logic [NUM_PHASES-1:0] got,
+                                            logic [NUM_PHASES-1:0] want, bit closed);
+    corr_checks++;
+    if (closed ? (got & ~want) != '0 || got != '0 : got !== want) begin
+      errors++;
+      if (errors <= MAX_ERRORS) begin
+        $display("cycle %0d: corrected %s[%0d] is %b, model says %b%s", cycle, what, index, got,
+                 want, closed ? " (rank closed for the cycle)" : "");
+      end
+    end
+  endfunction
+
+  function automatic void check_corrected();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int r;
+      bit on;
+      r  = rank_of(b);
+      on = bank_exists(b) && rank_state[r] == RANK_ACTIVE;
+      compare_corrected("act_mask", b, act_mask[b] & corr_act[b],
+                        mask_from(imax(imax(e_idle[b], e_act[b]), imax(e_any[r], e_faw[r])), on, 1),
+                        rank_maint[r]);
+      compare_corrected("rd_mask", b, rd_mask[b] & corr_rd[b],
+                        mask_from(imax(e_rd[b], e_any[r]), on, 1), rank_maint[r]);
+      compare_corrected("wr_mask", b, wr_mask[b] & corr_wr[b],
+                        mask_from(imax(e_wr[b], e_any[r]), on, 1), rank_maint[r]);
+      compare_corrected("pre_mask", b, pre_mask[b] & corr_pre[b],
+                        mask_from(imax(e_pre[b], e_any[r]), on, 1), rank_maint[r]);
+    end
+    for (int r = 0; r < num_ranks; r++) begin
+      bit awake;
+      bit touched;
+      int all_pre;
+      int all_idle;
+      int sleep;
+      awake   = rank_state[r] == RANK_ACTIVE;
+      touched = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        touched |= issue_late[s].cmd.valid && int'(issue_late[s].cmd.rank) == r;
+      end
+      all_pre  = e_any[r];
+      all_idle = e_any[r];
+      for (int b = r * BANKS_OF_RANK; b < (r + 1) * BANKS_OF_RANK; b++) begin
+        all_pre  = imax(all_pre, e_pre[b]);
+        all_idle = imax(all_idle, e_idle[b]);
+      end
+      sleep = imax(imax(all_idle, e_quiet[r]), e_pden[r]);
+      compare_corrected("prea", r, rank_mask[r].prea & corr_maint[r],
+                        mask_from(all_pre, awake, 1), touched);
+      compare_corrected("refab", r, rank_mask[r].refab & corr_maint[r],
+                        mask_from(imax(all_idle, e_quiet[r]), awake, 1), touched);
+      compare_corrected("rfm", r, rank_mask[r].rfm & corr_maint[r], mask_from(all_idle, awake, 1),
+                        touched);
+      compare_corrected("sre", r, rank_mask[r].sre & corr_maint[r], mask_from(sleep, awake, 1),
+                        touched);
+      compare_corrected("mrw", r, rank_mask[r].mrw & corr_maint[r],
+                        mask_from(imax(e_mode[r], e_any[r]), awake, 1), touched);
+      compare_corrected("mrr", r, rank_mask[r].mrr & corr_mrr[r],
+                        mask_from(imax(imax(e_mrr[r], e_mode[r]), e_any[r]), awake, 1), touched);
+      compare_corrected("pdx", r, rank_mask[r].pdx & corr_maint[r],
+                        mask_from(e_any[r], rank_state[r] == RANK_POWER_DOWN, 1), touched);
+    end
+  endfunction
+
+  // engine outputs, against the commands up to the cycle before last
+  function automatic void check_engine();
     for (int b = 0; b < NUM_BANKS; b++) begin
       int r;
       bit on;
@@ -502,7 +668,7 @@ module tb_timing_engine;
       int wr;
       int pre;
       r   = rank_of(b);
-      on  = bank_exists(b) && rank_state[r] == RANK_ACTIVE;
+      on  = bank_exists(b) && rank_seen[r] == RANK_ACTIVE;
       act = imax(imax(e_idle[b], e_act[b]), imax(e_any[r], e_faw[r]));
       rd  = imax(e_rd[b], e_any[r]);
       wr  = imax(e_wr[b], e_any[r]);
@@ -524,7 +690,7 @@ module tb_timing_engine;
       int all_idle;
       int sleep;
       on       = r < num_ranks;
-      awake    = on && rank_state[r] == RANK_ACTIVE;
+      awake    = on && rank_seen[r] == RANK_ACTIVE;
       all_pre  = e_any[r];
       all_idle = e_any[r];
       for (int b = r * BANKS_OF_RANK; b < (r + 1) * BANKS_OF_RANK; b++) begin
@@ -542,9 +708,9 @@ module tb_timing_engine;
                    mask_from(imax(imax(e_mrr[r], e_mode[r]), e_any[r]), awake));
       compare_mask("mpc", r, rank_mask[r].mpc, mask_from(imax(e_mode[r], e_any[r]), awake));
       compare_mask("pdx", r, rank_mask[r].pdx,
-                   mask_from(e_any[r], on && rank_state[r] == RANK_POWER_DOWN));
+                   mask_from(e_any[r], on && rank_seen[r] == RANK_POWER_DOWN));
       compare_mask("srx", r, rank_mask[r].srx,
-                   mask_from(e_any[r], on && rank_state[r] == RANK_SELF_REFRESH));
+                   mask_from(e_any[r], on && rank_seen[r] == RANK_SELF_REFRESH));
       for (int a = 0; a < NUM_BAS; a++) begin
         int set_idle;
         set_idle = imax(imax(e_any[r], e_refsbrd[r]), e_quiet[r]);
@@ -557,7 +723,7 @@ module tb_timing_engine;
                    NUM_PHASES'(cycle != 0 && 8 * cycle >= e_quiet[r]));
     end
     compare_mask("settled", 0, NUM_PHASES'(settled),
-                 NUM_PHASES'(cycle != 0 && !spill_prev && 8 * cycle >= latest_constraint()));
+                 NUM_PHASES'(cycle != 0 && 8 * cycle >= latest_constraint()));
   endfunction
 
   // the end of the longest constraint still running, over every timer of the engine
@@ -571,7 +737,11 @@ module tb_timing_engine;
     for (int r = 0; r < MAX_RANKS; r++) begin
       latest = imax(latest, imax(imax(e_any[r], e_mode[r]), imax(e_mrr[r], e_refsbrd[r])));
       latest = imax(latest, imax(e_quiet[r], e_pden[r]));
-      foreach (last_acts[r][i]) latest = imax(latest, last_acts[r][i] + ck_of(tim.t_faw));
+      foreach (last_acts[r][i]) begin
+        if (last_acts[r][i] < 8 * (cycle - 1)) begin
+          latest = imax(latest, last_acts[r][i] + ck_of(tim.t_faw));
+        end
+      end
     end
     return latest;
   endfunction
@@ -587,10 +757,14 @@ module tb_timing_engine;
       x.bg   = int'(slots[s].cmd.bg);
       x.ba   = int'(slots[s].cmd.ba);
       x.ck   = 8 * cycle + int'(slots[s].cmd.phase);
+      if ($test$plusargs("trace")) begin
+        $display("cycle %0d: %s rank %0d bg %0d ba %0d at CK %0d", cycle, x.cmd.name(), x.rank,
+                 x.bg, x.ba, x.ck);
+      end
       hist.push_back(x);
       if (x.cmd == CMD_ACT) begin
         last_acts[x.rank].push_back(x.ck);
-        if (last_acts[x.rank].size() > 4) void'(last_acts[x.rank].pop_front());
+        if (last_acts[x.rank].size() > 5) void'(last_acts[x.rank].pop_front());
       end
       if (is_two_ck(x.cmd) && slots[s].cmd.phase == PHASE_W'(NUM_PHASES - 1)) spill_prev = 1'b1;
       if (issued.exists(x.cmd)) issued[x.cmd]++;
@@ -608,11 +782,15 @@ module tb_timing_engine;
     for (int r = 0; r < MAX_RANKS; r++) begin
       last_acts[r].delete();
       rank_state[r] = RANK_ACTIVE;
+      rank_seen[r]  = RANK_ACTIVE;
+      rank_start[r] = RANK_ACTIVE;
+      rank_maint[r] = 1'b0;
       rank_wait[r]  = 0;
       maint_want[r] = 0;
     end
     for (int b = 0; b < NUM_BANKS; b++) bank_state[b] = BANK_CLOSED;
     spill_prev = 1'b0;
+    issue_late = '0;
     cycle      = 0;
   endfunction
 
@@ -863,6 +1041,8 @@ module tb_timing_engine;
 
   // directed: the quiet time after RDA and WRA ends exactly at the internal precharge plus tQ
   int quiet_end;
+  int quiet_end_last;
+  int quiet_end_seen;
   int quiet_rank;
   int quiet_step;
   int quiet_wait;
@@ -876,16 +1056,16 @@ module tb_timing_engine;
     issue[1] = none;
     b        = quiet_rank * BANKS_OF_RANK + 5;
 
-    // check the edge of o_quiet against the hand-computed end
-    if (quiet_end != NEVER) begin
+    // check the edge of o_quiet against the hand-computed end of the commands it has seen
+    if (quiet_end_seen != NEVER) begin
       bit want;
-      want = 8 * cycle >= quiet_end;
+      want = 8 * cycle >= quiet_end_seen;
       if (quiet[quiet_rank] !== want) begin
         errors++;
         $display("cycle %0d: quiet[%0d] is %b, expected %b (end CK %0d)", cycle, quiet_rank,
-                 quiet[quiet_rank], want, quiet_end);
+                 quiet[quiet_rank], want, quiet_end_seen);
       end
-      if (want) quiet_seen++;
+      if (want && quiet_end_seen == quiet_end) quiet_seen++;
     end
 
     case (quiet_step)
@@ -893,7 +1073,7 @@ module tb_timing_engine;
       0, 3: begin
         if (act_mask[b][2] && quiet[quiet_rank]) begin
           issue[1]   = make_cmd(CMD_ACT, quiet_rank, bg_of(b), ba_of(b), 2);
-          quiet_end  = 8 * cycle + 2 + ck_of(tim.t_alert_quiet);
+          quiet_end  = 8 * cycle + 2 + ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK;
           quiet_step = quiet_step + 1;
         end
       end
@@ -907,11 +1087,12 @@ module tb_timing_engine;
             t = 8 * cycle + q;
             if (quiet_step == 1) begin
               issue[0]  = make_cmd(CMD_RDA, quiet_rank, bg_of(b), ba_of(b), q);
-              quiet_end = imax(quiet_end, t + ck_of(tim.t_rtp) + ck_of(tim.t_alert_quiet));
+              quiet_end = imax(quiet_end, t + ck_of(tim.t_rtp) + ck_of(tim.t_alert_quiet) +
+                               ALERT_CTRL_CK);
             end else begin
               issue[0] = make_cmd(CMD_WRA, quiet_rank, bg_of(b), ba_of(b), q);
-              quiet_end =
-                imax(quiet_end, t + write_end() + ck_of(tim.t_wr) + ck_of(tim.t_alert_quiet));
+              quiet_end = imax(quiet_end, t + write_end() + ck_of(tim.t_wr) +
+                               ck_of(tim.t_alert_quiet) + ALERT_CTRL_CK);
             end
             quiet_seen = 0;
             quiet_step = quiet_step + 1;
@@ -923,6 +1104,109 @@ module tb_timing_engine;
         if (quiet_seen > 3) quiet_step = quiet_step + 1;
       end
       default: ;
+    endcase
+  endtask
+
+  // Directed: one command at each phase of cycle t in a settled engine, then in cycle t+1 the
+  // corrected masks of every bank and rank are checked (check_corrected), and a second command
+  // goes at the first phase they allow. Banks (rank, bg, ba): 0/0/0 is the first command's,
+  // 0/0/1 shares its bank group, 0/1/0 its rank and 1/0/0 is on the other rank.
+  localparam int CORR_KINDS = 8;
+  localparam tmc_cmd_e CORR_FIRST[CORR_KINDS] = '{
+    CMD_RD, CMD_WR, CMD_RDA, CMD_WRA, CMD_ACT, CMD_PREPB, CMD_MRR, CMD_MRW
+  };
+
+  int corr_kind;
+  int corr_phase;
+  int corr_step;
+  int corr_done;
+  int corr_late;
+
+  function automatic int first_of(logic [NUM_PHASES-1:0] m);
+    for (int q = 0; q < NUM_PHASES; q++) if (m[q]) return q;
+    return -1;
+  endfunction
+
+  task automatic corr_cycle();
+    tmc_cmd_e first;
+    int       b0;
+    int       b1;
+    int       b2;
+    int       b3;
+    issue = '0;
+    first = CORR_FIRST[corr_kind];
+    b0    = 0;
+    b1    = 1;
+    b2    = NUM_BAS;
+    b3    = BANKS_OF_RANK;
+    case (corr_step)
+      // open the banks the commands need, then wait for every timer to run out
+      0: begin
+        if (settled) begin
+          int want;
+          want = -1;
+          if (bank_state[b0] == BANK_CLOSED && first != CMD_ACT) want = b0;
+          else if (bank_state[b0] == BANK_OPEN && first == CMD_ACT) begin
+            issue[1] = make_cmd(CMD_PREPB, 0, 0, 0, 0);
+          end else if (bank_state[b1] == BANK_CLOSED) want = b1;
+          else if (bank_state[b2] == BANK_CLOSED) want = b2;
+          else if (bank_state[b3] == BANK_CLOSED) want = b3;
+          else corr_step = 1;
+          if (want >= 0) issue[1] = make_cmd(CMD_ACT, rank_of(want), bg_of(want), ba_of(want), 0);
+          apply(issue[1]);
+        end
+      end
+      // the first command, once the banks have settled
+      1: begin
+        if (settled) begin
+          if (is_column(first)) begin
+            issue[0] = make_cmd(first, 0, 0, 0, corr_phase);
+          end else begin
+            issue[1] = make_cmd(first, (first == CMD_MRR) ? 1 : 0, 0, 0, corr_phase);
+          end
+          apply(issue[0]);
+          apply(issue[1]);
+          corr_step = 2;
+        end
+      end
+      // the second command at the first corrected phase: a RD, WR or PRE to the bank group, a
+      // RD to the other rank, or an ACT to the first bank
+      default: begin
+        logic [NUM_PHASES-1:0] m;
+        tmc_issue_t            second;
+        case ((corr_phase + corr_kind) % 4)
+          0: begin
+            m      = rd_mask[b1] & corr_rd[b1];
+            second = make_cmd(CMD_RD, 0, 0, 1, 0);
+          end
+          1: begin
+            m      = wr_mask[b2] & corr_wr[b2];
+            second = make_cmd(CMD_WR, 0, 1, 0, 0);
+          end
+          2: begin
+            m      = rd_mask[b3] & corr_rd[b3];
+            second = make_cmd(CMD_RD, 1, 0, 0, 0);
+          end
+          default: begin
+            m      = (bank_state[b0] == BANK_OPEN) ? pre_mask[b0] & corr_pre[b0] :
+              act_mask[b0] & corr_act[b0];
+            second = make_cmd(bank_state[b0] == BANK_OPEN ? CMD_PREPB : CMD_ACT, 0, 0, 0, 0);
+          end
+        endcase
+        if (first_of(m) >= 0) begin
+          second.cmd.phase = PHASE_W'(first_of(m));
+          if (first_of(m) > 0) corr_late++;
+          issue[is_column(second.cmd.cmd) ? 0 : 1] = second;
+          apply(second);
+        end
+        corr_done++;
+        corr_step = 0;
+        corr_phase++;
+        if (corr_phase == NUM_PHASES) begin
+          corr_phase = 0;
+          corr_kind++;
+        end
+      end
     endcase
   endtask
 
@@ -961,6 +1245,20 @@ module tb_timing_engine;
     endcase
   endtask
 
+  // The previous cycle's commands move to the engine's input, as the PHY interface registers
+  // them, and the model of what the engine has seen moves one cycle on.
+  function automatic void advance_late();
+    issue_late     = issue;
+    quiet_end_seen = quiet_end_last;
+    quiet_end_last = quiet_end;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_seen[r]  = rank_start[r];
+      rank_start[r] = rank_state[r];
+      rank_maint[r] = issue[1].cmd.valid && int'(issue[1].cmd.rank) == r &&
+        !(issue[1].cmd.cmd inside {CMD_ACT, CMD_PREPB});
+    end
+  endfunction
+
   // main loop: check in the middle of the cycle, then drive this cycle's commands
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -989,14 +1287,22 @@ module tb_timing_engine;
     rst_n      = 1'b0;
     errors     = 0;
     checks     = 0;
+    corr_checks = 0;
     probes     = 0;
     quiet_end  = NEVER;
+    quiet_end_last = NEVER;
+    quiet_end_seen = NEVER;
     quiet_rank = num_ranks - 1;
     quiet_step = 0;
     quiet_seen = 0;
     retime_step = 0;
     retime_hold = 0;
     retime_switches = 0;
+    corr_kind = 0;
+    corr_phase = 0;
+    corr_step = 0;
+    corr_done = 0;
+    corr_late = 0;
     retime_set = tim_name;
     clear_model();
     $display("test %s, timing %s, %0d rank(s), %0d banks, seed %0d", test_name, tim_name,
@@ -1006,6 +1312,8 @@ module tb_timing_engine;
     done_cycles = 0;
     while (done_cycles < num_cycles) begin
       if (cycle == 0) rst_n = 1'b1;
+      advance_late();
+      #1;
       check_outputs();
       if (errors > MAX_ERRORS) fail($sformatf("%0d mismatches against the model", errors));
       if (cycle == 0) begin
@@ -1015,6 +1323,9 @@ module tb_timing_engine;
         if (quiet_step == 6) break;
       end else if (test_name == "retime") begin
         retime_cycle(done_cycles);
+      end else if (test_name == "corr") begin
+        corr_cycle();
+        if (corr_kind == CORR_KINDS) break;
       end else begin
         random_cycle();
       end
@@ -1035,11 +1346,22 @@ module tb_timing_engine;
     end
 
     if (test_name == "quiet" && quiet_step != 6) fail("quiet sequence did not complete");
+    if (test_name == "corr" && (corr_done != CORR_KINDS * NUM_PHASES || corr_late == 0)) begin
+      fail($sformatf("correction sweep incomplete: %0d of %0d, %0d late", corr_done,
+                     CORR_KINDS * NUM_PHASES, corr_late));
+    end
     if (test_name == "retime" && retime_switches < 2) fail("fewer than two timing set changes");
-    if (test_name != "quiet" && (issued.size() < 10 || checks == 0)) fail("too little traffic");
+    if (!(test_name inside {"quiet", "corr"}) && (issued.size() < 10 || checks == 0)) begin
+      fail("too little traffic");
+    end
     if (errors != 0) fail($sformatf("%0d mismatches against the model", errors));
     foreach (issued[c]) $display("  %-6s %0d", c.name(), issued[c]);
-    $display("%0d cycles, %0d mask checks, %0d illegal-phase probes", done_cycles, checks, probes);
+    if (test_name != "quiet" && corr_checks == 0) fail("no corrected mask was checked");
+    $display("%0d cycles, %0d mask checks, %0d corrected-mask checks, %0d illegal-phase probes",
+             done_cycles, checks, corr_checks, probes);
+    if (test_name == "corr") begin
+      $display("%0d first commands, %0d second commands later than phase 0", corr_done, corr_late);
+    end
     $display("TEST PASSED");
     $finish;
   endtask
