@@ -61,6 +61,9 @@ module tmc_prac_cadence
   logic                     req_valid_nxt;
   tmc_cmd_e                 req_cmd_nxt;
   logic     [   RANK_W-1:0] req_rank_nxt;
+  logic     [MAX_RANKS-1:0] asked_r;
+  logic     [MAX_RANKS-1:0] asked_d_r;
+  logic     [MAX_RANKS-1:0] ready;
 
   assign rfm_cycles = i_t_rfm[TIM_W-1:3] + SLOT_W'(i_t_rfm[2:0] != '0);
   assign ranks      = i_two_ranks ? 2'b11 : 2'b01;
@@ -151,27 +154,31 @@ module tmc_prac_cadence
     end
   end
 
-  // one request at a time: precharge, then RFMab, then REFab, lower rank first
+  // One request at a time: precharge, then RFMab, then REFab, lower rank first. A rank asked in
+  // the last two cycles waits, because its command reaches us through two registers, and the
+  // next rank takes its own slot cycle meanwhile.
+  assign ready = awake & ~asked_r & ~asked_d_r;
+
   always_comb begin
     req_valid_nxt = 1'b0;
     req_cmd_nxt   = CMD_RFMAB;
     req_rank_nxt  = '0;
     for (int r = MAX_RANKS - 1; r >= 0; r--) begin
-      if (ref_pend_nxt[r] && awake[r]) begin
+      if (ref_pend_nxt[r] && ready[r]) begin
         req_valid_nxt = 1'b1;
         req_cmd_nxt   = CMD_REFAB;
         req_rank_nxt  = RANK_W'(r);
       end
     end
     for (int r = MAX_RANKS - 1; r >= 0; r--) begin
-      if (rfm_pend_nxt[r] && awake[r]) begin
+      if (rfm_pend_nxt[r] && ready[r]) begin
         req_valid_nxt = 1'b1;
         req_cmd_nxt   = CMD_RFMAB;
         req_rank_nxt  = RANK_W'(r);
       end
     end
     for (int r = MAX_RANKS - 1; r >= 0; r--) begin
-      if (pre_pend_nxt[r] && awake[r]) begin
+      if (pre_pend_nxt[r] && ready[r]) begin
         req_valid_nxt = 1'b1;
         req_cmd_nxt   = CMD_PREAB;
         req_rank_nxt  = RANK_W'(r);
@@ -184,10 +191,14 @@ module tmc_prac_cadence
       pre_pend_r <= '0;
       rfm_pend_r <= '0;
       ref_pend_r <= '0;
+      asked_r    <= '0;
+      asked_d_r  <= '0;
     end else begin
       pre_pend_r <= pre_pend_nxt;
       rfm_pend_r <= rfm_pend_nxt;
       ref_pend_r <= ref_pend_nxt;
+      asked_r    <= req_valid_nxt ? MAX_RANKS'(1) << req_rank_nxt : '0;
+      asked_d_r  <= asked_r;
     end
   end
 

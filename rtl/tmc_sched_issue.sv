@@ -94,7 +94,7 @@ module tmc_sched_issue
   logic             [ NUM_BANKS-1:0][    ROW_W-1:0] row_of_r;
   logic             [ FWD_CNT_W-1:0]                credit_r;
   logic             [    IDLE_W-1:0]                idle_due;
-  logic             [    IDLE_W-1:0]                idle_due_r      [NUM_BANKS];
+  logic             [    IDLE_W-1:0]                idle_due_r        [NUM_BANKS];
   logic             [ NUM_BANKS-1:0]                idle_zero_r;
   logic             [ NUM_BANKS-1:0]                idle_reload;
   logic                                             idle_valid_r;
@@ -112,7 +112,7 @@ module tmc_sched_issue
   logic             [     TIM_W+1:0]                recovery_span;
   logic             [     TIM_W-1:0]                recovery_load_r;
   logic             [     TIM_W-1:0]                recovery_due;
-  logic             [     TIM_W-1:0]                recovery_due_r  [NUM_BANKS];
+  logic             [     TIM_W-1:0]                recovery_due_r    [NUM_BANKS];
   logic             [ NUM_BANKS-1:0]                recovery_done_r;
   logic             [ NUM_BANKS-1:0]                recovery_load;
 
@@ -137,6 +137,9 @@ module tmc_sched_issue
 
   // maintenance grant hold and late drops
   logic             [           1:0]                maint_hold_r;
+  tmc_cmd_e                                         maint_last_cmd_r;
+  logic             [    RANK_W-1:0]                maint_last_rank_r;
+  logic                                             maint_repeat;
   logic                                             maint_valid;
   logic                                             maint_stale;
   logic             [ NUM_BANKS-1:0]                col_sel;
@@ -455,12 +458,15 @@ module tmc_sched_issue
   end
 
   // The request is registered on its way here, and its source sees our grant a cycle later
-  // still, so a granted request stays up for two more cycles. It is not served again then.
+  // still, so a granted request stays up for two more cycles. The same command to the same rank
+  // is not served again then.
   // A PDE is dropped when an entry for its rank has come in since the sequencer decided, and
   // a PDE or SRE while an Alert is up or an obligation is open.
   assign maint_stale = (i_maint.cmd == CMD_PDE && (i_rank_pending[i_maint.rank] || |i_obligation))
     || (i_maint.cmd == CMD_SRE && (i_alert || |i_obligation));
-  assign maint_valid = i_maint.valid && maint_hold_r == '0 && !maint_stale;
+  assign maint_repeat = maint_hold_r != '0 && i_maint.cmd == maint_last_cmd_r &&
+    i_maint.rank == maint_last_rank_r;
+  assign maint_valid = i_maint.valid && !maint_repeat && !maint_stale;
   assign maint_corr_sel = maint_cmd == CMD_MRR ? maint_corr_mrr : maint_corr;
 
   // A maintenance command never shares its cycle with a column command to its rank.
@@ -474,9 +480,13 @@ module tmc_sched_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      maint_hold_r <= '0;
+      maint_hold_r      <= '0;
+      maint_last_cmd_r  <= CMD_NOP;
+      maint_last_rank_r <= '0;
     end else if (o_maint_ack) begin
-      maint_hold_r <= 2'd2;
+      maint_hold_r      <= 2'd2;
+      maint_last_cmd_r  <= i_maint.cmd;
+      maint_last_rank_r <= i_maint.rank;
     end else if (maint_hold_r != '0) begin
       maint_hold_r <= maint_hold_r - 2'd1;
     end

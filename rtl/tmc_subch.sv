@@ -213,29 +213,40 @@ module tmc_subch
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
   // subchannel, which holds the PRAC and refresh requests back. The chosen request is
   // registered on its way to the issue stage, and so is the acknowledge on its way back.
+  logic [MAX_RANKS-1:0] abo_start_d1;
+  logic [MAX_RANKS-1:0] abo_start_d2;
+  logic [MAX_RANKS-1:0] refab_hold;
+
   assign seq_sel    = i_seq_own || i_seq_maint.valid;
   assign maint_pick = seq_sel ? i_seq_maint : ref_maint;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      maint_r   <= '0;
-      seq_sel_r <= 1'b0;
-      seq_ack_r <= 1'b0;
+      maint_r      <= '0;
+      seq_sel_r    <= 1'b0;
+      seq_ack_r    <= 1'b0;
+      abo_start_d1 <= '0;
+      abo_start_d2 <= '0;
     end else begin
-      maint_r   <= maint_pick;
-      seq_sel_r <= seq_sel;
-      seq_ack_r <= seq_sel_r && maint_ack;
+      maint_r      <= maint_pick;
+      seq_sel_r    <= seq_sel;
+      seq_ack_r    <= seq_sel_r && maint_ack;
+      abo_start_d1 <= abo_start;
+      abo_start_d2 <= abo_start_d1;
     end
   end
 
   assign o_seq_maint_ack = seq_ack_r;
 
-  // A REFab on the pins in cycle R would not postpone the new window but still keep the rank
-  // busy for tRFC, past the deadline. We hold it back for that one cycle. The sequencer's sleep
+  // A REFab on the pins in cycle R or later would not postpone the new window but still keep
+  // the rank busy for tRFC, past the deadline. We hold it back from the edge until the PRAC
+  // manager's request, registered twice on its way, can win the slot. The sequencer's sleep
   // entries and refreshes also step aside for an obligation that opened after its request.
+  assign refab_hold      = abo_start | abo_start_d1 | abo_start_d2;
+
   always_comb begin
     maint = maint_r;
-    if (maint_r.cmd == CMD_REFAB && abo_start[maint_r.rank]) begin
+    if (maint_r.cmd == CMD_REFAB && refab_hold[maint_r.rank]) begin
       maint.valid = 1'b0;
     end
     if (seq_sel_r && maint_r.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB} && |o_obligation) begin

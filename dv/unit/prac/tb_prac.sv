@@ -86,13 +86,20 @@ module tb_prac;
     .o_raa_rfm    (raa_rfm)
   );
 
+  logic [MAX_RANKS-1:0] abo_start_d1;
+  logic [MAX_RANKS-1:0] abo_start_d2;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_r    <= '0;
-      act_port_r <= '0;
+      issue_r      <= '0;
+      act_port_r   <= '0;
+      abo_start_d1 <= '0;
+      abo_start_d2 <= '0;
     end else begin
-      issue_r    <= issue;
-      act_port_r <= act_port;
+      issue_r      <= issue;
+      act_port_r   <= act_port;
+      abo_start_d1 <= abo_start;
+      abo_start_d2 <= abo_start_d1;
     end
   end
 
@@ -276,8 +283,9 @@ module tb_prac;
       tmc_cmd_e c = m.cmd;
       longint e = NEVER;
       if (m.drain && !rank_closed(r) && c != CMD_PREAB) c = CMD_PREAB;
-      // the subchannel holds a REFab back in the cycle an Alert window opens
-      if (c == CMD_REFAB && abo_start[r]) c = CMD_NOP;
+      // the subchannel holds a REFab back from the Alert edge until the PRAC request can reach
+      // the issue stage
+      if (c == CMD_REFAB && (abo_start[r] || abo_start_d1[r] || abo_start_d2[r])) c = CMD_NOP;
       unique case (c)
         CMD_PREAB: e = rank_pre_ready(r);
         CMD_RFMAB, CMD_REFAB: if (rank_closed(r)) e = rank_act_ready(r);
@@ -453,6 +461,10 @@ module tb_prac;
           ref_acts[r] = 0;
           ref_first[r] = 0;
           ref_deadline[r] = s + tim.t_abo;
+          if (trace_from >= 0) begin
+            $display("cycle %0d: window of rank %0d, deadline %0d, busy to %0d", cycle, r,
+                     ref_deadline[r], busy_end[r]);
+          end
           windows++;
         end
       end
@@ -692,6 +704,7 @@ module tb_prac;
       #1;
       traffic_on = 1;
       build_issue();
+      if (trace_from >= 0 && i >= trace_from && i <= trace_to) $write("cycle %0d, ", cycle);
       if (trace_from >= 0 && i >= trace_from && i <= trace_to)
         $display("%0d: req v%0b %s r%0d d%0b pri %0d gate a%b r%b w%b | s0 %0b %s r%0d p%0d | s1 %0b %s r%0d p%0d",
                  i, req.req.valid, req.req.cmd.name(), req.req.rank, req.req.drain, req.pri,
