@@ -196,8 +196,8 @@ Commands are chosen by a three-stage pipeline.
    phases and for no column command, next to the column's own choice, which then selects
    one. Only the valid bits of the two slots wait for these decisions, because the other
    fields of an empty slot have no meaning (Interface document, section PHY command slots).
-   A candidate that fails is dropped and picked again later. This loop cannot be pipelined
-   further, because a column command in cycle t+1 must see the timers loaded in cycle t.
+   A candidate that fails is dropped and picked again later. The masks lack the commands of
+   the previous cycle, which stage 3 covers itself (see `Registered slots`_).
 
 Only one column command fits per cycle, because two bursts cannot share eight CK. A read
 inserted while stage 2 has no column candidate goes straight to stage 3, so an idle page hit
@@ -226,6 +226,61 @@ by an older requester below it through that requester's row.
 An RMW candidate whose entry took a merge in its pick cycle is dropped in stage 3, and an
 entry merged in the previous cycle is not picked for RMW, because the merge may have
 completed the mask before ``o_full`` shows it.
+
+Registered slots
+~~~~~~~~~~~~~~~~
+
+The two slots leave stage 3 without a register and go straight into the PHY interface's slot
+register, so the idle page-hit read gains no cycle. Every other unit (timing engine, PRAC
+manager, refresh engine, sequencer, and the status and power logic of ``tmc_top``) takes the
+slots from that register, a cycle after they issue. No logic of another unit follows stage 3
+in the same cycle. Stage 3 therefore covers the one cycle that its inputs have not seen, from
+its own registered copy of the previous cycle's slots:
+
+* **Timing.** ``tmc_sched_corr`` forms, for one bank, the phases each command may take in this
+  cycle after the previous cycle's commands, from the same delay table the engine uses but one
+  cycle less (``o_delay_next``). It covers tCCD_S/L/L_WR, tWTR_S/L, tRTW, the rank-switch
+  distances, tRRD_S/L, tRCD, tRAS, tRTP, write recovery, tRP, tRC, the auto-precharge delays,
+  the data bus after an MRR, and the CA spill of a two-CK command at phase 7. For tFAW the
+  engine exports per rank the ACT phases for one more ACT (``o_faw_next_mask``), which replace
+  its own tFAW term when the previous cycle had an ACT to that rank. A row-slot command other
+  than ACT and PREpb closes its rank for a cycle, because only the engine knows what it did
+  there. A maintenance command waits a cycle after any command to its rank, so the sleep,
+  refresh and quiet rules never need a correction. There are four instances, for the column
+  candidate, the row candidate, the idle bank and the maintenance rank. The masks all come
+  from registers, so the correction is ready early in the cycle.
+* **ACT gates.** The PRAC manager gives each ACT gate twice, as it stands and after one more
+  ACT (``act_block_next``, ``bank_act_block_next``, ``port_act_block_next``). Stage 3 takes
+  the second where its own ACT of the previous cycle went to that rank, bank or port, so the
+  ACT limit of an Alert window (0 to 3), the RAA maximum and the throttle budget stay exact.
+* **Maintenance.** The maintenance request is registered in ``tmc_subch`` after the choice
+  between the sequencer and the refresh engine, and its source sees the grant in the slots a
+  cycle after that. A granted request can therefore still be presented for two cycles, and
+  stage 3 does not grant the same command to the same rank again in those cycles (no second
+  REFab inside tRFC, no extra RFMab, no repeated MRW). The sequencer's acknowledge is
+  registered on its way back.
+* **Late drops.** A PDE is dropped when its rank had a queued entry or an insert in the
+  previous cycle (``pending_r`` in ``tmc_sched``, a registered superset of the queued ranks),
+  or when an obligation is open. An SRE is dropped while the registered Alert is high or an
+  obligation is open, and ``tmc_top`` holds the clock-change request low under the same
+  condition. The sequencer's PDE, SRE and REFab also step aside for an obligation that opened
+  after the request was registered.
+
+Take tCCD_L = 19 CK at DDR5-7600, a RD to bank group 0 at phase 3 of cycle t and a RD
+candidate to bank group 0 in cycle t+1. The engine has not seen the first RD, so its masks
+allow every phase. The correction counts ``3 + 19 - 8 = 14`` CK from phase 0 of t+1, past
+its last phase, so the mask is zero in t+1. In t+2 the engine has seen the RD and its timer reload of
+``3 + 19 - 16 = 6`` gives ``1100_0000`` (phases 6 and 7), which is CK 8t + 22, the first RD
+plus tCCD_L.
+
+The PRAC manager sees the commands that are on the PHY, so its window opens in cycle R with
+the commands issued in R - 1. Its gates are used a cycle after the commands they were formed
+from were on the pins, and the drain request passes one more register on its way, so the
+cut-offs are 8 CK (gates) and 16 CK (drain) earlier than before. A REFab is held back from the
+Alert edge for three cycles, until the PRAC request can reach stage 3, because a REFab inside
+a new window would keep the rank busy for tRFC past the deadline. In timing-safe mode a rank
+whose request went out in the last two cycles is skipped by the cadence, so the next rank
+takes its own slot cycle while the first one's command is still on its way back.
 
 Batching and page policy
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -287,32 +342,37 @@ Timing engine
 -------------
 
 ``tmc_timing`` keeps every constraint as a timer holding the CK still to wait, counted from
-phase 0 of the current cycle. The low three bits are a phase and the rest whole cycles, so a
-cycle of waiting only decrements the upper bits. A command issued at phase p with a delay of d
-CK reloads a timer with ``p + d - 8``, or zero if that is negative. The engine registers the
-active timing set and then ``d - 8`` for every derived delay, so a new set takes effect two
-cycles after it is written. Each slot adds its own phase to the low three bits. The carry into
+phase 0 of the next cycle. The low three bits are a phase and the rest whole cycles, so a
+cycle of waiting only decrements the upper bits. The engine takes the slots from the PHY
+interface's register, a cycle after they issue, and still counts each timer from the
+command's own CK. A command issued at phase p with a delay of d CK therefore reloads a timer
+with ``p + d - 16``, or zero if that is negative. The engine registers the active timing set
+and then ``d - 16`` for every derived delay (and ``d - 8`` for the issue stage's correction),
+so a new set takes effect two cycles after it is written. Each slot adds its own phase to the low three bits. The carry into
 the cycle part is at most one, so both cycle values and their flags come from the register,
 and the issue path holds only a three-bit add and a select. The legal phases of a timer in the
 next cycle are the phases q with q at least the count. Because the maximum of two counts gives
 the AND of their masks, the mask never waits for the comparison. The masks the scheduler sees
-are the AND of every timer that applies to the command (bank, bank group, rank, bus and CA),
-registered, and they already include the commands of the previous cycle.
+are the AND of every timer that applies to the command (bank, bank group, rank and bus),
+registered, and they include the commands up to the cycle before the previous one.
 
-Take tRCD = 22 CK and an ACT at phase 5 of cycle c. The reload is 5 + 22 - 8 = 19, which is two
-whole cycles and phase 3. The RD mask of that bank is zero in cycles c+1 and c+2 and
+Take tRCD = 22 CK and an ACT at phase 5 of cycle c. The engine sees it in cycle c+1 and
+reloads 5 + 22 - 16 = 11, which is one whole cycle and phase 3. The correction in stage 3
+keeps the RD off in cycle c+1, and the RD mask of that bank is zero in cycle c+2 and
 ``1111_1000`` (phases 3 to 7, phase 7 on the left) in cycle c+3, which starts at CK 8c + 27,
 the ACT plus tRCD. If an RD to another bank group went out at phase 6 of cycle c+2, the data
 bus keeps the next RD off until phase 6 of c+3, so that timer's mask is ``1100_0000``. The RD
 mask of our bank in cycle c+3 is the AND, ``1100_0000``, and stage 3 places the RD at phase 6.
 
 Timers are kept per bank (64 at two ranks of 32 banks), per bank group, per rank (tFAW keeps
-the times of the last four ACTs) and per subchannel (data bus, turnaround, rank switch and CA).
+the times of the last four ACTs) and per subchannel (data bus, turnaround and rank switch).
 Timers of one kind sit in a row (``tmc_timing_timer``): 64 per bank for ACT, for RD and WR,
 and for PRE, 16 per bank group for ACT, RD and WR, and one per rank for each rank rule. A slot
 holds one command, so its reload is picked once per slot and each timer sees only a select bit
 for its address. Where both slots can load one timer, the two reloads are compared once for
-the whole row. Timers that only take single fields are 12 bits wide. Rank-wide commands have
+the whole row. The bank PRE timers skip that comparison, because a column command and an ACT
+never go to one bank in the same cycle (one needs it open, the other closed), which an
+assertion checks. This keeps the slot phase off a compare that drove all 64 timers. Timers that only take single fields are 12 bits wide. Rank-wide commands have
 no timers of their own. Every bank of such a group gets the same reload from a slot, so we AND
 the bank masks as they stand before this cycle's reloads and apply the group's reloads once. REFab, RFMab, PDE and SRE wait until every bank of the rank could be activated,
 leaving out tRRD and tFAW. PREab waits for tRAS, tRTP and write recovery of every bank, and
@@ -328,19 +388,22 @@ it sees. While a rank sleeps, every mask of the rank is zero except PDX in power
 in self-refresh, so neither the scheduler nor a maintenance source can reach a sleeping rank.
 ``o_settled`` is set when every count will be zero in the next cycle. We build it as a
 balanced AND of one flag per timer row (every count zero before this cycle's reloads), one
-term per slot and row (the slot loads nothing or a zero value), the tFAW entries and the CA
-spill, so the slot commands pass only a few gates on the way. The init sequencer copies a new timing set only
+term per slot and row (the slot loads nothing or a zero value) and the tFAW entries, so the
+slot commands pass only a few gates on the way. The subchannel clears it while a slot of the
+PHY register is valid, since the engine has not seen that command yet. The init sequencer copies a new timing set only
 while it is set, which is how a timing set change avoids timers that hold old-set values. The data bus rules between
 ranks and directions are listed in the Interface document, section Commands.
 
 The two commands of one cycle constrain each other only on the CA bus, which the scheduler
 handles. No DDR5 constraint between a column command and a row command to a different bank is
-shorter than eight CK, and same-bank pairs in one cycle are never issued. A two-CK command at
-phase 7 clears phase 0 of the next cycle's CA mask.
+shorter than eight CK, and same-bank pairs in one cycle are never issued. The CA spill of a
+two-CK command at phase 7 into the next cycle is the issue stage's alone, since the engine
+sees that command only then.
 
 ``o_quiet[r]`` is set once every alert quiet time of rank r has ended by phase 0 of the cycle.
 A quiet time starts at every ACT, PREpb and PREab, at ``T + tRTP`` for RDA and at
-``T + CWL + 8 + tWR`` for WRA. The masks of REFab, REFsb, PDE and SRE also AND in the phase
+``T + CWL + 8 + tWR`` for WRA, and lasts tALERT_QUIET plus the controller's 16 CK
+(Interface document, section Alert quiet time). The masks of REFab, REFsb, PDE and SRE also AND in the phase
 mask of the quiet timer, so these commands never issue inside a quiet time whoever asks for
 them. RFMab does not wait for it, because it answers the Alert.
 All masks are zero in the first cycle after reset, and a ``*_soon`` bit means the command is
@@ -350,7 +413,8 @@ legal by phase 7 of the cycle after next.
 PHY interface
 -------------
 
-``tmc_phy_if`` registers both slots onto the PHY unchanged, with the fields a command does not
+``tmc_phy_if`` registers both slots onto the PHY unchanged, and the same register with the
+read tags is the ``o_issue`` that every other unit takes. The fields a command does not
 use set to zero (MRW keeps ``mra`` and ``mrd``, MRR keeps ``mra`` and MPC keeps its opcode in
 ``mrd``). A write burst arrives two cycles after its WR is on the PHY, is rotated once into its
 UI positions and waits in an eight-entry buffer until its first UI is due. That buffer is why

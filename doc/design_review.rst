@@ -212,3 +212,65 @@ architecture, so they were reviewed the same way.
        issues.
      - Fixed in the specification (Interface, Scheduling) and the scheduler pick
      - Scheduler unit c5_stream
+
+
+Review of the command path
+--------------------------
+
+The first synthesis missed 480 MHz on the command slots, which went unregistered from the
+issue stage into the timing engine, the PRAC manager, the refresh engine and the sequencer.
+The plan then put one register at the scheduler's boundary and let the issue stage cover the
+cycle that the other units have not seen. One reviewer with only the requirements and the
+plan looked for failures in that change. The numbers continue those of the architecture
+review.
+
+.. list-table:: Review of the command path
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - The correction covered one cycle while the masks could lack two. At DDR5-7600 a RD to
+       bank group 0 in cycle t, bank group 1 in t+1 and bank group 0 in t+2 at phase 0 puts
+       16 CK between the two reads of bank group 0 against a tCCD_L of 19. tRRD_L, tWTR_L,
+       tRTRS and a fifth ACT inside tFAW fail the same way.
+     - High
+     - The issue stage corrects every command its masks have not seen. Stage 3 selects the
+       engine's registered masks itself, so that is the previous cycle alone, and the
+       correction covers every distance that reaches into the cycle (``tmc_sched_corr``). The
+       engine exports per rank the tFAW phases for one more ACT.
+     - Timing unit corr_short, corr_7600 and corr_3200 (every first command at every phase,
+       the corrected masks of every bank against the CK model), and the corrected-mask check
+       of every rand_* and retime_* test. Mutants M47 to M51. Scheduler unit tests with the
+       timing engine. Top-level random mixes under the device model's checker
+   * - 16
+     - A REFab granted in cycle t is still requested in t+1, because the refresh engine sees
+       the grant only then, and a second REFab goes out inside tRFC. PRAC-1 gives two RFMab,
+       and an MRW repeats.
+     - High
+     - The issue stage does not grant the same command to the same rank in the two cycles
+       after a grant, and a rank stays closed for a cycle after any maintenance command.
+     - Scheduler unit maint_hold (request held two cycles after its grant) and mutant M52.
+       Top-level refresh, PRAC and init program tests
+   * - 17
+     - A second register after the issue stage, ahead of the PHY interface's own, makes the
+       idle page-hit read 11 cycles beyond the programmed latency.
+     - High
+     - The boundary register is the PHY interface's slot register, which every other unit
+       reads (``o_issue`` of ``tmc_phy_if``).
+     - Top-level latency_7600 and latency_3200
+   * - 19
+     - A PRE in cycle p loads the quiet timer a cycle late and counts only the device and PHY
+       latency. An SRE then goes out before the controller can have seen the rank's own
+       Alert, the rank is excluded as quiet, and its Alert goes unanswered.
+     - High
+     - The quiet time adds the controller's own delay of 16 CK (Interface, Alert quiet time)
+       and counts from the command's CK. The issue stage drops an SRE while the registered
+       Alert is high or an obligation is open, and the clock-change request is held low then.
+     - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level quiet_ref, self_refresh,
+       speed_change, alert_sleep and alert_power_down under the device model's quiet-rule
+       check

@@ -283,8 +283,9 @@ with the device back-off threshold.
 Only the all-bank busy times postpone the window. If a rank is inside tRFC of a REFab or
 inside tRFM of an RFMab issued before cycle R, its window starts where that busy time ends
 (``S = T_REF + tRFC`` or ``S = T_RFM + tRFM``, with ``T_REF`` and ``T_RFM`` the CK of that
-command). No command can reach the rank before then. A REFab in cycle R itself would not
-postpone the window, so the controller issues none to an awake rank in that cycle. A rank
+command). No command can reach the rank before then. A REFab in cycle R or later would not
+postpone the window, so the controller puts none for an awake rank on the slots in cycles R
+to R + 2, after which the RFMab of the obligation take precedence over it. A rank
 inside tRFCsb of a same-bank refresh is not postponed: its window and ACT count start at
 ``8R`` like any other rank.
 
@@ -305,7 +306,11 @@ obligation and postpones the new window by its tRFM.
 A rank in self-refresh at ``8R`` is excluded, because the quiet time below guarantees that it
 did not alert. A rank in power-down receives PDX first and then its RFMab, within the same
 window. An Alert while every rank is in self-refresh is counted and raises no obligation.
-Self-refresh entry and the clock-change request wait until no obligation is open.
+Self-refresh entry and the clock-change request wait until no obligation is open. They also
+wait while the registered Alert is high, because the obligation of a new Alert opens only in
+cycle R: an SRE on the slots of a subchannel in cycle c means that ``i_phy_alert`` was low in
+cycle c - 2, and ``o_phy_clk_chg_req`` of the subchannel is low in every cycle that follows a
+cycle with ``i_phy_alert`` high.
 
 The deadline holds whenever the programmed window is at least the longest drain plus 48 CK,
 that is ``tABO >= max(tRC, tRAS + tRP, tRTP + tRP, CWL + 8 + tWR + tRP) + 48``, and a rank in
@@ -315,12 +320,25 @@ power-down is given PDX and its tXP within that margin. At DDR5-7600 the longest
 Alert quiet time
 ~~~~~~~~~~~~~~~~
 
-Each rank has an alert quiet timer, loaded with the programmed tALERT_QUIET at every ACT, PREpb
-and PREab to the rank and at the internal precharge start of every RDA and WRA to the rank
-(``T + tRTP`` and ``T + CWL + 8 + tWR``). REFab, REFsb, SRE, PDE and the clock-change request
-for a rank are issued only once the timer has expired, that is at a CK no earlier than
-``Q + tALERT_QUIET`` for the latest load point Q of that rank. Any Alert caused by a rank's own
-activity is therefore seen before that rank goes busy or to sleep.
+Each rank has an alert quiet timer, loaded at every ACT, PREpb and PREab to the rank and at the
+internal precharge start of every RDA and WRA to the rank (``T + tRTP`` and
+``T + CWL + 8 + tWR``). It runs for the programmed tALERT_QUIET, which covers the device and
+the PHY, plus the controller's own delay:
+
+========================= ======= ============================================================
+Constant                  Value   Covers
+========================= ======= ============================================================
+Controller Alert delay    16 CK   One cycle from the issue stage to the slots, one cycle from
+                                  ``i_phy_alert`` to the issue stage, with the phases of the
+                                  command and of the Alert anywhere in their cycles
+========================= ======= ============================================================
+
+REFab, REFsb, SRE, PDE and the clock-change request for a rank are issued only once the timer
+has expired, that is at a CK no earlier than ``Q + tALERT_QUIET + 16`` for the latest load
+point Q of that rank. Any Alert caused by a rank's own activity is therefore seen before that
+rank goes busy or to sleep. For example, with tALERT_QUIET = 40 CK and a PREpb at CK 800, an
+Alert raised by that PREpb reaches ``i_phy_alert`` by CK 840 at the latest, is seen by the
+issue stage one cycle later, and an SRE to the rank is on the slots at CK 856 or later.
 
 
 ECC codeword
@@ -648,6 +666,11 @@ Maintenance
 Each subchannel has a refresh engine and a PRAC manager, and the init and power sequencer is
 shared by both. Their commands use the second command slot, one maintenance request per
 subchannel and cycle, in the order given under Refresh.
+
+A maintenance command (any command in slot 1 other than ACT and PREpb) is on the slots no
+earlier than the cycle after the last command of either slot to its rank. After it, no command
+to its rank is on the slots in the next cycle. The same maintenance command to the same rank
+is never on the slots in two cycles less than three apart.
 
 Refresh
 ~~~~~~~

@@ -318,15 +318,15 @@ package tmc_pkg;
   } tmc_pwr_e;
 
   // Column-command and ACT gates from the PRAC manager, registered, per rank or bank or port.
-  // The manager sees each command a cycle after it issues, so every ACT gate comes twice: as it
-  // stands, and as it will stand once one more ACT that the manager has not seen is counted.
+  // The manager sees each command a cycle after it issues, so the rank and port ACT gates come
+  // twice: as they stand, and as they will stand once one more ACT that the manager has not seen
+  // is counted. A bank cannot take a second ACT in the next cycle, so its gate comes once.
   typedef struct packed {
     logic [MAX_RANKS-1:0] act_block;
     logic [MAX_RANKS-1:0] act_block_next;
     logic [MAX_RANKS-1:0] rd_block;
     logic [MAX_RANKS-1:0] wr_block;
     logic [NUM_BANKS-1:0] bank_act_block;
-    logic [NUM_BANKS-1:0] bank_act_block_next;
     logic [NUM_PORTS-1:0] port_act_block;
     logic [NUM_PORTS-1:0] port_act_block_next;
   } tmc_act_gate_t;

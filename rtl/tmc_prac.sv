@@ -85,7 +85,6 @@ module tmc_prac
   logic           [MAX_RANKS-1:0]              abo_drain_nxt;
   logic           [MAX_RANKS-1:0]              abo_act_block;
   logic           [MAX_RANKS-1:0]              abo_act_block_next;
-  logic           [NUM_BANKS-1:0]              raa_block_next;
   logic           [NUM_PORTS-1:0]              port_block_next;
   logic           [MAX_RANKS-1:0]              abo_rd_block;
   logic           [MAX_RANKS-1:0]              abo_wr_block;
@@ -264,18 +263,17 @@ module tmc_prac
 
   // RAA counters
   tmc_prac_raa u_raa (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .i_enable        (i_prac_cfg.raa_en),
-    .i_imt           (i_prac_cfg.raa_imt),
-    .i_mmt           (i_prac_cfg.raa_mmt),
-    .i_rfm_dec       (i_prac_cfg.raa_rfm_dec),
-    .i_ref_dec       (i_prac_cfg.raa_ref_dec),
-    .i_issue         (i_issue),
-    .o_need          (raa_need),
-    .o_act_block     (raa_block),
-    .o_act_block_next(raa_block_next),
-    .o_rfm_event     (o_raa_rfm)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .i_enable   (i_prac_cfg.raa_en),
+    .i_imt      (i_prac_cfg.raa_imt),
+    .i_mmt      (i_prac_cfg.raa_mmt),
+    .i_rfm_dec  (i_prac_cfg.raa_rfm_dec),
+    .i_ref_dec  (i_prac_cfg.raa_ref_dec),
+    .i_issue    (i_issue),
+    .o_need     (raa_need),
+    .o_act_block(raa_block),
+    .o_rfm_event(o_raa_rfm)
   );
 
   // Alert-rate throttle
@@ -372,7 +370,6 @@ module tmc_prac
     o_gate.rd_block = abo_rd_block | {MAX_RANKS{window_r}};
     o_gate.wr_block = abo_wr_block | {MAX_RANKS{window_r}};
     o_gate.bank_act_block = raa_block;
-    o_gate.bank_act_block_next = raa_block_next;
     o_gate.port_act_block = port_block;
     o_gate.port_act_block_next = port_block_next;
   end

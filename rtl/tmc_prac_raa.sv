@@ -18,8 +18,6 @@ module tmc_prac_raa
   input  tmc_issue_t [NUM_SLOTS-1:0] i_issue,
   output logic       [MAX_RANKS-1:0] o_need,
   output logic       [NUM_BANKS-1:0] o_act_block,
-  // the same after one more ACT to the bank
-  output logic       [NUM_BANKS-1:0] o_act_block_next,
   output logic                       o_rfm_event
 );
 
@@ -35,7 +33,6 @@ module tmc_prac_raa
   logic [MAX_RANKS-1:0]            need_nxt;
   logic [MAX_RANKS-1:0]            need_r;
   logic [NUM_BANKS-1:0]            block_r;
-  logic [NUM_BANKS-1:0]            block_next_r;
   logic                            rfm_event_r;
 
   // commands per bank
@@ -88,17 +85,15 @@ module tmc_prac_raa
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_r      <= '0;
-      need_r       <= '0;
-      block_r      <= '0;
-      block_next_r <= '0;
-      rfm_event_r  <= 1'b0;
+      count_r     <= '0;
+      need_r      <= '0;
+      block_r     <= '0;
+      rfm_event_r <= 1'b0;
     end else begin
       count_r <= count_nxt;
       need_r  <= need_nxt;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        block_r[b]      <= i_enable && count_nxt[b] >= i_mmt;
-        block_next_r[b] <= i_enable && {1'b0, count_nxt[b]} + (RAA_W + 1)'(1) >= {1'b0, i_mmt};
+        block_r[b] <= i_enable && count_nxt[b] >= i_mmt;
       end
       rfm_event_r <= 1'b0;
       for (int r = 0; r < MAX_RANKS; r++) begin
@@ -109,10 +104,9 @@ module tmc_prac_raa
     end
   end
 
-  assign o_need           = need_r;
-  assign o_act_block      = block_r;
-  assign o_act_block_next = block_next_r;
-  assign o_rfm_event      = rfm_event_r;
+  assign o_need      = need_r;
+  assign o_act_block = block_r;
+  assign o_rfm_event = rfm_event_r;
 
 `ifndef SYNTHESIS
   a_block_at_max :

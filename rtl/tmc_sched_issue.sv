@@ -123,7 +123,6 @@ module tmc_sched_issue
   // commands of the previous cycle and the correction they need
   tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                prev_r;
   logic                                             prev_act;
-  logic             [BANK_IDX_W-1:0]                prev_act_bank;
   logic             [    PORT_W-1:0]                act_port_r;
   logic             [NUM_PHASES-1:0]                col_corr_rd;
   logic             [NUM_PHASES-1:0]                col_corr_wr;
@@ -270,8 +269,7 @@ module tmc_sched_issue
     end
   end
 
-  assign prev_act      = prev_r[1].valid && prev_r[1].cmd == CMD_ACT;
-  assign prev_act_bank = {prev_r[1].rank, prev_r[1].bg, prev_r[1].ba};
+  assign prev_act = prev_r[1].valid && prev_r[1].cmd == CMD_ACT;
 
   // verilator lint_off PINCONNECTEMPTY
   // each candidate needs the masks of its own commands only
@@ -344,8 +342,7 @@ module tmc_sched_issue
         (i_maint.valid && (i_maint.block_act || i_maint.drain) && i_maint.rank == RANK_W'(r));
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_gate[b] = i_gate.bank_act_block[b] ||
-        (prev_act && prev_act_bank == BANK_IDX_W'(b) && i_gate.bank_act_block_next[b]);
+      bank_gate[b] = i_gate.bank_act_block[b];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_gate[p] = i_gate.port_act_block[p] ||

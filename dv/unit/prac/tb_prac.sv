@@ -109,10 +109,8 @@ module tb_prac;
   endfunction
 
   function automatic bit act_gated(int r, logic [BANK_IDX_W-1:0] bi, int port);
-    bit prev_bank;
-    prev_bank = prev_act_to(r) && {issue_r[1].cmd.rank, issue_r[1].cmd.bg, issue_r[1].cmd.ba} == bi;
     return gate.act_block[r] || (prev_act_to(r) && gate.act_block_next[r]) ||
-      gate.bank_act_block[bi] || (prev_bank && gate.bank_act_block_next[bi]) ||
+      gate.bank_act_block[bi] ||
       gate.port_act_block[port] || (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT &&
                                     int'(act_port_r) == port && gate.port_act_block_next[port]);
   endfunction
@@ -536,13 +534,9 @@ module tb_prac;
     // and is withdrawn in the second cycle after an RFMab to its rank.
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit exp_block = pcfg.raa_en && raa_cnt_seen[b] >= int'(pcfg.raa_mmt);
-      bit exp_next = pcfg.raa_en && raa_cnt_seen[b] + 1 >= int'(pcfg.raa_mmt);
       if (gate.bank_act_block[b] != exp_block)
         fail($sformatf("bank %0d ACT block %0b, count %0d", b, gate.bank_act_block[b],
                        raa_cnt_seen[b]));
-      if (gate.bank_act_block_next[b] != exp_next)
-        fail($sformatf("bank %0d ACT block after one more ACT %0b, count %0d", b,
-                       gate.bank_act_block_next[b], raa_cnt_seen[b]));
       if (exp_block) raa_blocked_cycles++;
       if (pcfg.raa_en && raa_cnt[b] >= int'(pcfg.raa_imt)) need[b/BANKS_PER_RANK] = 1;
       if (pcfg.raa_en && raa_cnt_seen[b] >= int'(pcfg.raa_imt)) need_seen[b/BANKS_PER_RANK] = 1;

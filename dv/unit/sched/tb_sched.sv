@@ -393,6 +393,11 @@ module tb_sched;
   longint last_rd_issue_cycle;
   longint last_ack_cycle;
   tmc_cmd_e last_slot1_cmd;
+  int       maint_keep;
+  int       maint_left;
+  int       n_act_pairs;
+  bit       act_prev_rank_valid;
+  int       act_prev_rank;
 
   // ---------------------------------------------------------------------------------------
   // address map of the testbench: col 6:0, ba 8:7, bg 11:9, rank 12, row 30:13
@@ -637,6 +642,13 @@ module tb_sched;
           if (maint.valid && (maint.block_act || maint.drain) && maint.rank == c.rank) begin
             fail("ACT to a rank held by a maintenance request");
           end
+          // an ACT right behind an ACT to the rank needs the gate for one more ACT open
+          if (act_prev_rank_valid && act_prev_rank == int'(c.rank)) begin
+            n_act_pairs++;
+            if (gate.act_block_next[c.rank]) begin
+              fail($sformatf("second ACT to rank %0d through its gate for one more ACT", c.rank));
+            end
+          end
           tb_open[b] = 1'b1;
           tb_row[b]  = c.row;
           n_act++;
@@ -754,6 +766,8 @@ module tb_sched;
       if (s == 1) last_slot1_cmd = c.cmd;
     end
     prev_spill = spill;
+    act_prev_rank_valid = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
+    act_prev_rank = int'(issue[1].cmd.rank);
 
     // forward
     if (wbuf_rd_valid && wbuf_rd_fwd) begin
@@ -853,6 +867,7 @@ module tb_sched;
       fwd_credit      <= 1'b0;
       fill_pend       = 1'b0;
       prev_spill      = 1'b0;
+      act_prev_rank_valid = 1'b0;
       act_seen        = 1'b0;
       fwd_outstanding = 0;
       ret_q.delete();
@@ -1110,13 +1125,19 @@ module tb_sched;
         end
       end
 
+      // With maint_keep set the request stays up for that many cycles after its acknowledge,
+      // as it does behind the subchannel's request register and the source's own delay.
       if (maint_ack) begin
         n_maint_ack++;
         last_ack_cycle = cycle;
         if (!issue[1].cmd.valid || issue[1].cmd.cmd != maint.cmd || issue[1].cmd.rank != maint.rank) begin
           fail("maintenance acknowledge without its command");
         end
-        maint.valid <= 1'b0;
+        if (maint_keep == 0) maint.valid <= 1'b0;
+        else maint_left = maint_keep;
+      end else if (maint_left > 0) begin
+        maint_left--;
+        if (maint_left == 0) maint.valid <= 1'b0;
       end
 
       // snapshot for the lookups offered in the next cycle
@@ -1506,6 +1527,48 @@ module tb_sched;
     lat = seq_latency[1];
     $display("miss latency %0d cycles behind the hit stream (age cap %0d)", lat, cfg.age_cap);
     if (lat > longint'(cfg.age_cap) + 80) fail("aged miss not bounded behind the hit stream");
+  endtask
+
+  // A granted request that stays up for two more cycles is served once. A different command to
+  // the same rank goes out right behind it.
+  task automatic test_maint_hold();
+    int acks;
+    maint_keep = 2;
+    for (int k = 0; k < 4; k++) begin
+      acks = int'(n_maint_ack);
+      maint <= '{valid: 1'b1, cmd: CMD_PREAB, rank: 1'(k % 2), ba: '0, mra: '0, mrd: '0,
+                 drain: 1'b0, block_act: 1'b1};
+      wait_cycles(1);
+      while (maint.valid) @(posedge clk);
+      wait_cycles(4);
+      if (int'(n_maint_ack) != acks + 1) begin
+        fail($sformatf("PREab request held for two cycles after its grant served %0d times",
+                       int'(n_maint_ack) - acks));
+      end
+    end
+    maint_keep = 0;
+    maint <= '{valid: 1'b1, cmd: CMD_MRR, rank: 1'b1, ba: '0, mra: 8'h2D, mrd: '0, drain: 1'b0,
+               block_act: 1'b0};
+    wait_cycles(1);
+    while (maint.valid) @(posedge clk);
+    if (n_maint_ack != 5) fail($sformatf("%0d maintenance acknowledges, expected 5", n_maint_ack));
+    wait_idle();
+  endtask
+
+  // The gate for one more ACT keeps a rank from taking ACTs in back-to-back cycles, and the
+  // other rank is not affected.
+  task automatic test_gate_next();
+    int pairs;
+    gate.act_block_next <= 2'b01;
+    for (int i = 0; i < 16; i++) push_read(compose(0, i % 8, i / 8, 6, i));
+    for (int i = 0; i < 16; i++) push_read(compose(1, i % 8, i / 8, 6, i));
+    wait_idle();
+    gate.act_block_next <= 2'b00;
+    pairs = n_act_pairs;
+    if (pairs == 0) fail("no back-to-back ACTs to rank 1 beside the gate of rank 0");
+    for (int i = 0; i < 16; i++) push_read(compose(0, i % 8, i / 8, 7, i));
+    wait_idle();
+    if (n_act_pairs == pairs) fail("no back-to-back ACTs to rank 0 once its gate opened");
   endtask
 
   // maintenance port and ACT gate
@@ -2066,6 +2129,8 @@ module tb_sched;
       "merge_full":  test_merge_full();
       "reset":       test_reset();
       "gate":        test_gate();
+      "maint_hold":  test_maint_hold();
+      "gate_next":   test_gate_next();
       "port_throttle": test_port_throttle();
       "scrub":       test_scrub();
       "fence_issued": test_fence_issued();
