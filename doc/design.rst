@@ -253,12 +253,13 @@ its own registered copy of the previous cycle's slots:
   ACT (``act_block_next``, ``bank_act_block_next``, ``port_act_block_next``). Stage 3 takes
   the second where its own ACT of the previous cycle went to that rank, bank or port, so the
   ACT limit of an Alert window (0 to 3), the RAA maximum and the throttle budget stay exact.
-* **Maintenance.** The maintenance request is registered in ``tmc_subch`` after the choice
-  between the sequencer and the refresh engine, and its source sees the grant in the slots a
-  cycle after that. A granted request can therefore still be presented for two cycles, and
-  stage 3 does not grant the same command to the same rank again in those cycles (no second
-  REFab inside tRFC, no extra RFMab, no repeated MRW). The sequencer's acknowledge is
-  registered on its way back.
+* **Maintenance.** The refresh engine and the PRAC manager present registered requests, and
+  the sequencer's request, which it decides from the queue state of the same cycle, is
+  registered in ``tmc_subch``. A source sees its grant in the slots a cycle after it issues,
+  so a granted request can still be presented for one cycle (refresh, PRAC) or two
+  (sequencer). Stage 3 does not grant the same command to the same rank again in the two
+  cycles after a grant (no second REFab inside tRFC, no extra RFMab, no repeated MRW). The
+  sequencer's acknowledge is registered on its way back.
 * **Late drops.** A PDE is dropped when its rank had a queued entry or an insert in the
   previous cycle (``pending_r`` in ``tmc_sched``, a registered superset of the queued ranks),
   or when an obligation is open. An SRE is dropped while the registered Alert is high or an
@@ -274,13 +275,13 @@ its last phase, so the mask is zero in t+1. In t+2 the engine has seen the RD an
 plus tCCD_L.
 
 The PRAC manager sees the commands that are on the PHY, so its window opens in cycle R with
-the commands issued in R - 1. Its gates are used a cycle after the commands they were formed
-from were on the pins, and the drain request passes one more register on its way, so the
-cut-offs are 8 CK (gates) and 16 CK (drain) earlier than before. A REFab is held back from the
-Alert edge for three cycles, until the PRAC request can reach stage 3, because a REFab inside
-a new window would keep the rank busy for tRFC past the deadline. In timing-safe mode a rank
-whose request went out in the last two cycles is skipped by the cadence, so the next rank
-takes its own slot cycle while the first one's command is still on its way back.
+the commands issued in R - 1. Its gates and its request are used a cycle after the commands
+they were formed from were on the pins, and the PREab of a drain waits a cycle after the last
+command to its rank, so the ACT, column and drain cut-offs each start 16 CK earlier. A REFab is
+held back for two cycles from the Alert edge, until the PRAC request can reach stage 3,
+because a REFab inside a new window would keep the rank busy for tRFC past the deadline. In
+timing-safe mode the rank asked in the previous cycle is skipped by the cadence, so the next
+rank takes its own slot cycle while the first one's command is on its way back.
 
 Batching and page policy
 ~~~~~~~~~~~~~~~~~~~~~~~~

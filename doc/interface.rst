@@ -285,7 +285,7 @@ inside tRFM of an RFMab issued before cycle R, its window starts where that busy
 (``S = T_REF + tRFC`` or ``S = T_RFM + tRFM``, with ``T_REF`` and ``T_RFM`` the CK of that
 command). No command can reach the rank before then. A REFab in cycle R or later would not
 postpone the window, so the controller puts none for an awake rank on the slots in cycles R
-to R + 2, after which the RFMab of the obligation take precedence over it. A rank
+and R + 1, after which the RFMab of the obligation take precedence over it. A rank
 inside tRFCsb of a same-bank refresh is not postponed: its window and ACT count start at
 ``8R`` like any other rank.
 

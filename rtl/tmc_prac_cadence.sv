@@ -62,7 +62,6 @@ module tmc_prac_cadence
   tmc_cmd_e                 req_cmd_nxt;
   logic     [   RANK_W-1:0] req_rank_nxt;
   logic     [MAX_RANKS-1:0] asked_r;
-  logic     [MAX_RANKS-1:0] asked_d_r;
   logic     [MAX_RANKS-1:0] ready;
 
   assign rfm_cycles = i_t_rfm[TIM_W-1:3] + SLOT_W'(i_t_rfm[2:0] != '0);
@@ -154,10 +153,10 @@ module tmc_prac_cadence
     end
   end
 
-  // One request at a time: precharge, then RFMab, then REFab, lower rank first. A rank asked in
-  // the last two cycles waits, because its command reaches us through two registers, and the
-  // next rank takes its own slot cycle meanwhile.
-  assign ready = awake & ~asked_r & ~asked_d_r;
+  // One request at a time: precharge, then RFMab, then REFab, lower rank first. The rank asked
+  // in the previous cycle waits, because we see its command only a cycle after it issues, and
+  // the next rank takes its own slot cycle meanwhile.
+  assign ready = awake & ~asked_r;
 
   always_comb begin
     req_valid_nxt = 1'b0;
@@ -192,13 +191,11 @@ module tmc_prac_cadence
       rfm_pend_r <= '0;
       ref_pend_r <= '0;
       asked_r    <= '0;
-      asked_d_r  <= '0;
     end else begin
       pre_pend_r <= pre_pend_nxt;
       rfm_pend_r <= rfm_pend_nxt;
       ref_pend_r <= ref_pend_nxt;
       asked_r    <= req_valid_nxt ? MAX_RANKS'(1) << req_rank_nxt : '0;
-      asked_d_r  <= asked_r;
     end
   end
 

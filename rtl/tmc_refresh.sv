@@ -320,6 +320,16 @@ module tmc_refresh
   logic [MAX_RANKS-1:0] ref_to_sleeper;
   logic [MAX_RANKS-1:0] act_while_blocked;
   logic [MAX_RANKS-1:0] block_wrong;
+  logic [MAX_RANKS-1:0] act_block_d;
+
+  // an ACT we see issued in the previous cycle, against that cycle's block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_block_d <= '0;
+    end else begin
+      act_block_d <= act_block_r;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -329,7 +339,7 @@ module tmc_refresh
         debt_r[r] <= limit_lo;
       ref_to_sleeper[r] = (refab_seen[r] || refsb_seen[r]) && i_pwr[r] != PWR_AWAKE;
       act_while_blocked[r] = row_valid && row_cmd == CMD_ACT &&
-        row_rank == RANK_W'(r) && act_block_r[r];
+        row_rank == RANK_W'(r) && act_block_d[r];
       block_wrong[r] = act_block_r[r] != (enable && !ts_mode && debt_r[r] >= limit_hi);
     end
   end

@@ -155,8 +155,6 @@ module tmc_subch
   tmc_maint_req_t                                  ref_maint;
   tmc_maint_req_t                                  maint;
   tmc_maint_req_t                                  maint_pick;
-  tmc_maint_req_t                                  maint_r;
-  logic                                            seq_sel_r;
   logic                                            seq_ack_r;
   logic            [MAX_RANKS-1:0]                 abo_start;
   logic                                            maint_ack;
@@ -211,45 +209,46 @@ module tmc_subch
   );
 
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
-  // subchannel, which holds the PRAC and refresh requests back. The chosen request is
-  // registered on its way to the issue stage, and so is the acknowledge on its way back.
-  logic [MAX_RANKS-1:0] abo_start_d1;
-  logic [MAX_RANKS-1:0] abo_start_d2;
-  logic [MAX_RANKS-1:0] refab_hold;
+  // subchannel, which holds the PRAC and refresh requests back. Those two come from registers
+  // of their units, and the sequencer's request, decided from the queues of the same cycle, is
+  // registered here on its way to the issue stage. The acknowledge is registered on its way
+  // back.
+  logic           [MAX_RANKS-1:0] abo_start_d;
+  logic           [MAX_RANKS-1:0] refab_hold;
+  tmc_maint_req_t                 seq_maint_r;
+  logic                           seq_own_r;
 
-  assign seq_sel    = i_seq_own || i_seq_maint.valid;
-  assign maint_pick = seq_sel ? i_seq_maint : ref_maint;
+  assign seq_sel    = seq_own_r || seq_maint_r.valid;
+  assign maint_pick = seq_sel ? seq_maint_r : ref_maint;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      maint_r      <= '0;
-      seq_sel_r    <= 1'b0;
-      seq_ack_r    <= 1'b0;
-      abo_start_d1 <= '0;
-      abo_start_d2 <= '0;
+      seq_maint_r <= '0;
+      seq_own_r   <= 1'b0;
+      seq_ack_r   <= 1'b0;
+      abo_start_d <= '0;
     end else begin
-      maint_r      <= maint_pick;
-      seq_sel_r    <= seq_sel;
-      seq_ack_r    <= seq_sel_r && maint_ack;
-      abo_start_d1 <= abo_start;
-      abo_start_d2 <= abo_start_d1;
+      seq_maint_r <= i_seq_maint;
+      seq_own_r   <= i_seq_own;
+      seq_ack_r   <= seq_sel && maint_ack;
+      abo_start_d <= abo_start;
     end
   end
 
   assign o_seq_maint_ack = seq_ack_r;
 
-  // A REFab on the pins in cycle R or later would not postpone the new window but still keep
-  // the rank busy for tRFC, past the deadline. We hold it back from the edge until the PRAC
-  // manager's request, registered twice on its way, can win the slot. The sequencer's sleep
-  // entries and refreshes also step aside for an obligation that opened after its request.
-  assign refab_hold      = abo_start | abo_start_d1 | abo_start_d2;
+  // A REFab on the pins in cycle R or R + 1 would not postpone the new window but still keep
+  // the rank busy for tRFC, past the deadline. We hold it back in the two cycles before the
+  // PRAC manager's request can win the slot. The sequencer's sleep entries and refreshes also
+  // step aside for an obligation that opened after its request.
+  assign refab_hold      = abo_start | abo_start_d;
 
   always_comb begin
-    maint = maint_r;
-    if (maint_r.cmd == CMD_REFAB && refab_hold[maint_r.rank]) begin
+    maint = maint_pick;
+    if (maint_pick.cmd == CMD_REFAB && refab_hold[maint_pick.rank]) begin
       maint.valid = 1'b0;
     end
-    if (seq_sel_r && maint_r.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB} && |o_obligation) begin
+    if (seq_sel && maint_pick.cmd inside {CMD_PDE, CMD_SRE, CMD_REFAB} && |o_obligation) begin
       maint.valid = 1'b0;
     end
   end

@@ -87,19 +87,16 @@ module tb_prac;
   );
 
   logic [MAX_RANKS-1:0] abo_start_d1;
-  logic [MAX_RANKS-1:0] abo_start_d2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_r      <= '0;
       act_port_r   <= '0;
       abo_start_d1 <= '0;
-      abo_start_d2 <= '0;
     end else begin
       issue_r      <= issue;
       act_port_r   <= act_port;
       abo_start_d1 <= abo_start;
-      abo_start_d2 <= abo_start_d1;
     end
   end
 
@@ -283,7 +280,7 @@ module tb_prac;
       if (m.drain && !rank_closed(r) && c != CMD_PREAB) c = CMD_PREAB;
       // the subchannel holds a REFab back from the Alert edge until the PRAC request can reach
       // the issue stage
-      if (c == CMD_REFAB && (abo_start[r] || abo_start_d1[r] || abo_start_d2[r])) c = CMD_NOP;
+      if (c == CMD_REFAB && (abo_start[r] || abo_start_d1[r])) c = CMD_NOP;
       unique case (c)
         CMD_PREAB: e = rank_pre_ready(r);
         CMD_RFMAB, CMD_REFAB: if (rank_closed(r)) e = rank_act_ready(r);

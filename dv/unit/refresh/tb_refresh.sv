@@ -24,8 +24,12 @@ module tb_refresh;
   logic                                 temp_high;
   tmc_issue_t     [NUM_SLOTS-1:0]       issue;
   tmc_pwr_e       [MAX_RANKS-1:0]       pwr;
+  // the power state as the sequencer decides it, which the refresh engine sees a cycle later
+  tmc_pwr_e       [MAX_RANKS-1:0]       pwr_live;
   logic           [MAX_RANKS-1:0]       rank_pending;
   tmc_maint_src_t                       prac_req;
+  // the slots of the previous cycle, as the PHY interface registers them for the engine
+  tmc_issue_t     [NUM_SLOTS-1:0]       issue_prev;
   tmc_maint_req_t                       maint;
   logic           [MAX_RANKS-1:0]       act_block;
   logic           [MAX_RANKS-1:0]       wake;
@@ -40,7 +44,7 @@ module tb_refresh;
     .i_ref_cfg       (ref_cfg),
     .i_prac_cfg      (prac_cfg),
     .i_temp_high     (temp_high),
-    .i_issue         (issue),
+    .i_issue         (issue_prev),
     .i_pwr           (pwr),
     .i_rank_pending  (rank_pending),
     .i_prac_req      (prac_req),
@@ -205,7 +209,7 @@ module tb_refresh;
     bit             en;
     bit             ts;
     int             step;
-    row  = issue[SLOT_ROW].cmd;
+    row  = issue_prev[SLOT_ROW].cmd;
     en   = ref_cfg.enable;
     ts   = prac_cfg.ts_en;
     step = temp_high ? 16 : 8;
@@ -349,7 +353,7 @@ module tb_refresh;
       if (stream_due > 0) stream_due--;
       r = urand(0, ranks - 1);
       prac_req = '0;
-      if (pwr[r] != PWR_AWAKE) return;
+      if (pwr_live[r] != PWR_AWAKE) return;
       prac_req.req.valid = 1;
       prac_req.req.cmd = CMD_RFMAB;
       prac_req.req.rank = RANK_W'(r);
@@ -377,7 +381,7 @@ module tb_refresh;
       if (chance(30)) begin
         int r;
         r = urand(0, ranks - 1);
-        if (pwr[r] != PWR_AWAKE) return;
+        if (pwr_live[r] != PWR_AWAKE) return;
         prac_req.req.valid = 1;
         prac_req.req.cmd = CMD_RFMAB;
         prac_req.req.rank = RANK_W'(r);
@@ -395,7 +399,7 @@ module tb_refresh;
       if (chance(5)) begin
         int r;
         r = urand(0, ranks - 1);
-        if (pwr[r] != PWR_AWAKE) return;
+        if (pwr_live[r] != PWR_AWAKE) return;
         prac_req.req.valid = 1;
         prac_req.req.cmd = chance(50) ? CMD_REFAB : CMD_RFMAB;
         prac_req.req.rank = RANK_W'(r);
@@ -418,7 +422,7 @@ module tb_refresh;
     else wait_cycles = 0;
     last_maint = maint;
 
-    if (maint.valid && busy[maint.rank] == 0 && pwr[maint.rank] == PWR_AWAKE) begin
+    if (maint.valid && busy[maint.rank] == 0 && pwr_live[maint.rank] == PWR_AWAKE) begin
       if (maint == prac_req.req && prac_req.req.valid) take = chance(60) || wait_cycles >= max_wait;
       else if (maint.block_act) take = chance(70) || wait_cycles >= max_wait;
       else take = chance(serve_pct) || (wait_cycles >= max_wait && serve_pct > 0);
@@ -441,7 +445,7 @@ module tb_refresh;
     end else if (test == "foreign" && chance(3)) begin
       int r;
       r = urand(0, ranks - 1);
-      if (pwr[r] == PWR_AWAKE && busy[r] == 0) begin
+      if (pwr_live[r] == PWR_AWAKE && busy[r] == 0) begin
         cmd.valid = 1;
         cmd.cmd   = CMD_REFAB;
         cmd.rank  = RANK_W'(r);
@@ -454,7 +458,7 @@ module tb_refresh;
       if (act_block[r] || (maint.valid && maint.rank == RANK_W'(r) && (maint.drain || maint.block_act)))
       begin
         n_acts_blocked++;
-      end else if (pwr[r] == PWR_AWAKE && busy[r] == 0) begin
+      end else if (pwr_live[r] == PWR_AWAKE && busy[r] == 0) begin
         cmd.valid = 1;
         cmd.cmd   = CMD_ACT;
         cmd.rank  = RANK_W'(r);
@@ -476,7 +480,7 @@ module tb_refresh;
   // power-down and self-refresh, with their entry and exit commands on the row slot when the
   // issue stage left it free; a rank asking to wake leaves power-down within a few cycles
   task automatic drive_power(output tmc_pwr_e next[MAX_RANKS]);
-    for (int r = 0; r < MAX_RANKS; r++) next[r] = pwr[r];
+    for (int r = 0; r < MAX_RANKS; r++) next[r] = pwr_live[r];
     if (test != "sleep" && test != "random") return;
     for (int r = 0; r < ranks; r++) begin
       if (pwr_hold[r] > 0) pwr_hold[r]--;
@@ -488,11 +492,11 @@ module tb_refresh;
     for (int r = 0; r < ranks; r++) begin
       tmc_cmd_e c;
       c = CMD_NOP;
-      if (pwr[r] == PWR_AWAKE && pwr_hold[r] == 0 && busy[r] == 0 && chance(4)) begin
+      if (pwr_live[r] == PWR_AWAKE && pwr_hold[r] == 0 && busy[r] == 0 && chance(4)) begin
         c = chance(50) ? CMD_SRE : CMD_PDE;
-      end else if (pwr[r] == PWR_PD && (wake_wait[r] > urand(0, 6) || (pwr_hold[r] == 0 && chance(3)))) begin
+      end else if (pwr_live[r] == PWR_PD && (wake_wait[r] > urand(0, 6) || (pwr_hold[r] == 0 && chance(3)))) begin
         c = CMD_PDX;
-      end else if (pwr[r] == PWR_SR && pwr_hold[r] == 0 && chance(3)) begin
+      end else if (pwr_live[r] == PWR_SR && pwr_hold[r] == 0 && chance(3)) begin
         c = CMD_SRX;
       end
       if (c != CMD_NOP) begin
@@ -557,7 +561,9 @@ module tb_refresh;
     prac_cfg.ts_en = test == "ts_mode";
     temp_high = 0;
     issue = '0;
+    issue_prev = '0;
     pwr = {MAX_RANKS{PWR_AWAKE}};
+    pwr_live = {MAX_RANKS{PWR_AWAKE}};
     rank_pending = '0;
     prac_req = '0;
     last_maint = '0;
@@ -597,6 +603,7 @@ module tb_refresh;
       drive_prac();
       #1;
       check_outputs();
+      issue_prev = issue;
       drive_issue();
       drive_power(next_pwr);
       #1;
@@ -607,13 +614,18 @@ module tb_refresh;
 
       @(posedge clk);
       #1;
-      for (int r = 0; r < MAX_RANKS; r++) pwr[r] = next_pwr[r];
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        pwr[r]      = pwr_live[r];
+        pwr_live[r] = next_pwr[r];
+      end
 
       if (cycle == reset_at) begin
         rst_n = 0;
         issue = '0;
+        issue_prev = '0;
         prac_req = '0;
         pwr = {MAX_RANKS{PWR_AWAKE}};
+        pwr_live = {MAX_RANKS{PWR_AWAKE}};
         repeat (2) @(posedge clk);
         #1;
         rst_n = 1;
