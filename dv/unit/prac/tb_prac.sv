@@ -429,6 +429,11 @@ module tb_prac;
   int     first_rfms;
   longint refsb_end[MAX_RANKS];
   int     max_acts;
+  bit     act_check;
+  bit     edge_clean[MAX_RANKS];
+  longint pending_since[MAX_RANKS];
+  int     edge_checks;
+  int     edge_first;
 
   task automatic reference_step();
     int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
@@ -451,16 +456,38 @@ module tb_prac;
           end
           if (refsb_end[r] > 8 * cycle) refsb_alerts++;
           if (ref_need[r] > 0) reloads++;
+          edge_clean[r] = ref_need[r] == 0;
           ref_hold[r] = ref_need[r] > 0 && ref_first[r];
           ref_need[r] = n;
           ref_acts[r] = 0;
           ref_first[r] = 0;
           ref_deadline[r] = s + tim.t_abo;
+          pending_since[r] = cycle;
           if (trace_from >= 0) begin
             $display("cycle %0d: window of rank %0d, deadline %0d, busy to %0d", cycle, r,
                      ref_deadline[r], busy_end[r]);
           end
           windows++;
+        end
+      end
+    end
+
+    // With +act_check, the ACT gate as the issue stage applies it (with its own ACT of the
+    // previous cycle counted) must be closed exactly when the window already holds the limit,
+    // from the cycle the window opens, as long as the deadline is far and no RFMab has gone.
+    if (act_check) begin
+      for (int r = 0; r < ranks; r++) begin
+        longint far = max2(tim.t_ras + tim.t_rp, tim.t_rc) + 160;
+        if (ref_need[r] > 0 && edge_clean[r] && !ref_first[r] && !ref_hold[r] &&
+            ref_deadline[r] - 8 * cycle > far) begin
+          bit gated = gate.act_block[r] || (prev_act_to(r) && gate.act_block_next[r]);
+          bit want = ref_acts[r] >= int'(pcfg.act_limit);
+          edge_checks++;
+          if (ref_acts[r] == 0 && pending_since[r] == cycle) edge_first++;
+          if (gated != want) begin
+            fail($sformatf("rank %0d ACT gate %0b with %0d ACTs in the window, limit %0d", r,
+                           gated, ref_acts[r], pcfg.act_limit));
+          end
         end
       end
     end
@@ -738,12 +765,17 @@ module tb_prac;
     if (!$value$plusargs("pd_pct=%d", pd_pct)) pd_pct = 0;
     if (!$value$plusargs("sr_pct=%d", sr_pct)) sr_pct = 0;
     sr_rank1 = $test$plusargs("sr_rank1");
+    act_check = $test$plusargs("act_check");
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
     set_timing(tim_name);
+    begin
+      int v;
+      if ($value$plusargs("t_abo=%d", v)) tim.t_abo = TIM_W'(v);
+    end
     cfg = '0;
     cfg.two_ranks = ranks == 2;
     pcfg = '0;
@@ -763,6 +795,8 @@ module tb_prac;
       if ($test$plusargs("need_refsb") && refsb_alerts == 0) fail("no Alert inside tRFCsb");
       if ($test$plusargs("need_reload") && reloads == 0) fail("no second Alert inside a sequence");
       if (pcfg.act_limit != 0 && max_acts == 0) fail("no ACT was counted inside a window");
+      if (act_check && (edge_checks == 0 || edge_first == 0)) fail("no ACT gate checked at a window start");
+      if (act_check) $display("%0d ACT gate checks, %0d in the cycle a window opened", edge_checks, edge_first);
       begin
         int refs[3] = '{0, 0, 0};
         foreach (maint_log[i]) refs[maint_log[i].cmd == CMD_RFMAB ? 0 : maint_log[i].cmd == CMD_REFAB ? 1 : 2]++;

@@ -221,7 +221,7 @@ checked for each target.
 
 ### Verification
 
-`make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
+`make test` runs 293 tests and checks in 12 testbenches (the top level and the units with
 benches of their own), of which the two listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once and requires each to fire. Expected ECC
 values come from vector files built with galois and cross-checked with reedsolo.
@@ -281,17 +281,12 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 Missed targets and open weaknesses:
 
-- The whole design misses 480 MHz by 861 ps on the paths through the command slots (see
-  Synthesis). The slots go from the issue stage to the timing engine, the PRAC manager, the
-  refresh engine and the sequencer without a register, because each of them must see the
-  commands of cycle t in its state for cycle t+1 (the timing masks and the exact ACT gate rest
-  on this). The two worst paths traced also run from the scheduler's per-rank pending flags through the
-  sequencer's same-cycle PDE check back into the issue stage, so that check must come off the
-  path as well. Two rounds of restructuring brought the scheduler alone from −1,008 ps to −483 ps
-  but did not close the linked paths: into the PRAC manager they went from −557 ps (previous
-  scheduler, subchannel linked alone) to −833 ps. The fix we plan is to register the slots once for
-  these units and have each unit correct its next state for the commands of the previous cycle,
-  which the issue stage can give them a cycle early. It is not made.
+- The linked synthesis (`make synth`) has not been run since the command slots were
+  registered at the PHY interface (Design document, Registered slots), so the linked figures
+  under Synthesis, with their 861 ps miss on the slot paths into the timing engine, the PRAC
+  manager, the refresh engine and the sequencer, are those of the previous version. Every unit
+  now takes the slots from the PHY interface's register, and the sequencer's request, which
+  decides PDE from the queue state of its cycle, is registered before the issue stage.
 - tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
   from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
   row of 64 timers is the path to take off.
