@@ -276,8 +276,9 @@ plus tCCD_L.
 
 The PRAC manager sees the commands that are on the PHY, so its window opens in cycle R with
 the commands issued in R - 1. Its gates and its request are used a cycle after the commands
-they were formed from were on the pins, and the PREab of a drain waits a cycle after the last
-command to its rank, so the ACT, column and drain cut-offs each start 16 CK earlier. A REFab is
+they were formed from were on the pins, so the ACT and column cut-offs start 8 CK earlier.
+The PREab of a drain also waits a cycle after the last command to its rank, which takes the
+cycle to spare in the cut-off margin, and the drain starts 16 CK earlier. A REFab is
 held back for two cycles from the Alert edge, until the PRAC request can reach stage 3,
 because a REFab inside a new window would keep the rank busy for tRFC past the deadline. In
 timing-safe mode the rank asked in the previous cycle is skipped by the cadence, so the next

@@ -38,11 +38,11 @@ module tmc_prac
 
   // Cut-offs stop commands this many CK before the deadline. It covers one cycle of the ranks
   // taking turns plus a column command on the CA bus, once before the PREab and once before
-  // the RFMab, with a cycle to spare. The gates and the request are used a cycle after the
-  // commands they were formed from were on the pins, and the PREab of a drain waits a cycle
-  // after the last command to its rank.
+  // the RFMab, with a cycle to spare, which the PREab now spends waiting a cycle after the last
+  // command to its rank. The gates and the request are used a cycle after the commands they
+  // were formed from were on the pins, and the drain also covers the PREab's wait.
   localparam int MARGIN_CK = 48;
-  localparam int GATE_LAG_CK = 2 * NUM_PHASES;
+  localparam int GATE_LAG_CK = NUM_PHASES;
   localparam int DRAIN_LAG_CK = 2 * NUM_PHASES;
   localparam int LEFT_W = 15;
   localparam int CUT_W = TIM_W + 2;
