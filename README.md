@@ -151,8 +151,15 @@ placement the reset net is one unbuffered net, so data pins only are timed. A un
 only when a file below it changes. `make synth TOP=<unit>` times one unit alone, with the
 SDC's I/O budgets of 40% of the period on its ports.
 
-The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version.
+The whole design has 1,241,930 standard cells and 58 register-file macros. The table and the
+linked run below come from the version before the command slots were registered at the PHY
+interface. Since then `make synth TOP=<unit>` has been run for three units:
+
+| unit | cells | worst slack alone (`make synth TOP=<unit>`) |
+|---|---|---|
+| tmc_timing | 86,913 | −26 ps (row slot command to the bank PRE timers) |
+| tmc_phy_if | 89,166 | +135 ps |
+| tmc_prac | 21,791 | +71 ps |
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
@@ -287,9 +294,11 @@ Missed targets and open weaknesses:
   manager, the refresh engine and the sequencer, are those of the previous version. Every unit
   now takes the slots from the PHY interface's register, and the sequencer's request, which
   decides PDE from the queue state of its cycle, is registered before the issue stage.
-- tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
-  from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
-  row of 64 timers is the path to take off.
+- tmc_timing alone misses by 26 ps (86,913 cells). The comparison of the two slots' reloads
+  for the bank PRE timers is gone, but the worst path still runs from the row slot's command
+  through its decode and the buffer tree that fans it out to the 64 bank PRE timers, into
+  their reload compares. The compare of each timer could be split into a part from the
+  registered delay, ready early, and a three-bit part from the phase, which is not made.
 - Sizes: tmc_wbuf (128,783 cells), tmc_sched (127,058), tmc_phy_if (90,308), tmc_rob (84,718)
   and tmc_timing (83,335) are over the 60,000-cell layout size and are to be laid out by their
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
