@@ -635,6 +635,34 @@ shorter than the design's or a postponement limit of 0.
      - A line torn between two writes, and a whole line that must pass
 
 
+Timing engine and issue-stage correction
+----------------------------------------
+
+The timing unit bench (``dv/unit/timing``) gives ``tmc_timing`` the slots a cycle after they
+issue, as the PHY interface does, and checks its masks every cycle against a history model
+that leaves out the previous cycle. It also places one ``tmc_sched_corr`` per bank on the
+previous cycle's slots, and the AND of the engine's masks with that correction must equal the
+model's masks over every command, CA spill included. Where a maintenance command went to a
+rank in the previous cycle, the corrected masks of that rank must be empty.
+
+.. list-table:: Correction tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - corr_short, corr_7600, corr_3200
+     - RD, WR, RDA, WRA, ACT, PREpb, MRR and MRW at each of the eight phases of cycle t in a
+       settled engine, then the corrected masks of every bank and rank in cycle t+1 and a
+       second command at their first phase. The short set gives every corrected constraint
+       its own value below 16 CK
+   * - every rand_* and retime_* test
+     - The same check on random streams, with every phase offset reached by the small set
+
+The scheduler bench adds maint_hold, a maintenance request held for two cycles after its
+grant that must be served once, and gate_next, where the gate for one more ACT must keep a
+rank from ACTs in back-to-back cycles.
+
 PRAC manager unit bench and proof
 ---------------------------------
 
@@ -642,7 +670,9 @@ The PRAC manager has a unit bench of its own (``dv/unit/prac``). It drives ``tmc
 random Alerts and with a model of the issue stage that keeps the bank and rank timers in CK,
 obeys the gates, drains and serves the maintenance request at its first legal phase, issues
 REFab and REFsb for a stand-in refresh engine and PDE, PDX, SRE and SRX for a stand-in power
-sequencer. An independent copy of the window rule checks every ACT and RFMab. The bench
+sequencer. The slots, the ACT port and the power states reach the manager a cycle late, as
+they do through the PHY interface and the sequencer, and the issue-stage model counts its own
+ACT of the previous cycle against the gates for one more ACT. An independent copy of the window rule checks every ACT and RFMab. The bench
 also carries references for the RAA counters and the throttle, and it checks the cadence
 against the schedule formula and across two runs with different traffic.
 
@@ -670,6 +700,10 @@ against the schedule formula and across two runs with different traffic.
    * - reset_*
      - Four resets with obligations open and throttling on, no state left over in reset,
        then a full checked run
+   * - act_edge_small_l<L>
+     - The ACT gate as the issue stage applies it must be closed exactly when the window
+       holds L ACTs, from the cycle the window opens (an ACT issued in the cycle before
+       counts), at L = 0 to 3 with a long window
 
 ``make formal`` runs every proof in ``dv/formal``. ``prac_abo.sby`` checks ``tmc_prac`` at one
 rank with two banks, a window of 100 CK and small timings, with the ACT limit and the RFM

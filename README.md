@@ -294,6 +294,9 @@ Missed targets and open weaknesses:
   manager, the refresh engine and the sequencer, are those of the previous version. Every unit
   now takes the slots from the PHY interface's register, and the sequencer's request, which
   decides PDE from the queue state of its cycle, is registered before the issue stage.
+- The PRAC proof harness of `make formal` (`dv/formal/prac_abo_wrap.sv`) still gives the PRAC
+  manager the slots in their issue cycle and uses the ACT gate without the gate for one more
+  ACT. It has not been brought to the registered slots, and the proof has not been run since.
 - tmc_timing alone misses by 26 ps (86,913 cells). The comparison of the two slots' reloads
   for the bank PRE timers is gone, but the worst path still runs from the row slot's command
   through its decode and the buffer tree that fans it out to the 64 bank PRE timers, into
