@@ -7,6 +7,8 @@ class tmc_tb_ddr5_device;
   } power_e;
 
   localparam int BANKS = 32;
+  // the controller's own share of the alert quiet time (Interface, Alert quiet time)
+  localparam int ALERT_CTRL_CK = 16;
   localparam int GROUPS = 8;
 
   int                 sc;
@@ -160,9 +162,13 @@ class tmc_tb_ddr5_device;
     end
   endfunction
 
+  function longint quiet_end();
+    return quiet_load + cfg.tim.t_alert_quiet + ALERT_CTRL_CK;
+  endfunction
+
   // a REF right behind the quiet time of an RDA or WRA precharge
   function void note_refresh_quiet(longint t);
-    if (quiet_from_auto && t < quiet_load + cfg.tim.t_alert_quiet + 64) refreshes_after_auto++;
+    if (quiet_from_auto && t < quiet_end() + 64) refreshes_after_auto++;
   endfunction
 
   function bit in_refsb(longint t);
@@ -285,7 +291,7 @@ class tmc_tb_ddr5_device;
       CMD_REFAB, CMD_RFMAB: begin
         all_closed(t, name);
         if (kind == CMD_REFAB) note_refresh_quiet(t);
-        if (kind == CMD_REFAB) need(t, quiet_load + cfg.tim.t_alert_quiet, "REFAB alert quiet time");
+        if (kind == CMD_REFAB) need(t, quiet_end(), "REFAB alert quiet time");
         busy_start = t;
         busy_until = t + (kind == CMD_REFAB ? cfg.tim.t_rfc : cfg.tim.t_rfm);
         busy_name  = kind == CMD_REFAB ? "tRFC" : "tRFM";
@@ -306,7 +312,7 @@ class tmc_tb_ddr5_device;
           need(t, bank_pre[i] + cfg.tim.t_rp, "REFsb tRP");
         end
         need(t, refsb_end[cmd.ba], "REFsb tRFCsb");
-        need(t, quiet_load + cfg.tim.t_alert_quiet, "REFsb alert quiet time");
+        need(t, quiet_end(), "REFsb alert quiet time");
         note_refresh_quiet(t);
         refsb_end[cmd.ba] = t + cfg.tim.t_rfcsb;
         last_refsb        = t;
@@ -338,7 +344,7 @@ class tmc_tb_ddr5_device;
         last_mpc = t;
       end
       CMD_PDE: begin
-        need(t, quiet_load + cfg.tim.t_alert_quiet, "PDE alert quiet time");
+        need(t, quiet_end(), "PDE alert quiet time");
         need(t, last_rd + cfg.tim.t_rdpden, "PDE tRDPDEN");
         need(t, last_mrr + cfg.tim.t_rdpden, "PDE tRDPDEN after MRR");
         need(t, last_wr + cfg.tim.t_wrpden, "PDE tWRPDEN");
@@ -351,7 +357,7 @@ class tmc_tb_ddr5_device;
       end
       CMD_SRE: begin
         all_closed(t, "SRE");
-        need(t, quiet_load + cfg.tim.t_alert_quiet, "SRE alert quiet time");
+        need(t, quiet_end(), "SRE alert quiet time");
         need(t, last_rd + cfg.tim.t_rdpden, "SRE tRDPDEN");
         need(t, last_mrr + cfg.tim.t_rdpden, "SRE tRDPDEN after MRR");
         need(t, last_wr + cfg.tim.t_wrpden, "SRE tWRPDEN");

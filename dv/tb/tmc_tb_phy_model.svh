@@ -593,7 +593,7 @@ class tmc_tb_phy_model;
         if (obligation[r].open)
           fail($sformatf("clock-change request in cycle %0d with an obligation on rank %0d",
                          cycle, r));
-        if (8 * cycle < devices[r].quiet_load + cfg.tim.t_alert_quiet)
+        if (8 * cycle < devices[r].quiet_end())
           fail($sformatf("clock-change request at CK %0d inside the alert quiet time of rank %0d",
                          8 * cycle, r));
       end

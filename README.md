@@ -97,10 +97,10 @@ is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.896 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
-| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.907, bound 0.924 (98%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.414, bound 0.513 (81% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.602, bound 0.851 (71% of the bound) | at least 85% of the bound | missed |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.895 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (98%) | at least 90% of the bound | met |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.392, bound 0.513 (76% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.681, bound 0.851 (80% of the bound) | at least 85% of the bound | missed |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
@@ -122,20 +122,20 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 627 (684) | 1 (4) |
-| prac_random_7600_l1 | 1 | 1 | 615 (684) | 2 (4) |
-| prac_random_7600_l2 | 2 | 2 | 632 (684) | 2 (4) |
-| prac_random_7600_l3 | 3 | 3 | 604 (684) | 1 (4) |
-| prac_random_3200_l0 | 0 | 0 | 210 (288) | 1 (4) |
-| prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
-| prac_random_3200_l2 | 2 | 2 | 206 (288) | 1 (4) |
-| prac_random_3200_l3 | 3 | 3 | 210 (288) | 1 (4) |
+| prac_random_7600_l0 | 0 | 0 | 593 (684) | 1 (4) |
+| prac_random_7600_l1 | 1 | 1 | 633 (684) | 3 (4) |
+| prac_random_7600_l2 | 2 | 2 | 632 (684) | 1 (4) |
+| prac_random_7600_l3 | 3 | 3 | 569 (684) | 2 (4) |
+| prac_random_3200_l0 | 0 | 0 | 234 (288) | 1 (4) |
+| prac_random_3200_l1 | 1 | 1 | 248 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 258 (288) | 1 (4) |
+| prac_random_3200_l3 | 3 | 3 | 274 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
 and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
 progress there, as the specification states, and counted from the reference cycle itself the
-first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each run saw 16 to
-80 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
+first RFMab came at most 1,648 CK (DDR5-7600) and 634 CK (DDR5-3200) later. Each run saw 18 to
+78 Alerts. `make formal` checks the ABO window for one rank and two banks with a 100 CK
 window, bounded to depth 36, and the refresh debt limits, bounded to depth 96 (Verification
 document, Formal). Both bounded proofs pass.
 
