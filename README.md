@@ -107,13 +107,15 @@ is the reference model's, from the programmed timings, with refresh on.
 The mix tests also print command statistics. In both bins there is one ACT per column command
 and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
 were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (13,395 CK of data-bus gap over 146 changes
-of direction at DDR5-7600, 3,984 CK over 138 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
+data-bus turnaround between read and write batches (9,280 CK of data-bus gap over 144 changes
+of direction at DDR5-7600, 4,096 CK over 140 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
 candidate fails at the issue stage on bank-group or rank timing. The tests program the
 write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
 32. They come from these measurements only, no sweep of the settings has been run. The
 reorder buffer now reports a burst's first line to its port one cycle after the line is
-written, which took the DDR5-3200 mix from 0.622 to 0.602.
+written, which took the DDR5-3200 mix from 0.622 to 0.602. Registering the command slots
+then moved the mixes from 0.414 to 0.392 (DDR5-7600) and from 0.602 to 0.681 (DDR5-3200). We
+have not traced the causes of either change.
 
 ### PRAC and refresh
 
