@@ -237,12 +237,14 @@ values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine and init sequencer): 38 rows, of which 34 are killed by a test, 2
+PRAC manager, refresh engine and init sequencer): 46 rows, of which 42 are killed by a test, 2
 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
 runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
 left the table because their lines are gone: the host arbiter was restructured, and M26's line
 became the mutant's own text when both queues were made to take an insert in the first cycle
-after reset. The register block's three rows stay out of CI because M44 survives (see Known
+after reset. Rows M47 to M54 (the issue stage's correction, grant hold and gate for one more
+ACT, and the PRAC manager's gate for one more ACT) came with the registered command slots and
+were run one by one on this version, each killed. The older rows were not run again on it. The register block's three rows stay out of CI because M44 survives (see Known
 issues).
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
