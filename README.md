@@ -289,6 +289,11 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
+- alert_sleep fails again since the command slots were registered (first RFMab after the ABO
+  deadline, the case described below).
+- quiet_ref fails since the command slots were registered: at its seed no REF falls within
+  64 CK of the end of an RDA or WRA quiet time, so the corner case it requires does not occur.
+  The cause has not been analysed.
 
 Missed targets and open weaknesses:
 
@@ -302,7 +307,7 @@ Missed targets and open weaknesses:
   manager the slots in their issue cycle and uses the ACT gate without the gate for one more
   ACT. It has not been brought to the registered slots, and the proof has not been run since.
 - tmc_timing alone misses by 26 ps (86,913 cells). The comparison of the two slots' reloads
-  for the bank PRE timers is gone, but the worst path still runs from the row slot's command
+  for the bank PRE timers is gone, but the worst path still runs from a slot's command
   through its decode and the buffer tree that fans it out to the 64 bank PRE timers, into
   their reload compares. The compare of each timer could be split into a part from the
   registered delay, ready early, and a three-bit part from the phase, which is not made.
@@ -311,9 +316,9 @@ Missed targets and open weaknesses:
   parts (see Layout). The scheduler's read queue alone is 52,407 cells with its age matrix
   apart, and tmc_wbuf has no split yet. Only tmc_prac has been laid out.
 - The sign-off after layout uses the one typical RC extraction for both corners.
-- alert_sleep passes since the reorder buffer was reworked. Nothing was changed for the case
-  it was written for, so we take the pass to come from the changed traffic timing at its seed.
-  An Alert raised while the sequencer owns
+- alert_sleep passed between the reorder buffer rework and the registered command slots.
+  Nothing was changed for the case it was written for, so we took the pass to come from the
+  traffic timing at its seed. An Alert raised while the sequencer owns
   the slots after a speed change (SRX and the speed-change program) still cannot be answered
   within its window, because no RFMab can issue then and tXS is longer than the window at
   DDR5-3200. The test stays listed in `dv/known_issues.txt`.
