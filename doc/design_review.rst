@@ -127,7 +127,8 @@ test or run that covers it.
        compares only with same-cycle events. The reorder-buffer bypass is decided one cycle
        early. The return side is then 4 cycles and the request side 5. The host arbiter later
        took a cycle of its own to meet the clock, so the request side is 6.
-     - Top-level latency_7600 and latency_3200. Scheduler and reorder-buffer unit latency. make
+     - Top-level latency_7600 and latency_3200 (19 and 14 cycles, 8 beyond the programmed
+       latency at both bins). Scheduler and reorder-buffer unit latency. make
        synth of tmc_axi_port (+276 ps) and tmc_host_arb (+177 ps); tmc_sched misses
    * - 14
      - The write buffer (32 lines of 576 bits in flops with byte enables) is about 55,000
@@ -262,7 +263,8 @@ review.
      - High
      - The boundary register is the PHY interface's slot register, which every other unit
        reads (``o_issue`` of ``tmc_phy_if``).
-     - Top-level latency_7600 and latency_3200
+     - Top-level latency_7600 and latency_3200 (19 and 14 cycles, 8 beyond the programmed
+       latency at both bins)
    * - 19
      - A PRE in cycle p loads the quiet timer a cycle late and counts only the device and PHY
        latency. An SRE then goes out before the controller can have seen the rank's own
@@ -271,6 +273,6 @@ review.
      - The quiet time adds the controller's own delay of 16 CK (Interface, Alert quiet time)
        and counts from the command's CK. The issue stage drops an SRE while the registered
        Alert is high or an obligation is open, and the clock-change request is held low then.
-     - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level quiet_ref, self_refresh,
-       speed_change, alert_sleep and alert_power_down under the device model's quiet-rule
-       check
+     - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level self_refresh, speed_change and
+       alert_power_down under the device model's quiet-rule check with the 16 CK. Top-level
+       quiet_ref and alert_sleep fail (README, Known issues)
