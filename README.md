@@ -155,11 +155,12 @@ SDC's I/O budgets of 40% of the period on its ports.
 
 The whole design has 1,241,930 standard cells and 58 register-file macros. The table and the
 linked run below come from the version before the command slots were registered at the PHY
-interface. Since then `make synth TOP=<unit>` has been run for three units:
+interface. Since then `make synth TOP=<unit>` has been run for four units:
 
 | unit | cells | worst slack alone (`make synth TOP=<unit>`) |
 |---|---|---|
-| tmc_timing | 86,913 | −26 ps (row slot command to the bank PRE timers) |
+| tmc_sched | 129,071 | −762 ps (input-to-output paths only, the worst from `i_delay_next` through the issue stage's correction to `o_issue`) |
+| tmc_timing | 86,913 | −26 ps (slot command to the bank PRE timers) |
 | tmc_phy_if | 89,166 | +135 ps |
 | tmc_prac | 21,791 | +71 ps |
 
@@ -306,6 +307,11 @@ Missed targets and open weaknesses:
 - The PRAC proof harness of `make formal` (`dv/formal/prac_abo_wrap.sv`) still gives the PRAC
   manager the slots in their issue cycle and uses the ACT gate without the gate for one more
   ACT. It has not been brought to the registered slots, and the proof has not been run since.
+- tmc_sched alone misses by 762 ps (was 483 ps), still only on paths from its input ports to
+  its output ports under the SDC's budgets of 40% on each side. The worst now runs from the
+  delay table the timing engine exports (`i_delay_next`) through the issue stage's correction
+  to `o_issue`. Those delays change only with the timing set, so a register for them inside
+  the issue stage would take these paths off. It is not made.
 - tmc_timing alone misses by 26 ps (86,913 cells). The comparison of the two slots' reloads
   for the bank PRE timers is gone, but the worst path still runs from a slot's command
   through its decode and the buffer tree that fans it out to the 64 bank PRE timers, into
