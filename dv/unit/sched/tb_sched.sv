@@ -1,6 +1,8 @@
 // Scheduler unit testbench: tmc_sched with tmc_wbuf and a timing engine
 module tb_sched;
   import tmc_pkg::*;
+  import tmc_timing_pkg::tmc_delay_t;
+  import tmc_timing_pkg::NUM_DELAYS;
 
   localparam int LINE_POOL_MAX = 4096;
   localparam longint MAX_CYCLES_DEFAULT = 200000;
@@ -87,12 +89,15 @@ module tb_sched;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] wr_mask;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] pre_mask;
   tmc_rank_mask_t [MAX_RANKS-1:0]       rank_mask;
-  logic [NUM_PHASES-1:0]                ca_mask;
   logic [NUM_BANKS-1:0]                 act_soon;
   logic [NUM_BANKS-1:0]                 rd_soon;
   logic [NUM_BANKS-1:0]                 wr_soon;
   logic [NUM_BANKS-1:0]                 pre_soon;
   tmc_issue_t [NUM_SLOTS-1:0]           issue;
+  // the slots as the PHY interface registers them for the timing engine
+  tmc_issue_t [NUM_SLOTS-1:0]           issue_r;
+  logic [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  tmc_delay_t                           delay_next[NUM_DELAYS];
   logic                                 fill_valid;
   logic [WQ_IDX_W-1:0]                  fill_idx;
   logic                                 fill_ue;
@@ -158,7 +163,8 @@ module tb_sched;
     .i_wr_mask       (wr_mask),
     .i_pre_mask      (pre_mask),
     .i_rank_mask     (rank_mask),
-    .i_ca_mask       (ca_mask),
+    .i_faw_next_mask (faw_next_mask),
+    .i_delay_next    (delay_next),
     .i_act_soon      (act_soon),
     .i_rd_soon       (rd_soon),
     .i_wr_soon       (wr_soon),
@@ -179,7 +185,9 @@ module tb_sched;
     .o_wq_discard    (wq_discard),
     .i_maint         (maint),
     .o_maint_ack     (maint_ack),
-    .i_gate          (gate)
+    .i_gate          (gate),
+    .i_alert         (1'b0),
+    .i_obligation    ('0)
   );
 
   tmc_wbuf u_wbuf (
@@ -215,7 +223,6 @@ module tb_sched;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] eng_wr_mask;
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] eng_pre_mask;
   tmc_rank_mask_t [MAX_RANKS-1:0]       eng_rank_mask;
-  logic [NUM_PHASES-1:0]                eng_ca_mask;
   logic [NUM_BANKS-1:0]                 eng_act_soon;
   logic [NUM_BANKS-1:0]                 eng_rd_soon;
   logic [NUM_BANKS-1:0]                 eng_wr_soon;
@@ -233,23 +240,32 @@ module tb_sched;
   logic [NUM_BANKS-1:0]                 mdl_pre_soon;
   bit                                   use_model;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_r <= '0;
+    end else begin
+      issue_r <= issue;
+    end
+  end
+
   tmc_timing u_timing (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .i_cfg      (cfg),
-    .i_tim      (tim),
-    .i_issue    (issue),
-    .o_act_mask (eng_act_mask),
-    .o_rd_mask  (eng_rd_mask),
-    .o_wr_mask  (eng_wr_mask),
-    .o_pre_mask (eng_pre_mask),
-    .o_rank_mask(eng_rank_mask),
-    .o_ca_mask  (eng_ca_mask),
-    .o_act_soon (eng_act_soon),
-    .o_rd_soon  (eng_rd_soon),
-    .o_wr_soon  (eng_wr_soon),
-    .o_pre_soon (eng_pre_soon),
-    .o_quiet    (eng_quiet)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .i_cfg          (cfg),
+    .i_tim          (tim),
+    .i_issue        (issue_r),
+    .o_act_mask     (eng_act_mask),
+    .o_rd_mask      (eng_rd_mask),
+    .o_wr_mask      (eng_wr_mask),
+    .o_pre_mask     (eng_pre_mask),
+    .o_rank_mask    (eng_rank_mask),
+    .o_faw_next_mask(faw_next_mask),
+    .o_delay_next   (delay_next),
+    .o_act_soon     (eng_act_soon),
+    .o_rd_soon      (eng_rd_soon),
+    .o_wr_soon      (eng_wr_soon),
+    .o_pre_soon     (eng_pre_soon),
+    .o_quiet        (eng_quiet)
   );
 
   tb_sched_timing u_model (
@@ -275,7 +291,6 @@ module tb_sched;
   assign wr_mask   = use_model ? mdl_wr_mask : eng_wr_mask;
   assign pre_mask  = use_model ? mdl_pre_mask : eng_pre_mask;
   assign rank_mask = use_model ? mdl_rank_mask : eng_rank_mask;
-  assign ca_mask   = use_model ? mdl_ca_mask : eng_ca_mask;
   assign act_soon  = use_model ? mdl_act_soon : eng_act_soon;
   assign rd_soon   = use_model ? mdl_rd_soon : eng_rd_soon;
   assign wr_soon   = use_model ? mdl_wr_soon : eng_wr_soon;
@@ -384,6 +399,11 @@ module tb_sched;
   longint last_rd_issue_cycle;
   longint last_ack_cycle;
   tmc_cmd_e last_slot1_cmd;
+  int       maint_keep;
+  int       maint_left;
+  int       n_act_pairs;
+  bit       act_prev_rank_valid;
+  int       act_prev_rank;
 
   // ---------------------------------------------------------------------------------------
   // address map of the testbench: col 6:0, ba 8:7, bg 11:9, rank 12, row 30:13
@@ -561,9 +581,22 @@ module tb_sched;
 
   // ---------------------------------------------------------------------------------------
   // command checker: masks, CA bus, bank state, addresses and the data model
+  bit                     act_seen;
+  int                     act_seen_bank;
+  logic [ROW_W-1:0]       act_seen_row;
+  logic [NUM_PORTS-1:0]   act_seen_block;
+
   task automatic check_issue();
     logic [NUM_PHASES:0] used;
     logic spill;
+    if (act_seen) begin
+      if (act_seen_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
+      if (!act_port_queued(act_seen_bank, act_seen_row, act_port)) begin
+        fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there",
+                       act_seen_bank, act_seen_row, act_port));
+      end
+      act_seen = 1'b0;
+    end
     used = '0;
     spill = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -576,7 +609,6 @@ module tb_sched;
       p = int'(c.phase);
 
       // CA bus
-      if (!ca_mask[p]) fail($sformatf("slot %0d phase %0d blocked by the CA mask", s, p));
       if (used[p] || (is_two_ck(c.cmd) && used[p+1])) fail("the two slots overlap on the CA bus");
       used[p] = 1'b1;
       if (is_two_ck(c.cmd)) begin
@@ -608,13 +640,20 @@ module tb_sched;
           if (tb_open[b]) fail($sformatf("ACT to open bank %0d", b));
           if (gate.act_block[c.rank]) fail("ACT while the ACT gate is closed");
           if (gate.bank_act_block[b]) fail($sformatf("ACT to bank %0d through its bank gate", b));
-          if (gate.port_act_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
-          if (!act_port_queued(b, c.row, act_port)) begin
-            fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there", b,
-                           c.row, act_port));
-          end
+          // the port comes with the registered slots, so it is checked in the next cycle
+          act_seen       = 1'b1;
+          act_seen_bank  = b;
+          act_seen_row   = c.row;
+          act_seen_block = gate.port_act_block;
           if (maint.valid && (maint.block_act || maint.drain) && maint.rank == c.rank) begin
             fail("ACT to a rank held by a maintenance request");
+          end
+          // an ACT right behind an ACT to the rank needs the gate for one more ACT open
+          if (act_prev_rank_valid && act_prev_rank == int'(c.rank)) begin
+            n_act_pairs++;
+            if (gate.act_block_next[c.rank]) begin
+              fail($sformatf("second ACT to rank %0d through its gate for one more ACT", c.rank));
+            end
           end
           tb_open[b] = 1'b1;
           tb_row[b]  = c.row;
@@ -733,6 +772,8 @@ module tb_sched;
       if (s == 1) last_slot1_cmd = c.cmd;
     end
     prev_spill = spill;
+    act_prev_rank_valid = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
+    act_prev_rank = int'(issue[1].cmd.rank);
 
     // forward
     if (wbuf_rd_valid && wbuf_rd_fwd) begin
@@ -832,6 +873,8 @@ module tb_sched;
       fwd_credit      <= 1'b0;
       fill_pend       = 1'b0;
       prev_spill      = 1'b0;
+      act_prev_rank_valid = 1'b0;
+      act_seen        = 1'b0;
       fwd_outstanding = 0;
       ret_q.delete();
       wexp_q.delete();
@@ -1088,13 +1131,19 @@ module tb_sched;
         end
       end
 
+      // With maint_keep set the request stays up for that many cycles after its acknowledge,
+      // as it does behind the subchannel's request register and the source's own delay.
       if (maint_ack) begin
         n_maint_ack++;
         last_ack_cycle = cycle;
         if (!issue[1].cmd.valid || issue[1].cmd.cmd != maint.cmd || issue[1].cmd.rank != maint.rank) begin
           fail("maintenance acknowledge without its command");
         end
-        maint.valid <= 1'b0;
+        if (maint_keep == 0) maint.valid <= 1'b0;
+        else maint_left = maint_keep;
+      end else if (maint_left > 0) begin
+        maint_left--;
+        if (maint_left == 0) maint.valid <= 1'b0;
       end
 
       // snapshot for the lookups offered in the next cycle
@@ -1484,6 +1533,48 @@ module tb_sched;
     lat = seq_latency[1];
     $display("miss latency %0d cycles behind the hit stream (age cap %0d)", lat, cfg.age_cap);
     if (lat > longint'(cfg.age_cap) + 80) fail("aged miss not bounded behind the hit stream");
+  endtask
+
+  // A granted request that stays up for two more cycles is served once. A different command to
+  // the same rank goes out right behind it.
+  task automatic test_maint_hold();
+    int acks;
+    maint_keep = 2;
+    for (int k = 0; k < 4; k++) begin
+      acks = int'(n_maint_ack);
+      maint <= '{valid: 1'b1, cmd: CMD_PREAB, rank: 1'(k % 2), ba: '0, mra: '0, mrd: '0,
+                 drain: 1'b0, block_act: 1'b1};
+      wait_cycles(1);
+      while (maint.valid) @(posedge clk);
+      wait_cycles(4);
+      if (int'(n_maint_ack) != acks + 1) begin
+        fail($sformatf("PREab request held for two cycles after its grant served %0d times",
+                       int'(n_maint_ack) - acks));
+      end
+    end
+    maint_keep = 0;
+    maint <= '{valid: 1'b1, cmd: CMD_MRR, rank: 1'b1, ba: '0, mra: 8'h2D, mrd: '0, drain: 1'b0,
+               block_act: 1'b0};
+    wait_cycles(1);
+    while (maint.valid) @(posedge clk);
+    if (n_maint_ack != 5) fail($sformatf("%0d maintenance acknowledges, expected 5", n_maint_ack));
+    wait_idle();
+  endtask
+
+  // The gate for one more ACT keeps a rank from taking ACTs in back-to-back cycles, and the
+  // other rank is not affected.
+  task automatic test_gate_next();
+    int pairs;
+    gate.act_block_next <= 2'b01;
+    for (int i = 0; i < 16; i++) push_read(compose(0, i % 8, i / 8, 6, i));
+    for (int i = 0; i < 16; i++) push_read(compose(1, i % 8, i / 8, 6, i));
+    wait_idle();
+    gate.act_block_next <= 2'b00;
+    pairs = n_act_pairs;
+    if (pairs == 0) fail("no back-to-back ACTs to rank 1 beside the gate of rank 0");
+    for (int i = 0; i < 16; i++) push_read(compose(0, i % 8, i / 8, 7, i));
+    wait_idle();
+    if (n_act_pairs == pairs) fail("no back-to-back ACTs to rank 0 once its gate opened");
   endtask
 
   // maintenance port and ACT gate
@@ -2044,6 +2135,8 @@ module tb_sched;
       "merge_full":  test_merge_full();
       "reset":       test_reset();
       "gate":        test_gate();
+      "maint_hold":  test_maint_hold();
+      "gate_next":   test_gate_next();
       "port_throttle": test_port_throttle();
       "scrub":       test_scrub();
       "fence_issued": test_fence_issued();

@@ -98,23 +98,25 @@ is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.896 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
-| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.907, bound 0.924 (98%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.414, bound 0.513 (81% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.602, bound 0.851 (71% of the bound) | at least 85% of the bound | missed |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.895 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (98%) | at least 90% of the bound | met |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.392, bound 0.513 (76% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.681, bound 0.851 (80% of the bound) | at least 85% of the bound | missed |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
 The mix tests also print command statistics. In both bins there is one ACT per column command
 and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
 were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (13,395 CK of data-bus gap over 146 changes
-of direction at DDR5-7600, 3,984 CK over 138 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
+data-bus turnaround between read and write batches (9,280 CK of data-bus gap over 144 changes
+of direction at DDR5-7600, 4,096 CK over 140 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
 candidate fails at the issue stage on bank-group or rank timing. The tests program the
 write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
 32. They come from these measurements only, no sweep of the settings has been run. The
 reorder buffer now reports a burst's first line to its port one cycle after the line is
-written, which took the DDR5-3200 mix from 0.622 to 0.602.
+written, which took the DDR5-3200 mix from 0.622 to 0.602. Registering the command slots
+then moved the mixes from 0.414 to 0.392 (DDR5-7600) and from 0.602 to 0.681 (DDR5-3200). We
+have not traced the causes of either change.
 
 ### PRAC and refresh
 
@@ -123,14 +125,14 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 627 (684) | 1 (4) |
-| prac_random_7600_l1 | 1 | 1 | 615 (684) | 2 (4) |
-| prac_random_7600_l2 | 2 | 2 | 632 (684) | 2 (4) |
-| prac_random_7600_l3 | 3 | 3 | 604 (684) | 1 (4) |
-| prac_random_3200_l0 | 0 | 0 | 210 (288) | 1 (4) |
-| prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
-| prac_random_3200_l2 | 2 | 2 | 206 (288) | 1 (4) |
-| prac_random_3200_l3 | 3 | 3 | 210 (288) | 1 (4) |
+| prac_random_7600_l0 | 0 | 0 | 593 (684) | 1 (4) |
+| prac_random_7600_l1 | 1 | 1 | 633 (684) | 3 (4) |
+| prac_random_7600_l2 | 2 | 2 | 632 (684) | 1 (4) |
+| prac_random_7600_l3 | 3 | 3 | 569 (684) | 2 (4) |
+| prac_random_3200_l0 | 0 | 0 | 234 (288) | 1 (4) |
+| prac_random_3200_l1 | 1 | 1 | 248 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 258 (288) | 1 (4) |
+| prac_random_3200_l3 | 3 | 3 | 274 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
 and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
@@ -243,7 +245,9 @@ by a test, 2 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, 
 runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
 left the table because their lines are gone: the host arbiter was restructured, and M26's line
 became the mutant's own text when both queues were made to take an insert in the first cycle
-after reset. The register block's three rows stay out of CI because M44 survives (see Known
+after reset. Rows M47 to M54 (the issue stage's correction, grant hold and gate for one more
+ACT, and the PRAC manager's gate for one more ACT) came with the registered command slots and
+were run one by one on this version, each killed. The older rows were not run again on it. The register block's three rows stay out of CI because M44 survives (see Known
 issues).
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
