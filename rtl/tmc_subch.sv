@@ -224,7 +224,7 @@ module tmc_subch
   logic                           seq_own_r;
   logic                           seq_yield_r;
 
-  assign seq_sel    = seq_own_r || seq_maint_r.valid;
+  assign seq_sel = seq_own_r || seq_maint_r.valid;
   always_comb begin
     yield_req = prac_req.req;
     yield_req.valid = prac_req.req.valid && prac_req.req.cmd == CMD_RFMAB
