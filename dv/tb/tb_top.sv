@@ -79,10 +79,31 @@ module tb_top;
     .o_irq            (dut_out.irq)
   );
 
+  // diagnostic probe of the scheduler stages, for the idle-cause statistics only
+  tb_sched_probe_t sched_probe[NUM_SC];
+
+  for (genvar s = 0; s < NUM_SC; s++) begin : g_probe
+    assign sched_probe[s].col_cand   = dut.g_sc[s].u_subch.u_sched.col_cur.valid;
+    assign sched_probe[s].col_issued = dut.g_sc[s].u_subch.u_sched.col_done.valid;
+    assign sched_probe[s].col_fwd    =
+      dut.g_sc[s].u_subch.u_sched.col_done.kind == tmc_sched_pkg::COL_FWD;
+    assign sched_probe[s].row_cand   = dut.g_sc[s].u_subch.u_sched.row_cur.valid;
+    assign sched_probe[s].row_issued = dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.valid &&
+      dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.cmd inside {CMD_ACT, CMD_PREPB};
+    assign sched_probe[s].row_maint  = dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.valid &&
+      !(dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.cmd inside {CMD_ACT, CMD_PREPB});
+    assign sched_probe[s].drain      = dut.g_sc[s].u_subch.u_sched.i_maint.valid &&
+      dut.g_sc[s].u_subch.u_sched.i_maint.drain;
+    assign sched_probe[s].rq_empty   = dut.g_sc[s].u_subch.u_sched.rq_count == '0;
+    assign sched_probe[s].wq_empty   = dut.g_sc[s].u_subch.u_sched.wq_count == '0;
+    assign sched_probe[s].write_mode = dut.g_sc[s].u_subch.u_sched.write_mode_r;
+  end
+
   // The models sample the cycle that just ended and compute the next inputs, which reach the
   // design after this edge like the outputs of a flop.
   always @(posedge clk) begin
     if (env != null) begin
+      foreach (sched_probe[s]) env.cmd_stats.probe(s, sched_probe[s]);
       env.step(dut_out);
       dut_in <= env.drive;
     end

@@ -1,5 +1,20 @@
 // Command statistics of a test: activations per column command, wasted precharges, turnarounds
+// and the cause of every idle data-bus CK
 class tmc_tb_cmd_stats;
+  typedef enum int {
+    IDLE_TURNAROUND,
+    IDLE_NO_CANDIDATE,
+    IDLE_STAGE3,
+    IDLE_FORWARD,
+    IDLE_MAINTENANCE,
+    IDLE_REFRESH,
+    IDLE_QUEUE_EMPTY,
+    IDLE_INSERT_LIMIT,
+    IDLE_PHASE
+  } idle_cause_e;
+
+  localparam int NUM_CAUSES = int'(IDLE_PHASE) + 1;
+
   tmc_tb_config cfg;
 
   longint       acts;
@@ -18,6 +33,20 @@ class tmc_tb_cmd_stats;
   bit           last_write      [NUM_SC];
   longint       last_start      [NUM_SC];
 
+  // idle-cause inputs: the probe sample of the previous cycle, the cause of each cycle's column
+  // slot as seen on the PHY, the data bursts and the refresh busy time of each rank
+  tb_sched_probe_t probe_now       [NUM_SC];
+  tb_sched_probe_t probe_prev      [NUM_SC];
+  bit              probe_seen      [NUM_SC];
+  longint          cause_base      [NUM_SC];
+  byte unsigned    cause_of        [NUM_SC][$];
+  longint          probe_mismatch;
+  longint          burst_start     [NUM_SC][$];
+  bit              burst_write     [NUM_SC][$];
+  longint          refresh_until   [NUM_SC][MAX_RANKS];
+  longint          act_time        [NUM_SC][$];
+  byte unsigned    row_use         [NUM_SC][$];
+
   function new(tmc_tb_config cfg);
     this.cfg = cfg;
     clear();
@@ -32,7 +61,23 @@ class tmc_tb_cmd_stats;
     pre_ab_wasted = 0;
     turnarounds   = 0;
     turnaround_ck = 0;
+    probe_mismatch = 0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      probe_seen[sc] = 0;
+      cause_base[sc] = 0;
+      cause_of[sc].delete();
+      burst_start[sc].delete();
+      burst_write[sc].delete();
+      act_time[sc].delete();
+      row_use[sc].delete();
+      for (int r = 0; r < MAX_RANKS; r++) refresh_until[sc][r] = LONG_AGO;
+    end
     reset_banks();
+  endfunction
+
+  // sample of the scheduler probe for the cycle that just ended
+  function void probe(int sc, tb_sched_probe_t sample);
+    probe_now[sc] = sample;
   endfunction
 
   function void reset_banks();
@@ -53,6 +98,11 @@ class tmc_tb_cmd_stats;
   endfunction
 
   function void observe(tb_dut_out_t o, longint cycle, bit in_reset);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      record_cause(sc, o, cycle, in_reset);
+      probe_prev[sc] = probe_now[sc];
+      probe_seen[sc] = !in_reset;
+    end
     if (in_reset) begin
       reset_banks();
       return;
@@ -71,8 +121,41 @@ class tmc_tb_cmd_stats;
     end
   endfunction
 
+  // The PHY command register holds the slots one cycle, so the probe sample of the previous
+  // cycle belongs to the commands seen on the PHY in this one.
+  function void record_cause(int sc, tb_dut_out_t o, longint cycle, bit in_reset);
+    tb_sched_probe_t p = probe_prev[sc];
+    bit              column = o.phy_cmd[sc][0].valid && is_column(o.phy_cmd[sc][0].cmd);
+    bit              refresh = 1;
+    bit              batch_empty = p.write_mode ? p.wq_empty : p.rq_empty;
+    idle_cause_e     cause;
+    if (cause_of[sc].size() == 0) cause_base[sc] = cycle;
+    for (int r = 0; r < cfg.ranks; r++) if (8 * cycle >= refresh_until[sc][r]) refresh = 0;
+    if (!probe_seen[sc] || in_reset) cause = IDLE_NO_CANDIDATE;
+    else if (column) cause = IDLE_PHASE;
+    else if (refresh || p.drain) cause = IDLE_REFRESH;
+    else if (p.rq_empty && p.wq_empty) cause = IDLE_QUEUE_EMPTY;
+    else if (p.col_issued && p.col_fwd) cause = IDLE_FORWARD;
+    else if (p.col_cand && !p.col_issued) cause = IDLE_STAGE3;
+    else if (p.row_maint) cause = IDLE_MAINTENANCE;
+    else if (batch_empty) cause = IDLE_INSERT_LIMIT;
+    else cause = IDLE_NO_CANDIDATE;
+    if (probe_seen[sc] && !in_reset && column != (p.col_issued && !p.col_fwd)) probe_mismatch++;
+    cause_of[sc].push_back(byte'(cause));
+    // row slot of the same cycle: 0 none, 1 ACT or PRE, 2 candidate not issued, 3 maintenance
+    row_use[sc].push_back(!probe_seen[sc] || in_reset ? 8'd0 : p.row_issued ? 8'd1 :
+                          p.row_maint ? 8'd3 : p.row_cand ? 8'd2 : 8'd0);
+  endfunction
+
   function void command(int sc, tmc_phy_cmd_t cmd, longint t);
     int b = int'({cmd.rank, cmd.bg, cmd.ba});
+    if (cmd.cmd inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA, CMD_MRR}) begin
+      burst_start[sc].push_back(t + (cmd.cmd inside {CMD_WR, CMD_WRA} ? cfg.tim.cwl : cfg.tim.cl));
+      burst_write[sc].push_back(cmd.cmd inside {CMD_WR, CMD_WRA});
+    end
+    if (cmd.cmd == CMD_ACT) act_time[sc].push_back(t);
+    if (cmd.cmd == CMD_REFAB) refresh_until[sc][cmd.rank] = t + cfg.tim.t_rfc;
+    if (cmd.cmd == CMD_RFMAB) refresh_until[sc][cmd.rank] = t + cfg.tim.t_rfm;
     case (cmd.cmd)
       CMD_ACT: begin
         acts++;
@@ -120,5 +203,90 @@ class tmc_tb_cmd_stats;
         speed, wasted, pre_pb_wasted, pre_pb, pre_ab_wasted);
     $display("METRIC turnaround_cycles_%s %0.1f (%0d direction changes, %0d CK of data-bus gap)",
              speed, turnaround_ck / 8.0, turnarounds, turnaround_ck);
+  endfunction
+  // Cause of one idle CK that a burst of the given direction could have filled: the command
+  // cycle whose burst would have started there, or the turnaround, up to the least gap that the
+  // programmed timings allow at a change of direction.
+  function idle_cause_e idle_cause(int sc, longint x, bit known, bit prev_write, longint prev_end,
+                                   bit next_write);
+    longint least;
+    longint t;
+    longint cycle;
+    if (known && prev_write != next_write) begin
+      least = prev_write ? cfg.tim.cl + cfg.tim.t_wtr_s :
+        cfg.tim.t_rtw + cfg.tim.cwl - cfg.tim.cl - 8;
+      if (x < prev_end + least) return IDLE_TURNAROUND;
+    end
+    t     = x - (next_write ? cfg.tim.cwl : cfg.tim.cl);
+    cycle = (t >= 0 ? t / 8 : -1) - cause_base[sc];
+    if (cycle < 0 || cycle >= cause_of[sc].size()) return IDLE_NO_CANDIDATE;
+    return idle_cause_e'(cause_of[sc][cycle]);
+  endfunction
+
+  // Every idle data-bus CK in [first, last) of each subchannel gets one cause. The causes must
+  // add up to the idle CK counted from the bursts alone.
+  function void report_idle(string speed, longint first, longint last);
+    longint counts[NUM_CAUSES];
+    longint idle = 0;
+    longint total = 0;
+    string  line;
+    foreach (counts[c]) counts[c] = 0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      int     order[$];
+      bit     known = 0;
+      bit     prev_write = 0;
+      longint prev_end = first;
+      foreach (burst_start[sc][i]) order.push_back(i);
+      order.sort() with (burst_start[sc][item]);
+      idle += last - first;
+      foreach (order[k]) begin
+        longint start = burst_start[sc][order[k]];
+        bit     write = burst_write[sc][order[k]];
+        longint lo = start > first ? start : first;
+        longint hi = start + 8 < last ? start + 8 : last;
+        if (hi > lo) idle -= hi - lo;
+        for (longint x = prev_end > first ? prev_end : first; x < start && x < last; x++)
+        counts[idle_cause(sc, x, known, prev_write, prev_end, write)]++;
+        if (start + 8 > prev_end) prev_end = start + 8;
+        known      = 1;
+        prev_write = write;
+      end
+      for (longint x = prev_end > first ? prev_end : first; x < last; x++)
+      counts[idle_cause(sc, x, 0, prev_write, prev_end, 0)]++;
+    end
+    foreach (counts[c]) total += counts[c];
+    line = $sformatf(
+        "METRIC idle_ck_%s %0d of %0d CK: turnaround %0d, no candidate %0d, failed at stage 3 %0d, ",
+        speed, idle, NUM_SC * (last - first), counts[IDLE_TURNAROUND], counts[IDLE_NO_CANDIDATE],
+        counts[IDLE_STAGE3]);
+    line = {
+      line,
+      $sformatf(
+          "forward %0d, row slot maintenance %0d, refresh %0d, queue empty %0d, insert limit %0d, issue phase %0d",
+          counts[IDLE_FORWARD], counts[IDLE_MAINTENANCE], counts[IDLE_REFRESH],
+          counts[IDLE_QUEUE_EMPTY], counts[IDLE_INSERT_LIMIT], counts[IDLE_PHASE])
+    };
+    $display("%s", line);
+    begin
+      longint window_acts = 0;
+      longint slot_use[4] = '{0, 0, 0, 0};
+      real    per_act = cfg.tim.t_faw / 4.0 > cfg.tim.t_rrd_s ? cfg.tim.t_faw / 4.0 : cfg.tim.t_rrd_s;
+      for (int sc = 0; sc < NUM_SC; sc++)
+      foreach (act_time[sc][i]) if (act_time[sc][i] >= first && act_time[sc][i] < last) window_acts++;
+      for (int sc = 0; sc < NUM_SC; sc++)
+      for (longint c = first / 8 - cause_base[sc]; c < last / 8 - cause_base[sc]; c++)
+      if (c >= 0 && c < row_use[sc].size()) slot_use[row_use[sc][c]]++;
+      $display("METRIC row_slot_%s ACT or PRE %0d, candidate not issued %0d, maintenance %0d, empty %0d cycles",
+               speed, slot_use[1], slot_use[2], slot_use[3], slot_use[0]);
+      $display("METRIC act_rate_%s %0.3f of the tFAW and tRRD_S limit (%0d ACT in %0d CK)", speed,
+               window_acts * per_act / (NUM_SC * (last - first)), window_acts, NUM_SC * (last - first));
+    end
+    if (total != idle)
+      tmc_tb_log::fail($sformatf("idle causes add up to %0d CK, the bursts leave %0d idle", total,
+                                 idle));
+    if (probe_mismatch != 0)
+      tmc_tb_log::fail($sformatf(
+                       "scheduler probe and PHY disagree on the column slot in %0d cycles",
+                       probe_mismatch));
   endfunction
 endclass

@@ -962,6 +962,7 @@ class tmc_tb_test;
     if (bound > 1.0) bound = 1.0;
     $display("METRIC %s_%s %0.3f bound %0.3f target %0.2f", metric, speed, measured, bound, target);
     env.cmd_stats.report(speed);
+    env.cmd_stats.report_idle(speed, first, last);
     if (measured < target * bound)
       tmc_tb_log::fail($sformatf(
                        "%s_%s: utilization %0.3f is below %0.2f of the bound %0.3f",

@@ -74,6 +74,21 @@ package tmc_tb_types_pkg;
     logic                                     irq;
   } tb_dut_out_t;
 
+  // Scheduler state read by hierarchical reference for the idle-cause statistics. It is a
+  // diagnostic probe only: no check of the design's behaviour depends on it.
+  typedef struct packed {
+    logic col_cand;
+    logic col_issued;
+    logic col_fwd;
+    logic row_cand;
+    logic row_issued;
+    logic row_maint;
+    logic drain;
+    logic rq_empty;
+    logic wq_empty;
+    logic write_mode;
+  } tb_sched_probe_t;
+
   typedef logic [LINE_W-1:0] line_data_t;
   typedef logic [MASK_W-1:0] line_mask_t;
   typedef logic [NUM_UI-1:0][UI_W-1:0] burst_t;
