@@ -446,6 +446,55 @@ The measurements print one line each, for example::
 The utilization target is a fraction of the bound, and the latency target is the programmed
 latency plus 10 cycles. A missed target fails its test.
 
+Each utilization test also explains where the data bus stood idle. Over the same middle 80%
+of the bursts, every idle CK of each subchannel gets exactly one cause, and the test fails if
+the causes do not add up to the idle CK counted from the bursts alone. For example::
+
+   METRIC idle_ck_7600 54266 of 92672 CK: turnaround 5064, no candidate 32808, failed at stage 3 2079, forward 0, row slot maintenance 0, refresh 5703, queue empty 0, insert limit 0, issue phase 8612
+   METRIC row_slot_7600 ACT or PRE 4823, candidate not issued 1483, maintenance 9, empty 6463 cycles
+   METRIC act_rate_7600 0.634 of the tFAW and tRRD_S limit (4837 ACT in 97230 CK)
+
+An idle CK inside a change of direction is a turnaround up to the least gap that the
+programmed timings allow (CL plus tWTR_S after a write burst, tRTW plus CWL minus CL minus
+eight after a read burst). Any other idle CK is charged to the controller cycle whose column
+command would have started a burst there, with the latency of the burst that came next. That
+cycle's cause is taken in this order:
+
+.. list-table:: Idle-cause classes
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Cause
+     - The column slot of that cycle
+   * - issue phase
+     - carried a burst, which started later in the cycle than the idle CK
+   * - refresh
+     - found every rank inside tRFC or tRFM of a REFab or RFMab, or a maintenance request
+       draining the rank
+   * - queue empty
+     - found both queues empty, or the queue of the current batch empty
+   * - forward
+     - was taken by a forward, which puts no burst on the bus
+   * - failed at stage 3
+     - had a candidate in stage 3 that did not issue
+   * - row slot maintenance
+     - had no candidate while the row slot carried a maintenance command
+   * - insert limit
+     - had no candidate while an AXI master held requests back at its outstanding limit
+       (64 reads or 32 writes per port), so the queues were not refilled
+   * - no candidate
+     - had no candidate for any other reason
+
+The turnaround, the bursts, REFab and RFMab come from the PHY command stream, and the
+outstanding limits from the testbench's own masters. The rest comes
+from a probe in ``tb_top`` that reads a few scheduler signals by hierarchical reference (the
+stage 3 column and row candidates, the column done flag, the slots, the queue counts, the
+batch mode and the maintenance drain). It is a diagnostic probe only. No check of the design
+depends on it, except that the test fails when the probe and the PHY disagree about a column
+command, which would make the breakdown wrong. The row-slot line counts the cycles of the
+window by what the row slot did, and the ACT rate is the ACT count against the tFAW and
+tRRD_S limit.
+
 The PRAC and refresh tests print their worst case over both subchannels, for example::
 
    METRIC abo_acts_7600_l2 2 bound 2 alerts 131 obligations 244

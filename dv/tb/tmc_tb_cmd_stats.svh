@@ -41,6 +41,9 @@ class tmc_tb_cmd_stats;
   longint          cause_base      [NUM_SC];
   byte unsigned    cause_of        [NUM_SC][$];
   longint          probe_mismatch;
+  // a port holds requests back at its outstanding limit in this cycle
+  bit              host_held;
+  bit              host_held_prev;
   longint          burst_start     [NUM_SC][$];
   bit              burst_write     [NUM_SC][$];
   longint          refresh_until   [NUM_SC][MAX_RANKS];
@@ -103,6 +106,7 @@ class tmc_tb_cmd_stats;
       probe_prev[sc] = probe_now[sc];
       probe_seen[sc] = !in_reset;
     end
+    host_held_prev = host_held;
     if (in_reset) begin
       reset_banks();
       return;
@@ -134,11 +138,11 @@ class tmc_tb_cmd_stats;
     if (!probe_seen[sc] || in_reset) cause = IDLE_NO_CANDIDATE;
     else if (column) cause = IDLE_PHASE;
     else if (refresh || p.drain) cause = IDLE_REFRESH;
-    else if (p.rq_empty && p.wq_empty) cause = IDLE_QUEUE_EMPTY;
+    else if (p.rq_empty && p.wq_empty || batch_empty) cause = IDLE_QUEUE_EMPTY;
     else if (p.col_issued && p.col_fwd) cause = IDLE_FORWARD;
     else if (p.col_cand && !p.col_issued) cause = IDLE_STAGE3;
     else if (p.row_maint) cause = IDLE_MAINTENANCE;
-    else if (batch_empty) cause = IDLE_INSERT_LIMIT;
+    else if (host_held_prev) cause = IDLE_INSERT_LIMIT;
     else cause = IDLE_NO_CANDIDATE;
     if (probe_seen[sc] && !in_reset && column != (p.col_issued && !p.col_fwd)) probe_mismatch++;
     cause_of[sc].push_back(byte'(cause));

@@ -88,6 +88,14 @@ class tmc_tb_env;
       coverage.sample_occupancy(p, masters[p].reads_outstanding, masters[p].writes_out.size());
     end
     foreach (phys[sc]) phys[sc].observe(o, cycle, deep_reset, in_reset);
+    cmd_stats.host_held = 0;
+    foreach (masters[p]) begin
+      if (masters[p].read_queue.size() > 0 && masters[p].reads_outstanding >= masters[p].max_reads)
+        cmd_stats.host_held = 1;
+      if (masters[p].write_queue.size() > 0 &&
+          masters[p].writes_out.size() + masters[p].w_queue.size() >= masters[p].max_writes)
+        cmd_stats.host_held = 1;
+    end
     cmd_stats.observe(o, cycle, in_reset);
     if (deep_reset && (o.irq || o.phy_clk_chg_req != 0 || o.dram_reset_n != 0))
       tmc_tb_log::fail("o_irq, clock-change request or DRAM reset high in reset");
