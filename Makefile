@@ -10,7 +10,7 @@ JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 .PHONY: all lint lint-verible lint-format lint-verilator lint-slang elab test regs model formal \
-        synth pnr gls mutants mutants-draw clean
+        synth pnr gls mutants mutants-draw coverage regress clean
 
 all: lint elab test
 
@@ -40,6 +40,20 @@ elab:
 
 test:
 	JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/test $(FILTER)
+
+# Outside CI: every bench built with coverage, the suite run, the data merged and reported per
+# unit, per file, per top-level port and per covergroup
+coverage:
+	@status=0; COVERAGE=1 JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/coverage $(FILTER) || status=1; \
+	  verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat || exit 1; \
+	  $(PYTHON) dv/coverage/report.py $(BUILD)/coverage/merged.dat --build $(BUILD)/coverage \
+	    | tee $(BUILD)/coverage/report.txt; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] && [ $$status -eq 0 ]
+
+# Outside CI: every random top-level test at SEEDS drawn seeds (or at the seeds listed in SEED_LIST)
+SEEDS ?= 20
+regress:
+	JOBS=$(JOBS) dv/regress.sh $(BUILD)/regress $(SEEDS) $(SEED_LIST)
 
 regs:
 	$(PYTHON) rtl/regs/gen_regs.py

@@ -776,15 +776,98 @@ stays in range by itself.
 Coverage
 --------
 
-The covergroups sample commands by type, phase and slot, ranks, bank groups and banks, row
-hits and misses, the outstanding reads and writes of each port, forwards, merges and
-read-modify-writes, AXI burst types, sizes and lengths, and responses. For every Alert edge and
-rank they also sample the ACT count of an open obligation, whether the rank was inside an RFMab
-sequence, tRFC or tRFCsb, at its postponement limit or asleep, and for every refresh the debt it
-found, in REFab and REFsb mode. Forwards, merges and
-read-modify-writes are recognized from the DRAM commands: a read that completes with no DRAM
-read of its line was forwarded, a WR after two or more writes to its line merged them, and a
-DRAM read of a line with a partial write pending is a read-modify-write.
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` builds every bench a second time with Verilator's line, expression, toggle
+and covergroup points (``dv/build_bench.sh --coverage``, in ``BUILD/coverage``), runs the whole
+suite there, merges the data files of all tests with ``verilator_coverage --write`` and reads
+the merged file with ``dv/coverage/report.py``. The normal ``make test`` builds are not
+touched. Verilator's line coverage counts blocks of statements and places a branch point on
+each arm of every ``if``, ``case`` and ``?:``, so the report gives line and branch figures
+separately. A point counts as hit when any instance of its module, in any bench, hit it.
+
+The units are groups of RTL files, listed in ``dv/coverage/units.txt``. Every file of
+``rtl/tmc.f`` must belong to exactly one unit, and the report fails when one does not, when a
+unit has no line, branch, expression or toggle figure, when a line of the data file cannot be
+parsed, or when a unit is below 90% of its line or branch points. The report also lists the
+toggle coverage of every ``tmc_top`` port bit and writes each missed point to
+``BUILD/coverage/uncovered.txt``.
+
+Points that stay missed are listed in ``dv/coverage/waivers.txt``, one a line with the file,
+the kind of point, a piece of the source line that identifies it, a class and a reason. The
+class ``unreachable:<text>`` is only allowed on defensive code that an assertion rules out,
+and the report checks that an ``assert`` in the same file contains the given text. Such a
+point leaves the unit's total. The class ``gap`` marks a known gap in the stimulus, which stays
+a miss. Waivers name source text rather than line numbers so that they survive edits to the
+RTL, and a waiver that no longer matches a missed point is reported.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The covergroups of ``tmc_tb_coverage`` are read back from the same data file, because
+``get_coverage()`` returns 0 under Verilator. The report gives the bins hit of the total for
+each group and names every empty bin, with its reason from the waiver file where one is given
+(a ``bin`` line).
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Group
+     - Sampled
+   * - command_cg
+     - Every command on the slots by type and phase. The slot follows from the type (slot 0
+       carries the column commands), so the cross of type and phase covers each slot too
+   * - bank_cg
+     - Rank, bank group and bank of ACT, PREpb and column commands, and row hits and misses
+   * - config_cg
+     - The programmed configuration of each test: ranks, 16 or 32 banks, x4 or x8, page
+       policy, speed bin and ECC enable
+   * - occupancy_cg
+     - Outstanding reads and writes of each port, every cycle
+   * - event_cg
+     - Forwards, merges and read-modify-writes
+   * - burst_cg
+     - Direction, burst type, size, length and lock of each AXI burst, narrow and unaligned
+       bursts, and the QoS class of AxQOS as programmed
+   * - response_cg
+     - OKAY, SLVERR and DECERR on R and B
+   * - backpressure_cg
+     - R and B valid held against a low ready, per port
+   * - alert_cg
+     - For every Alert edge and rank: the ACTs already taken in an open window, per programmed
+       ACT limit, and whether the rank was inside an RFMab sequence, tRFC, tRFCsb, at its
+       postponement limit, asleep or inside a clock change
+   * - refresh_cg
+     - The debt left after every REFab and REFsb, by value and against the pull-in and
+       postponement limits, and whether the rate was doubled
+   * - power_cg
+     - PDE, PDX, SRE and SRX per rank, and the clock change in self-refresh
+   * - ecc_cg
+     - Each read burst with ECC on, decoded by the testbench decoder: clean, corrected with
+       the failed device, uncorrectable or poisoned, in x4 and in x8 mode
+   * - ras_record_cg
+     - The first and last error records read back at the end of the ECC and RAS tests, by
+       kind and by whether a scrub read found the error
+
+Forwards, merges and read-modify-writes are recognized from the DRAM commands: a read that
+completes with no DRAM read of its line was forwarded, a WR after two or more writes to its
+line merged them, and a DRAM read of a line with a partial write pending is a
+read-modify-write.
+
+
+Regression
+----------
+
+``make regress SEEDS=N`` (``dv/regress.sh``) runs every random top-level test, that is every
+line of ``dv/tests/tests.txt`` with a ``+verilator+seed+`` argument, at N seeds that it draws
+and prints. ``SEED_LIST="s1 s2"`` runs given seeds instead. The script builds the top-level
+bench in ``BUILD/regress``, prints each failing run with the one command that reruns it, prints
+the spread (minimum, median and maximum) of every ``METRIC`` figure over the runs, and ends
+with ``N passed, N failed``. A failing run counts as failed even when its test is listed in
+``dv/known_issues.txt``, and the listing marks it. CI keeps the fixed seeds of
+``dv/tests/tests.txt``.
 
 
 Results
@@ -793,6 +876,5 @@ Results
 The measured figures are listed in the README, each with the test and the make target
 (``make test``) that measured it. Each performance test prints a line of the form
 ``METRIC <name> <measured> bound <bound> target <target>`` and fails when the target is missed.
-Coverage is collected with a separate build using ``--coverage-user`` and read with
-verilator_coverage. That build is not part of ``make test`` yet, so no coverage figure is
-claimed here.
+Coverage and regression figures are listed in the README with the version of the RTL they
+were measured on. Neither runs in CI.

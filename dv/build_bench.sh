@@ -1,6 +1,11 @@
 #!/usr/bin/env bash
-# Verilate and compile one testbench: build_bench.sh <files.f> <top module> <object dir> [jobs]
+# Verilate and compile one testbench: build_bench.sh [--coverage] <files.f> <top module> <object dir> [jobs]
 set -u
+coverage=0
+if [ "${1:-}" = --coverage ]; then
+  coverage=1
+  shift
+fi
 flist=$1
 top=$2
 obj=$3
@@ -9,6 +14,13 @@ jobs=${4:-1}
 # The DFG peephole pass is slow on the scheduler pick logic and buys the simulation little
 flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg-peephole
        --x-assign unique --x-initial unique --output-groups 0)
+
+# Line (with branch), expression, toggle and covergroup points for make coverage. Toggle
+# points are kept to ports and named signals up to 256 bits wide.
+if [ $coverage = 1 ]; then
+  flags+=(--coverage-line --coverage-expr --coverage-toggle --coverage-user --coverage-max-width 256
+          -DTMC_COVERAGE)
+fi
 
 opt=-O1
 make_flags="OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=-O1"

@@ -1,12 +1,20 @@
 #!/usr/bin/env bash
 # Build every testbench once and run every listed test; the last line is the tally.
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
+# With COVERAGE=1 the benches are built with coverage and each test writes BUILD_DIR/dat/<bench>.<test>.dat.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/test}
 filter=${2:-}
 jobs=${JOBS:-$(nproc)}
+coverage=${COVERAGE:-0}
+build_flags=()
 mkdir -p "$build"
+if [ "$coverage" = 1 ]; then
+  build_flags=(--coverage)
+  rm -rf "$build/dat"
+  mkdir -p "$build/dat"
+fi
 cd "$root" || exit 2
 
 for tool in verilator timeout; do
@@ -40,7 +48,7 @@ build_bench() {
   local name=$1 flist=$2 top=$3 threads=1
   [ "$name" = top ] && threads=$jobs
   echo "build $name"
-  if ! dv/build_bench.sh "$flist" "$top" "$build/$name" "$threads" > "$build/$name.build.log" 2>&1; then
+  if ! dv/build_bench.sh "${build_flags[@]}" "$flist" "$top" "$build/$name" "$threads" > "$build/$name.build.log" 2>&1; then
     echo "BUILD FAILED $name (see $build/$name.build.log)"
     tail -20 "$build/$name.build.log"
     return 1
@@ -51,6 +59,7 @@ run_test() {
   local id=$1 dir=$2
   shift 2
   local log="$dir/${id#*/}.log"
+  [ "$coverage" = 1 ] && set -- "$@" "+verilator+coverage+file+$build/dat/${id/\//.}.dat"
   timeout "${TEST_TIMEOUT:-900}" "$dir/sim" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED\|%Error' "$log"; then

@@ -153,6 +153,22 @@ class tmc_tb_ecc;
     return corrected ? ECC_RESULT_CORRECTED : ECC_RESULT_CLEAN;
   endfunction
 
+  // Outcome of a burst for coverage, with the device that a correction names
+  function tb_ecc_result_e classify(input burst_t burst, input bit x8, output int device);
+    line_data_t data;
+    device = -1;
+    for (int k = 0; k < NUM_CW && device < 0; k++) begin
+      byte unsigned symbol[10];
+      byte unsigned s1;
+      byte unsigned s2;
+      for (int i = 0; i < 10; i++) symbol[i] = get_symbol(burst, x8, k, i);
+      syndromes(symbol, s1, s2);
+      if (s1 != 0 && s2 != 0 && log_table[div(s2, s1)] <= 9)
+        device = x8 ? (9 - log_table[div(s2, s1)]) / 2 : 9 - log_table[div(s2, s1)];
+    end
+    return decode(burst, x8, data);
+  endfunction
+
   // Errors for injection: flip one device in every beat (x4 chipkill), one symbol (x8) or two
   // devices, which no mode can correct.
   function burst_t device_error(bit x8, int device, int seed_codeword);

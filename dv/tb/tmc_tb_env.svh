@@ -86,6 +86,8 @@ class tmc_tb_env;
       masters[p].observe(o, cycle, in_reset, deep_reset);
       if (masters[p].last_progress > last_progress) last_progress = masters[p].last_progress;
       coverage.sample_occupancy(p, masters[p].reads_outstanding, masters[p].writes_out.size());
+      if (masters[p].r_stalled) coverage.sample_backpressure(p, 0);
+      if (masters[p].b_stalled) coverage.sample_backpressure(p, 1);
     end
     foreach (phys[sc]) phys[sc].observe(o, cycle, deep_reset, in_reset);
     cmd_stats.observe(o, cycle, in_reset);

@@ -415,7 +415,13 @@ class tmc_tb_phy_model;
     endcase
     if (coverage != null && kind inside {CMD_REFAB, CMD_REFSB} && device.refresh_on)
       coverage.sample_refresh(int'(device.ticks - device.refreshed), kind == CMD_REFSB,
-                              device.hot);
+                              device.hot, device.pullin_limit(), device.postpone_limit());
+    if (coverage != null) coverage.sample_power(kind, int'(cmd.rank));
+    if (coverage != null && cfg.ecc_en && kind inside {CMD_RD, CMD_RDA}) begin
+      int             device_index;
+      tb_ecc_result_e result = ecc.classify(burst.data, cfg.dev_x8, device_index);
+      coverage.sample_ecc(cfg.dev_x8, result, device_index);
+    end
   endfunction
 
   // data bursts never overlap, and bursts of different ranks keep tRTRS apart
@@ -584,6 +590,7 @@ class tmc_tb_phy_model;
   // The request must find every rank in self-refresh, quiet and without an obligation.
   function void clock_change(bit request, longint cycle);
     if (request && !clk_req) begin
+      if (coverage != null) coverage.sample_clock_change();
       clk_req       = 1;
       clk_req_cycle = cycle;
       clk_ack_at    = cycle + cfg.clk_ack_delay;
@@ -626,7 +633,8 @@ class tmc_tb_phy_model;
                               obligation[r].open && obligation[r].first_done,
                               reference_ck >= device.busy_start && reference_ck < device.busy_until
                               && device.busy_name == "tRFC", device.in_refsb(reference_ck),
-                              device.refresh_urgent(), int'(device.power));
+                              device.refresh_urgent(), int'(device.power),
+                              int'(cfg.prac_cfg.act_limit), clk_req);
     end
     if (asleep) alerts_all_asleep++;
     for (int r = 0; r < cfg.ranks; r++) begin

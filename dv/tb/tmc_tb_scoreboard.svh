@@ -97,7 +97,8 @@ class tmc_tb_scoreboard;
     line_mask_t mask   [longint];
     longint     touched[$];
     txn.expected = txn.response(cfg.capacity_lines);
-    coverage.sample_burst(1, txn.burst, txn.size, txn.len, txn.lock);
+    coverage.sample_burst(1, txn.burst, txn.size, txn.len, txn.lock,
+                          txn.addr % txn.bytes_per_beat() != 0, int'(cfg.qos_class[2*txn.qos+:2]));
     if (txn.expected != AXI_RESP_OKAY) return;
     write_lines_of(txn, data, mask);
     txn.lines(touched);
@@ -133,7 +134,8 @@ class tmc_tb_scoreboard;
   function void read_accepted(tmc_tb_axi_txn txn, longint cycle);
     longint touched[$];
     txn.expected = txn.response(cfg.capacity_lines);
-    coverage.sample_burst(0, txn.burst, txn.size, txn.len, txn.lock);
+    coverage.sample_burst(0, txn.burst, txn.size, txn.len, txn.lock,
+                          txn.addr % txn.bytes_per_beat() != 0, int'(cfg.qos_class[2*txn.qos+:2]));
     model.read_opened(txn.uid, cycle);
     if (txn.expected != AXI_RESP_OKAY) return;
     txn.lines(touched);

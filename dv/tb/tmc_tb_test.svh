@@ -57,6 +57,8 @@ class tmc_tb_test;
   // geometry, map, scheduler, PHY and the active timing set, ports last
   task program_registers(bit [3:0] ports = 4'hF);
     tmc_tb_config cfg = env.cfg;
+    env.coverage.sample_config(cfg.ranks, cfg.banks, cfg.dev_x8, int'(cfg.page_policy),
+                               cfg.tim.cl > 40, cfg.ecc_en);
     apb_write(CTRL_OFFSET, {22'b0, cfg.dev_x8, cfg.ecc_en, 8'h0});
     apb_write(GEOMETRY_OFFSET, {
               12'h0, 4'd11, 3'b0, 5'(cfg.row_bits), 6'b0, cfg.banks == 32, cfg.ranks == 2});
@@ -404,6 +406,21 @@ class tmc_tb_test;
     end
   endtask
 
+  // error records of both subchannels for coverage
+  task sample_ras_records();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      bit [31:0] info;
+      apb_read(RAS_FIRST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * sc), info);
+      if (info[RAS_FIRST_INFO_VALID_LSB])
+        env.coverage.sample_ras_record(int'(info[RAS_FIRST_INFO_KIND_LSB+:3]),
+                                       info[RAS_FIRST_INFO_SCRUB_LSB]);
+      apb_read(RAS_LAST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * sc), info);
+      if (info[RAS_FIRST_INFO_VALID_LSB])
+        env.coverage.sample_ras_record(int'(info[RAS_FIRST_INFO_KIND_LSB+:3]),
+                                       info[RAS_FIRST_INFO_SCRUB_LSB]);
+    end
+  endtask
+
   // ends the test: everything drained, something was checked
   task finish();
     longint start;
@@ -419,6 +436,8 @@ class tmc_tb_test;
     end
     if (env.scoreboard.reads_done + env.scoreboard.writes_done == 0)
       tmc_tb_log::fail("no AXI transaction was completed");
+    if (name inside {"ecc_correct", "ecc_uncorrectable", "scrub_ue_pending", "scrub_race", "ras_log"})
+      sample_ras_records();
     tmc_tb_log::info($sformatf(
                      {
                        "%0d reads (%0d lines), %0d writes (%0d lines), ",

@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Code and functional coverage report from a merged Verilator coverage data file."""
+import argparse
+import collections
+import fnmatch
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+CODE_KINDS = ('line', 'branch', 'expr', 'toggle')
+TARGET_KINDS = ('line', 'branch')
+TARGET = 90.0
+
+
+class ReportError(Exception):
+    pass
+
+
+def parse_data(path):
+    """Coverage points as dicts of their fields, with the count under 'count'."""
+    points = []
+    with open(path, encoding='utf-8', errors='strict') as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip('\n')
+            if not text or text.startswith('#'):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                raise ReportError(f'{path}:{number}: unparsed line')
+            fields = {}
+            for item in match.group(1).split('\x01'):
+                if not item:
+                    continue
+                key, sep, value = item.partition('\x02')
+                if not sep:
+                    raise ReportError(f'{path}:{number}: unparsed field {item!r}')
+                fields[key] = value
+            for key in ('f', 'l', 't', 'page'):
+                if key not in fields:
+                    raise ReportError(f'{path}:{number}: point without {key}')
+            fields['count'] = int(match.group(2))
+            points.append(fields)
+    if not points:
+        raise ReportError(f'{path}: no coverage point')
+    return points
+
+
+def read_units(path, rtl_files):
+    units = collections.OrderedDict()
+    owner = {}
+    for text in path.read_text().splitlines():
+        text = text.split('#', 1)[0].split()
+        if not text:
+            continue
+        name, globs = text[0], text[1:]
+        units[name] = []
+        for rtl in rtl_files:
+            if any(fnmatch.fnmatch(rtl, pattern) for pattern in globs):
+                if rtl in owner:
+                    raise ReportError(f'{rtl} is in units {owner[rtl]} and {name}')
+                owner[rtl] = name
+                units[name].append(rtl)
+    missing = [rtl for rtl in rtl_files if rtl not in owner]
+    if missing:
+        raise ReportError(f'no unit for {" ".join(missing)} in {path}')
+    return units, owner
+
+
+def read_waivers(path):
+    """Code waivers (file, kind, text, class, reason) and bin waivers (bin, reason)."""
+    code = []
+    bins = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith('#'):
+            continue
+        fields = text.split('\t')
+        if fields[0] == 'bin' and len(fields) == 3 and fields[2].strip():
+            bins[fields[1]] = fields[2]
+            continue
+        if len(fields) != 5 or not fields[4].strip():
+            raise ReportError(f'{path}:{number}: expected file, kind, text, class and reason')
+        rtl, kind, source, waiver_class, reason = fields
+        if kind not in CODE_KINDS + ('any',):
+            raise ReportError(f'{path}:{number}: unknown kind {kind}')
+        if waiver_class != 'gap' and not waiver_class.startswith('unreachable:'):
+            raise ReportError(f'{path}:{number}: class must be gap or unreachable:<assertion text>')
+        if waiver_class.startswith('unreachable:'):
+            guard = waiver_class.split(':', 1)[1].strip()
+            lines = (ROOT / rtl).read_text().splitlines() if (ROOT / rtl).exists() else []
+            asserted = any(guard and guard in line and 'assert' in ' '.join(lines[max(0, i - 2):i + 1])
+                           for i, line in enumerate(lines))
+            if not asserted:
+                raise ReportError(f'{path}:{number}: no assertion in {rtl} contains {guard!r}')
+        code.append({'file': rtl, 'kind': kind, 'text': source.strip(), 'class': waiver_class,
+                     'reason': reason, 'used': 0, 'number': number})
+    return code, bins
+
+
+def source_line(cache, rtl, number):
+    if rtl not in cache:
+        cache[rtl] = (ROOT / rtl).read_text().splitlines()
+    lines = cache[rtl]
+    return lines[number - 1].strip() if 0 < number <= len(lines) else ''
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def bit_ranges(bits):
+    bits = sorted(set(bits))
+    spans = []
+    for bit in bits:
+        if spans and bit == spans[-1][1] + 1:
+            spans[-1][1] = bit
+        else:
+            spans.append([bit, bit])
+    return ','.join(str(a) if a == b else f'{b}:{a}' for a, b in spans)
+
+
+def top_ports(path):
+    """Port names of the top module, from its header."""
+    text = path.read_text()
+    header = re.search(r'module\s+tmc_top\b.*?\(\s*(.*?)\);', text, re.S)
+    if not header:
+        raise ReportError(f'{path}: no port list')
+    body = re.sub(r'//.*', '', header.group(1))
+    ports = []
+    for declaration in body.split(','):
+        words = re.findall(r'[A-Za-z_]\w*', re.sub(r'\[[^\]]*\]', ' ', declaration))
+        if words and any(w in ('input', 'output', 'inout') for w in words):
+            ports.append(words[-1])
+    if not ports:
+        raise ReportError(f'{path}: no port found')
+    return ports
+
+
+def code_report(points, args, out):
+    rtl_files = [line.strip() for line in (ROOT / 'rtl/tmc.f').read_text().splitlines()
+                 if line.strip() and not line.strip().startswith(('#', '//', '+', '-'))]
+    units, owner = read_units(args.units, rtl_files)
+    waivers, bin_waivers = read_waivers(args.waivers)
+    cache = {}
+    failed = False
+
+    # Instances of a module share its points
+    merged = collections.OrderedDict()
+    for point in points:
+        rtl = point['f']
+        if rtl not in owner or point['t'] not in CODE_KINDS:
+            continue
+        key = (rtl, int(point['l']), point.get('n', ''), point['t'], point.get('o', ''))
+        merged[key] = merged.get(key, 0) + point['count']
+
+    per_file = collections.defaultdict(lambda: collections.Counter())
+    uncovered = []
+    gaps = []
+    for (rtl, number, _column, kind, comment), count in merged.items():
+        text = source_line(cache, rtl, number)
+        waiver = None
+        if count == 0 and kind != 'toggle':
+            for candidate in waivers:
+                if candidate['file'] == rtl and candidate['kind'] in (kind, 'any') \
+                        and candidate['text'] in text:
+                    waiver = candidate
+                    break
+        if waiver and waiver['class'].startswith('unreachable'):
+            waiver['used'] += 1
+            per_file[rtl][kind + '_waived'] += 1
+            continue
+        per_file[rtl][kind + '_total'] += 1
+        if count:
+            per_file[rtl][kind + '_hit'] += 1
+        elif waiver:
+            waiver['used'] += 1
+            gaps.append((rtl, number, kind, comment, text))
+        elif kind != 'toggle':
+            uncovered.append((rtl, number, kind, comment, text))
+
+    print('Code coverage per unit (hit of total points, unreachable waivers left out)', file=out)
+    print(f'{"unit":10} ' + ' '.join(f'{k:>21}' for k in CODE_KINDS) + '  waived', file=out)
+    unit_figures = {}
+    for unit, files in units.items():
+        sums = collections.Counter()
+        for rtl in files:
+            sums.update(per_file[rtl])
+        cells = []
+        for kind in CODE_KINDS:
+            hit, total = sums[kind + '_hit'], sums[kind + '_total']
+            cells.append(f'{hit:6}/{total:6} {percent(hit, total):6.1f}%' if total else f'{"missing":>21}')
+        waived = sum(sums[k + '_waived'] for k in CODE_KINDS)
+        print(f'{unit:10} ' + ' '.join(cells) + f'  {waived:6}', file=out)
+        unit_figures[unit] = sums
+
+    print('\nCode coverage per file', file=out)
+    for unit, files in units.items():
+        for rtl in files:
+            sums = per_file[rtl]
+            cells = []
+            for kind in CODE_KINDS:
+                hit, total = sums[kind + '_hit'], sums[kind + '_total']
+                cells.append(f'{kind} {hit}/{total} {percent(hit, total):.1f}%' if total else f'{kind} -')
+            print(f'  {unit:9} {rtl:32} ' + '  '.join(cells), file=out)
+
+    # Line and branch figures are required of every unit
+    print('\nTargets: line and branch at least 90% per unit', file=out)
+    for unit, sums in unit_figures.items():
+        for kind in TARGET_KINDS:
+            hit, total = sums[kind + '_hit'], sums[kind + '_total']
+            if not total:
+                print(f'  FAIL {unit} {kind}: figure missing', file=out)
+                failed = True
+            elif percent(hit, total) < TARGET:
+                print(f'  BELOW {unit} {kind} {percent(hit, total):.1f}%', file=out)
+                failed = True
+        if not sums['toggle_total'] or not sums['expr_total']:
+            print(f'  FAIL {unit}: toggle or expression figure missing', file=out)
+            failed = True
+    if not failed:
+        print('  every unit meets the target', file=out)
+
+    # Missed points go to a file of their own
+    with open(args.build / 'uncovered.txt', 'w') as listing:
+        for rtl, number, kind, comment, text in sorted(uncovered):
+            listing.write(f'{rtl}:{number}\t{kind}\t{comment}\t{text}\n')
+        for rtl, number, kind, comment, text in sorted(gaps):
+            listing.write(f'{rtl}:{number}\t{kind}\t{comment}\t{text}\t(known gap)\n')
+    print(f'\n{len(uncovered)} line, branch and expression points missed without a waiver, '
+          f'{len(gaps)} missed as known gaps (listed in {args.build / "uncovered.txt"})', file=out)
+    for waiver in waivers:
+        if not waiver['used']:
+            print(f'  waiver line {waiver["number"]} matches no missed point: {waiver["text"]}', file=out)
+
+    # Toggle of every top-level port bit
+    ports = top_ports(ROOT / 'rtl/tmc_top.sv')
+    toggles = collections.defaultdict(lambda: collections.defaultdict(dict))
+    for point in points:
+        if point['t'] != 'toggle' or point['f'] != 'rtl/tmc_top.sv':
+            continue
+        match = re.fullmatch(r'([A-Za-z_]\w*)((?:\[\d+\])*)(?:\.\S+)?:([01])->([01])', point.get('o', ''))
+        if not match:
+            raise ReportError(f'unparsed toggle point {point.get("o")!r}')
+        name, index, edge = match.group(1), match.group(2), match.group(3)
+        if name not in ports:
+            continue
+        slot = toggles[name][index]
+        slot[edge] = slot.get(edge, 0) + point['count']
+    print('\nToggle coverage of the tmc_top ports', file=out)
+    port_bits = port_hit = 0
+    for name in ports:
+        if name not in toggles:
+            print(f'  {name:28} no toggle point', file=out)
+            failed = True
+            continue
+        bits = toggles[name]
+        dead = [index for index, edges in bits.items() if not (edges.get('0') and edges.get('1'))]
+        port_bits += len(bits)
+        port_hit += len(bits) - len(dead)
+        note = 'every bit toggled'
+        if dead:
+            numbers = [int(re.findall(r'\d+', i)[-1]) for i in dead if i]
+            flat = len(dead) == len(numbers) and all(i.count('[') == 1 for i in dead)
+            note = (f'{len(dead)} of {len(bits)} bits untoggled: ' +
+                    (f'[{bit_ranges(numbers)}]' if flat and numbers else ' '.join(sorted(dead)) or 'scalar'))
+        print(f'  {name:28} {note}', file=out)
+    print(f'  {port_hit} of {port_bits} port bits toggled both ways', file=out)
+    return failed, bin_waivers
+
+
+def functional_report(points, bin_waivers, out):
+    """Bins hit of total per covergroup, with every empty bin named."""
+    groups = collections.OrderedDict()
+    for point in points:
+        if not point['page'].startswith('v_covergroup/'):
+            continue
+        group = point['page'].split('/', 1)[1].replace('__vlAnonCG_', '')
+        name = point.get('o', '')
+        bins = groups.setdefault(group, collections.OrderedDict())
+        bins[name] = bins.get(name, 0) + point['count']
+    failed = False
+    print('\nFunctional coverage (bins hit of total per covergroup)', file=out)
+    if not groups:
+        print('  FAIL no covergroup point in the data file', file=out)
+        return True
+    total_hit = total_bins = 0
+    for group, bins in groups.items():
+        hit = sum(1 for count in bins.values() if count)
+        total_hit += hit
+        total_bins += len(bins)
+        print(f'  {group:20} {hit:5}/{len(bins):5} {percent(hit, len(bins)):6.1f}%', file=out)
+        for name, count in bins.items():
+            if count:
+                continue
+            reason = bin_waivers.get(f'{group}.{name}')
+            print(f'      empty {name}' + (f'  ({reason})' if reason else '  (no reason given)'), file=out)
+    print(f'  all groups {total_hit}/{total_bins} {percent(total_hit, total_bins):.1f}%', file=out)
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('data', type=pathlib.Path, help='merged coverage data file')
+    parser.add_argument('--build', type=pathlib.Path, required=True)
+    parser.add_argument('--units', type=pathlib.Path, default=ROOT / 'dv/coverage/units.txt')
+    parser.add_argument('--waivers', type=pathlib.Path, default=ROOT / 'dv/coverage/waivers.txt')
+    args = parser.parse_args()
+    out = sys.stdout
+    try:
+        points = parse_data(args.data)
+        failed, bin_waivers = code_report(points, args, out)
+        failed |= functional_report(points, bin_waivers, out)
+    except (ReportError, OSError, UnicodeDecodeError, ValueError) as error:
+        print(f'coverage report: {error}', file=out)
+        return 1
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
