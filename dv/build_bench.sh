@@ -22,8 +22,11 @@ if [ $coverage = 1 ]; then
           -DTMC_COVERAGE)
 fi
 
+# gcc takes most of an hour at -O1 on the files of a coverage build (the largest hold one
+# function of some 20 MB) and a few minutes at -O0, which costs the simulation less than that.
 opt=-O1
-make_flags="OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=-O1"
+[ $coverage = 1 ] && opt=-O0
+make_flags="OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt"
 
 # One .cpp per object and ccache let a rebuild after a one-line RTL change compile only the
 # generated files whose text changed.

@@ -80,7 +80,9 @@ while read -r test seed status; do
   fi
   fail=$((fail + 1))
   note=
-  for k in "${known[@]}"; do [ "$k" = "top/$test" ] && note=" (known issue)"; done
+  for k in "${known[@]}"; do
+    [ "$k" = "top/$test" ] || [ "$k" = "top/$test@$seed" ] && note=" (known issue)"
+  done
   line=$(grep -- "^$test " dv/tests/tests.txt)
   args=$(sed -E "s/\+verilator\+seed\+[0-9]+/+verilator+seed+$seed/" <<< "${line#* }")
   echo "FAIL $test seed $seed $status$note: $build/top/sim $args"

@@ -10,11 +10,7 @@ jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 build_flags=()
 mkdir -p "$build"
-if [ "$coverage" = 1 ]; then
-  build_flags=(--coverage)
-  rm -rf "$build/dat"
-  mkdir -p "$build/dat"
-fi
+[ "$coverage" = 1 ] && build_flags=(--coverage)
 cd "$root" || exit 2
 
 for tool in verilator timeout; do
@@ -35,6 +31,12 @@ for name in "${slow_first[@]}" $(ls dv/unit); do
   fi
   [ -e "$flist" ] && selected "$name" && benches+=("$name:$flist:tb_$name:$list")
 done
+
+# A filtered coverage run replaces the data of its own benches only
+if [ "$coverage" = 1 ]; then
+  mkdir -p "$build/dat"
+  for b in "${benches[@]}"; do rm -f "$build/dat/${b%%:*}".*.dat; done
+fi
 
 known=()
 [ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')

@@ -83,6 +83,8 @@ Built and tested at the top level:
 | `make model` | runs the two Murphi models with rumur (outside CI) |
 | `make synth` | synthesizes the design unit by unit with the flow and times the linked netlists at the slow corner; `TOP=<unit>` times one unit alone (outside CI) |
 | `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup at the slow and hold at the fast corner (outside CI) |
+| `make coverage` | builds every bench with coverage in `BUILD/coverage`, runs the suite, merges the data and reports line, branch, expression and toggle figures per unit and file, the toggles of the `tmc_top` ports and the covergroup bins (outside CI) |
+| `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones), prints each failure with the command that reruns it and the spread of every `METRIC` figure (outside CI) |
 | `make gls UNIT=<module>` | runs a synthesized unit from an unknown state through reset in Icarus and one of its unit tests on the netlist in Verilator (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
@@ -272,12 +274,56 @@ failed. That run used 95 minutes of processor time against 84 in the two-core ru
 two-core time of this version was not measured, and with about 44 minutes before it, it may
 land on either side of the 45-minute aim.
 
+### Regression at drawn seeds
+
+`make regress SEEDS=20 JOBS=3` ran the 59 random top-level tests at 20 drawn seeds on the RTL
+of this version, 1,180 runs: 1,116 passed and 64 failed. The seeds and every failure, with the
+command that reruns it, are printed by the run. The failures:
+
+| test | failed runs | what failed |
+|---|---|---|
+| perf_mix_7600 | 20 of 20 | the 2:1 mix below 85% of the bound (known issue) |
+| perf_mix_3200 | 20 of 20 | the same (known issue) |
+| alert_sleep | 19 of 20 | `a_deadline` of tmc_prac_abo: the first RFMab comes after the ABO deadline (known issue) |
+| random_mix_adaptive | seed 213223916 | a read returned a torn line: byte 33 from one write, byte 22 still 00 |
+| random_mix_closed | seeds 137164043, 140428677 | torn lines of the same kind |
+| speed_change | seed 11408853 | a REF pulls refresh in by 3 against a pull-in limit of 2 |
+| scrub_race | seed 140266603 | the test finds no injected error pattern with the decode it wants and stops before its checks |
+
+Spread of the performance figures over the 20 seeds (minimum, median, maximum):
+
+| figure | min | median | max |
+|---|---|---|---|
+| mix_util_7600 (bound 0.511 to 0.516) | 0.354 | 0.393 | 0.414 |
+| mix_util_3200 (bound 0.850 to 0.855) | 0.585 | 0.669 | 0.711 |
+| act_per_column_7600 | 1.002 | 1.005 | 1.007 |
+| act_per_column_3200 | 1.007 | 1.010 | 1.016 |
+| turnaround_cycles_7600 | 773 | 1,254 | 1,680 |
+| turnaround_cycles_3200 | 330 | 533 | 720 |
+
+The sequential-read and latency tests have no random seed and are not part of the regression.
+The PRAC figures of the `prac_random_*` tests stayed within their limits at every seed. The
+ACTs before the first RFMab never passed the ACT limit, the first RFMab came at most 640 CK
+after the window start at DDR5-7600 (window 684) and 240 CK at DDR5-3200 (window 288), and the
+worst refresh debt was 4, at its limit of 4.
+
 ## Known issues
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
+
+Failures at drawn seeds, listed in `dv/known_issues.txt` as `test@seed` (see Regression at drawn
+seeds). Each reruns with `make regress SEED_LIST=<seed>` or the command the regression prints.
+The three torn lines are data corruption and block a release.
+
+- random_mix_adaptive at seed 213223916, random_mix_closed at 137164043 and 140428677: a read
+  returns a line with bytes of one write next to bytes that no allowed write gave.
+- speed_change at seed 11408853: a REF to rank 0 of subchannel 0 pulls refresh in past the
+  pull-in limit.
+- alert_sleep fails at 19 of 20 drawn seeds (see below).
+- scrub_race at seed 140266603: the testbench finds no error pattern for one line and stops.
 
 Missed targets and open weaknesses:
 
