@@ -250,7 +250,7 @@ def code_report(points, args, out):
     port_bits = port_hit = 0
     for name in ports:
         if name not in toggles:
-            print(f'  {name:28} no toggle point', file=out)
+            print(f'  {name:28} FAIL no toggle point (wider than the coverage width limit?)', file=out)
             failed = True
             continue
         bits = toggles[name]
@@ -275,7 +275,10 @@ def functional_report(points, bin_waivers, out):
         if not point['page'].startswith('v_covergroup/'):
             continue
         group = point['page'].split('/', 1)[1].replace('__vlAnonCG_', '')
-        name = point.get('o', '')
+        path = point.get('h', '').replace('__vlAnonCG_', '')
+        name = path.split('.', 1)[1] if '.' in path else point.get('bin', path)
+        if not name:
+            raise ReportError(f'covergroup point of {group} without a bin name')
         bins = groups.setdefault(group, collections.OrderedDict())
         bins[name] = bins.get(name, 0) + point['count']
     failed = False

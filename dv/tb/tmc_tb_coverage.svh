@@ -133,7 +133,25 @@ class tmc_tb_coverage;
   // debt left after each REF, per value and against the programmed limits
   covergroup refresh_cg with function sample (int debt, bit same_bank, bit hot, int pullin,
                                               int postpone);
-    debt_cp: coverpoint debt {bins debt[] = {[-8 : 7]};}
+    // offset by 8 because Verilator makes no bins of a negative range
+    debt_cp: coverpoint debt + 8 {
+      bins minus8 = {0};
+      bins minus7 = {1};
+      bins minus6 = {2};
+      bins minus5 = {3};
+      bins minus4 = {4};
+      bins minus3 = {5};
+      bins minus2 = {6};
+      bins minus1 = {7};
+      bins zero = {8};
+      bins plus1 = {9};
+      bins plus2 = {10};
+      bins plus3 = {11};
+      bins plus4 = {12};
+      bins plus5 = {13};
+      bins plus6 = {14};
+      bins plus7 = {15};
+    }
     edge_cp: coverpoint (debt <= -pullin) ? 0 : (debt >= postpone - 1) ? 2 : 1 {
       bins pullin_limit = {0}; bins between = {1}; bins postpone_limit = {2};
     }
