@@ -156,16 +156,20 @@ class tmc_tb_ecc;
   // Outcome of a burst for coverage, with the device that a correction names
   function tb_ecc_result_e classify(input burst_t burst, input bit x8, output int device);
     line_data_t data;
+    bit         poisoned = 1;
     device = -1;
-    for (int k = 0; k < NUM_CW && device < 0; k++) begin
+    for (int k = 0; k < NUM_CW; k++) begin
       byte unsigned symbol[10];
       byte unsigned s1;
       byte unsigned s2;
       for (int i = 0; i < 10; i++) symbol[i] = get_symbol(burst, x8, k, i);
       syndromes(symbol, s1, s2);
-      if (s1 != 0 && s2 != 0 && log_table[div(s2, s1)] <= 9)
+      // poison pair of the Interface document, S1 0x0D and S2 0xF4 in every codeword
+      if (s1 != 8'h0D || s2 != 8'hF4) poisoned = 0;
+      if (device < 0 && s1 != 0 && s2 != 0 && log_table[div(s2, s1)] <= 9)
         device = x8 ? (9 - log_table[div(s2, s1)]) / 2 : 9 - log_table[div(s2, s1)];
     end
+    if (poisoned) return ECC_RESULT_POISON;
     return decode(burst, x8, data);
   endfunction
 
