@@ -274,6 +274,60 @@ failed. That run used 95 minutes of processor time against 84 in the two-core ru
 two-core time of this version was not measured, and with about 44 minutes before it, it may
 land on either side of the 45-minute aim.
 
+### Coverage
+
+`make coverage` was run on the RTL of this version, with the tests of every bench on the
+coverage builds at `JOBS=3`. Because the machine was shared, the tests ran in several groups on
+the same builds and their data files were merged once. perf_mix_7600 and perf_mix_3200 fail
+(see Known issues) and so wrote no data, and init_seq/cold_rerun_refresh failed in the
+coverage build only (see Known issues). Figures are points hit of the total, with the points
+waived as unreachable left out of the total (`dv/coverage/waivers.txt`).
+
+| unit | line | branch | expression | toggle | waived as unreachable |
+|---|---|---|---|---|---|
+| frontend | 28/28 (100%) | 82/82 (100%) | 466/469 (99.4%) | 10,809/11,350 (95.2%) | 2 |
+| sched | 203/205 (99.0%) | 214/216 (99.1%) | 4,900/4,910 (99.8%) | 26,863/29,250 (91.8%) | 0 |
+| timing | 66/66 (100%) | 78/78 (100%) | 145/147 (98.6%) | 9,177/11,286 (81.3%) | 2 |
+| phy_if | 56/56 (100%) | 41/41 (100%) | 94/97 (96.9%) | 2,519/3,486 (72.3%) | 1 |
+| prac | 66/66 (100%) | 121/126 (96.0%) | 232/240 (96.7%) | 2,264/3,776 (60.0%) | 0 |
+| refresh | 33/33 (100%) | 32/34 (94.1%) | 131/138 (94.9%) | 890/1,540 (57.8%) | 1 |
+| ecc_ras | 56/58 (96.6%) | 78/78 (100%) | 160/163 (98.2%) | 4,667/4,970 (93.9%) | 0 |
+| rob | 66/66 (100%) | 156/156 (100%) | 267/268 (99.6%) | 11,663/12,264 (95.1%) | 0 |
+| init_seq | 80/87 (92.0%) | 80/82 (97.6%) | 154/159 (96.9%) | 1,385/2,000 (69.2%) | 0 |
+| regs | 31/31 (100%) | 20/20 (100%) | 77/77 (100%) | 3,658/3,912 (93.5%) | 0 |
+| top (tmc_top, tmc_subch, shared parts) | 8/8 (100%) | 22/22 (100%) | 64/64 (100%) | 9,851/13,268 (74.2%) | 0 |
+
+Every unit meets the 90% line and branch target. Six points are waived as unreachable, each
+the flag of an assertion or a clamp that an assertion rules out, and 11 missed points are listed
+as known gaps (constant functions, default arms of state cases, `postpone_max` and
+`pullin_max` above 8, and pass commands of the sequencer that no test reaches). `make
+coverage` still fails on this run, because four `tmc_top` ports (`i_axi_wdata`,
+`o_axi_rdata`, `o_phy_wdata`, `i_phy_rdata`) are wider than the 256-bit toggle width of the
+build and got no toggle points.
+
+Of the other 1,011 port bits, 843 toggled both ways. The bits that never toggled are AXI ID bits
+3 to 7 (the testbench uses IDs 0 to 7), address bits 35 to 39, AxCACHE bits 2 and 3, AxPROT,
+ARLEN bit 6 of port 0, `i_apb_paddr` bits 1 and 0, `i_apb_pprot` and `i_phy_ready`.
+
+Functional coverage, bins hit of the total: 404 of 458 (88.2%).
+
+| covergroup | bins hit | covergroup | bins hit |
+|---|---|---|---|
+| alert_cg | 24/27 | event_cg | 3/3 |
+| backpressure_cg | 14/14 | occupancy_cg | 32/33 |
+| bank_cg | 48/48 | power_cg | 9/9 |
+| burst_cg | 78/80 | ras_record_cg | 10/11 |
+| command_cg | 124/163 | refresh_cg | 13/17 |
+| config_cg | 21/21 | response_cg | 11/11 |
+| ecc_cg | 17/21 | | |
+
+Every empty bin has its reason in the waiver file. Most are maintenance commands (MRR, MRW,
+MPC, PDE, PDX, SRX, REFsb) on phases they never fell on, because few are issued per test. The
+x8 error injection damages only devices 0 to 2, and no REF left the debt at its postponement
+limit. In this build the per-value bins of the refresh debt were empty of bins (Verilator makes
+no bins of a negative range) and the testbench decoder took poisoned bursts as uncorrectable.
+Both are fixed in the testbench since, and neither fix has been measured yet.
+
 ### Regression at drawn seeds
 
 `make regress SEEDS=20 JOBS=3` ran the 59 random top-level tests at 20 drawn seeds on the RTL
@@ -324,6 +378,11 @@ The three torn lines are data corruption and block a release.
   pull-in limit.
 - alert_sleep fails at 19 of 20 drawn seeds (see below).
 - scrub_race at seed 140266603: the testbench finds no error pattern for one line and stops.
+- init_seq/cold_rerun_refresh fails in the coverage build of `make coverage` (a sequence does
+  not complete in 4,000 cycles) and passes in the `make test` build and at eight Verilator
+  seeds there. The cause is not known.
+- `make coverage` fails until the four data ports of `tmc_top` get toggle points (see
+  Coverage).
 
 Missed targets and open weaknesses:
 
