@@ -792,7 +792,9 @@ The units are groups of RTL files, listed in ``dv/coverage/units.txt``. Every fi
 unit has no line, branch, expression or toggle figure, when a line of the data file cannot be
 parsed, or when a unit is below 90% of its line or branch points. The report also lists the
 toggle coverage of every ``tmc_top`` port bit and writes each missed point to
-``BUILD/coverage/uncovered.txt``.
+``BUILD/coverage/uncovered.txt``. A port without toggle points fails the report. The build
+gives toggle points to signals of up to 256 bits, so the four data ports of ``tmc_top`` have
+none yet.
 
 Points that stay missed are listed in ``dv/coverage/waivers.txt``, one a line with the file,
 the kind of point, a piece of the source line that identifies it, a class and a reason. The
@@ -866,8 +868,9 @@ and prints. ``SEED_LIST="s1 s2"`` runs given seeds instead. The script builds th
 bench in ``BUILD/regress``, prints each failing run with the one command that reruns it, prints
 the spread (minimum, median and maximum) of every ``METRIC`` figure over the runs, and ends
 with ``N passed, N failed``. A failing run counts as failed even when its test is listed in
-``dv/known_issues.txt``, and the listing marks it. CI keeps the fixed seeds of
-``dv/tests/tests.txt``.
+``dv/known_issues.txt``, and the listing marks it. A failure found at a drawn seed is listed
+there as ``top/<test>@<seed>``, which the CI run of the fixed seeds does not match. CI keeps
+the fixed seeds of ``dv/tests/tests.txt``.
 
 
 Results
