@@ -18,8 +18,7 @@ flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg-p
 # Line (with branch), expression, toggle and covergroup points for make coverage. Toggle
 # points are kept to ports and named signals up to 256 bits wide.
 if [ $coverage = 1 ]; then
-  flags+=(--coverage-line --coverage-expr --coverage-toggle --coverage-user --coverage-max-width 256
-          -DTMC_COVERAGE)
+  flags+=(--coverage-line --coverage-expr --coverage-toggle --coverage-user --coverage-max-width 256)
 fi
 
 # gcc takes most of an hour at -O1 on the files of a coverage build (the largest hold one

@@ -62,7 +62,10 @@ run_test() {
   shift 2
   local log="$dir/${id#*/}.log"
   [ "$coverage" = 1 ] && set -- "$@" "+verilator+coverage+file+$build/dat/${id/\//.}.dat"
-  timeout "${TEST_TIMEOUT:-900}" "$dir/sim" "$@" > "$log" 2>&1
+  # coverage builds run at -O0 and take a few times longer
+  local limit=${TEST_TIMEOUT:-900}
+  [ "$coverage" = 1 ] && limit=${TEST_TIMEOUT:-3600}
+  timeout "$limit" "$dir/sim" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED\|%Error' "$log"; then
     echo "$id PASS" >> "$results"
