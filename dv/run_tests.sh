@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
 # Build every testbench once and run every listed test; the last line is the tally.
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
+# With COVERAGE=1 the benches are built with coverage and each test writes BUILD_DIR/dat/<bench>.<test>.dat.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/test}
 filter=${2:-}
 jobs=${JOBS:-$(nproc)}
+coverage=${COVERAGE:-0}
+build_flags=()
 mkdir -p "$build"
+[ "$coverage" = 1 ] && build_flags=(--coverage)
 cd "$root" || exit 2
 
 for tool in verilator timeout; do
@@ -28,6 +32,12 @@ for name in "${slow_first[@]}" $(ls dv/unit); do
   [ -e "$flist" ] && selected "$name" && benches+=("$name:$flist:tb_$name:$list")
 done
 
+# A filtered coverage run replaces the data of its own benches only
+if [ "$coverage" = 1 ]; then
+  mkdir -p "$build/dat"
+  for b in "${benches[@]}"; do rm -f "$build/dat/${b%%:*}".*.dat; done
+fi
+
 known=()
 [ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')
 is_known() { local t; for t in "${known[@]}"; do [ "$t" = "$1" ] && return 0; done; return 1; }
@@ -40,7 +50,7 @@ build_bench() {
   local name=$1 flist=$2 top=$3 threads=1
   [ "$name" = top ] && threads=$jobs
   echo "build $name"
-  if ! dv/build_bench.sh "$flist" "$top" "$build/$name" "$threads" > "$build/$name.build.log" 2>&1; then
+  if ! dv/build_bench.sh "${build_flags[@]}" "$flist" "$top" "$build/$name" "$threads" > "$build/$name.build.log" 2>&1; then
     echo "BUILD FAILED $name (see $build/$name.build.log)"
     tail -20 "$build/$name.build.log"
     return 1
@@ -51,7 +61,11 @@ run_test() {
   local id=$1 dir=$2
   shift 2
   local log="$dir/${id#*/}.log"
-  timeout "${TEST_TIMEOUT:-900}" "$dir/sim" "$@" > "$log" 2>&1
+  [ "$coverage" = 1 ] && set -- "$@" "+verilator+coverage+file+$build/dat/${id/\//.}.dat"
+  # coverage builds run at -O0 and take a few times longer
+  local limit=${TEST_TIMEOUT:-900}
+  [ "$coverage" = 1 ] && limit=${TEST_TIMEOUT:-3600}
+  timeout "$limit" "$dir/sim" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED\|%Error' "$log"; then
     echo "$id PASS" >> "$results"
