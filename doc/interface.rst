@@ -857,19 +857,21 @@ RAS and scrubbing
 Each subchannel logs every read that its decoder finds correctable (CE), uncorrectable (UE) or
 poisoned, whether the read came from a host, an RMW fill or the patrol scrubber. Clean reads,
 fenced reads, MRR and reads with ECC disabled are not logged. Poison is counted and signalled
-as uncorrectable, and its record keeps the kind POISON. Only reset clears the counts and
-records.
+as uncorrectable, and its record keeps the kind POISON. Reset and ``RAS_CLEAR`` clear the
+counts and records.
 
 ============ ===============================================================================
 Status       Meaning
 ============ ===============================================================================
-ce_count     CE reads, 16 bits, saturating at 0xFFFF
-ue_count     UE and POISON reads, 16 bits, saturating at 0xFFFF
-first        Record of the first logged read since reset, kept until the next reset
-last         Record of the latest logged read
+ce_count     CE reads since the last clear or reset, 16 bits, saturating at 0xFFFF
+ue_count     UE and POISON reads since the last clear or reset, 16 bits, saturating at
+             0xFFFF
+first        Record of the first logged read since the last clear or reset
+last         Record of the latest logged read since the last clear or reset
 ue_event     One-cycle event for every UE or POISON read
 ce_over      One-cycle event for the CE read that brings ``ce_count`` to the programmed CE
-             threshold. It fires once per reset, and never with a threshold of 0
+             threshold. It fires at most once between two clears, and never with a
+             threshold of 0
 ============ ===============================================================================
 
 ============ ===============================================================================
@@ -888,6 +890,16 @@ device       Device that codeword locates (0 to 9 in x4, 0 to 4 in x8), or 0xF w
 For example, an x4 line whose device 3 has failed in codewords 2 and 5 is corrected and logged
 as CE with codeword 2, the syndrome pair of codeword 2 and device 3. A poisoned line is logged
 as POISON with codeword 0, syndrome 0xF40D and device 0xF.
+
+A write of one to ``RAS_CLEAR`` bit n clears the log of subchannel n at the end of the
+write's access phase (cycle w). Both counts restart from zero, both records become invalid
+(all zero), and the CE threshold then counts from the clear. The status registers show the
+cleared log from cycle w + 2, so every read after the write sees it. A read that is logged
+in cycle w is logged after the clear, so it is never lost. For example, with a threshold of
+1, a CE in cycle w leaves ``ce_count`` at 1 and ``ue_count`` at 0, puts that CE in both
+``first`` and ``last``, and fires ``ce_over``. A clear of a saturated count restarts it from
+zero like any other. The events ``ue_event`` and ``ce_over`` are not affected by the clear
+itself, and the interrupt bits they set are cleared through ``IRQ_RAW`` as usual.
 
 The patrol scrubber walks line addresses from ``scrub_start`` up to ``scrub_end`` and then
 starts again at ``scrub_start``. If ``scrub_start`` is above ``scrub_end``, the walk passes

@@ -6,6 +6,7 @@ module tmc_ras
   input  logic                                                      rst_n,
   input  tmc_cfg_t                                                  i_cfg,
   input  tmc_ras_cfg_t                                              i_ras_cfg,
+  input  logic            [NUM_SC-1:0]                              i_clear,
   // decoded reads with an error
   input  logic            [NUM_SC-1:0]                              i_ecc_valid,
   input  tmc_err_rec_t    [NUM_SC-1:0]                              i_ecc_rec,
@@ -35,6 +36,7 @@ module tmc_ras
       .clk           (clk),
       .rst_n         (rst_n),
       .i_ce_threshold(i_ras_cfg.ce_threshold),
+      .i_clear       (i_clear[s]),
       .i_valid       (i_ecc_valid[s]),
       .i_rec         (i_ecc_rec[s]),
       .o_status      (o_status[s])

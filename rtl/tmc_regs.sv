@@ -5,7 +5,8 @@
 // in the setup phase into a registered one-hot hit vector, so the access phase only qualifies
 // the hit and ORs the selected image through a balanced tree, with zero wait states. Status
 // inputs are sampled into their images every cycle, and tmc_regs_map turns the images into
-// the configuration structs.
+// the configuration structs. A write to RAS_CLEAR goes straight to the RAS logger in its
+// access phase.
 module tmc_regs
   import tmc_pkg::*;
   import tmc_reg_pkg::*;
@@ -29,6 +30,7 @@ module tmc_regs
   output tmc_ref_cfg_t                       o_ref_cfg,
   output tmc_prac_cfg_t                      o_prac_cfg,
   output tmc_ras_cfg_t                       o_ras_cfg,
+  output logic              [    NUM_SC-1:0] o_ras_clear,
   output tmc_seq_cfg_t                       o_seq_cfg,
   output tmc_seq_instr_t    [ SEQ_DEPTH-1:0] o_seq_prog,
   input  logic                               i_tim_copy,
@@ -46,54 +48,36 @@ module tmc_regs
   localparam int TREE_DEPTH = $clog2(NUM_REGS);
   localparam int TREE_LEAVES = 1 << TREE_DEPTH;
   localparam int ADDR_W = $bits(tmc_daddr_t);
-  localparam int COUNT_W = 16;
 
   typedef logic [NUM_REGS-1:0][31:0] image_t;
 
   // APB phases
-  logic                                     setup;
-  logic                                     access;
-  logic                                     rd_access;
-  logic         [        31:0]              strobe_bits;
+  logic                  setup;
+  logic                  access;
+  logic                  rd_access;
+  logic   [        31:0] strobe_bits;
 
   // registered decode
-  logic         [NUM_REGS-1:0]              hit_nxt;
-  logic         [NUM_REGS-1:0]              hit_r;
-  logic                                     mapped_r;
-  logic                                     read_only_r;
-  logic                                     lockable_r;
-  logic                                     ports_on;
-  logic                                     error;
-  logic                                     wr_en;
-  logic         [NUM_REGS-1:0]              wr_hit;
+  logic   [NUM_REGS-1:0] hit_nxt;
+  logic   [NUM_REGS-1:0] hit_r;
+  logic                  mapped_r;
+  logic                  read_only_r;
+  logic                  lockable_r;
+  logic                  ports_on;
+  logic                  error;
+  logic                  wr_en;
+  logic   [NUM_REGS-1:0] wr_hit;
 
   // images
-  image_t                                   img_r;
-  image_t                                   img_nxt;
-
-  // RAS log clear
-  logic         [  NUM_SC-1:0]              ras_clear;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ce_base_r;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ce_base_nxt;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ue_base_r;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ue_base_nxt;
-  logic         [  NUM_SC-1:0]              hidden_r;
-  logic         [  NUM_SC-1:0]              hidden_nxt;
-  logic         [  NUM_SC-1:0]              cleared_r;
-  logic         [  NUM_SC-1:0]              cleared_nxt;
-  tmc_err_rec_t [  NUM_SC-1:0]              first_r;
-  tmc_err_rec_t [  NUM_SC-1:0]              first_nxt;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ce_shown;
-  logic         [  NUM_SC-1:0][COUNT_W-1:0] ue_shown;
-  tmc_err_rec_t [  NUM_SC-1:0]              first_shown;
-  tmc_err_rec_t [  NUM_SC-1:0]              last_shown;
+  image_t                img_r;
+  image_t                img_nxt;
 
   // interrupts
-  logic         [        31:0]              irq_set;
-  logic         [        31:0]              irq_clear;
-  logic                                     irq_r;
+  logic   [        31:0] irq_set;
+  logic   [        31:0] irq_clear;
+  logic                  irq_r;
 
-  logic         [        31:0]              rdata;
+  logic   [        31:0] rdata;
 
   // the whole record is taken so callers need not pick fields apart
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,41 +141,14 @@ module tmc_regs
 
   // access checks
   assign ports_on = |img_r[IDX_CTRL][CTRL_PORT_EN_LSB+:CTRL_PORT_EN_W];
-  assign error    = !mapped_r || (i_pwrite && (read_only_r || (lockable_r && ports_on)));
-  assign wr_en    = access && i_pwrite && !error;
-  assign wr_hit   = wr_en ? hit_r : '0;
+  assign error = !mapped_r || (i_pwrite && (read_only_r || (lockable_r && ports_on)));
+  assign wr_en = access && i_pwrite && !error;
+  assign wr_hit = wr_en ? hit_r : '0;
 
-  // RAS log clear: the counts are shown relative to a base taken at the clear, and the records
-  // stay hidden until a count moves again
-  always_comb begin
-    ras_clear = img_r[IDX_RAS_CLEAR][RAS_CLEAR_CLEAR_LSB+:NUM_SC];
-    for (int s = 0; s < NUM_SC; s++) begin
-      ce_base_nxt[s] = ce_base_r[s];
-      ue_base_nxt[s] = ue_base_r[s];
-      hidden_nxt[s]  = hidden_r[s];
-      cleared_nxt[s] = cleared_r[s];
-      first_nxt[s]   = first_r[s];
-      if (ras_clear[s]) begin
-        ce_base_nxt[s] = i_ras_status[s].ce_count;
-        ue_base_nxt[s] = i_ras_status[s].ue_count;
-        hidden_nxt[s]  = 1'b1;
-        cleared_nxt[s] = 1'b1;
-      end else if (hidden_r[s] && (i_ras_status[s].ce_count != ce_base_r[s]
-                                   || i_ras_status[s].ue_count != ue_base_r[s])) begin
-        hidden_nxt[s] = 1'b0;
-        first_nxt[s]  = i_ras_status[s].last;
-      end
-
-      ce_shown[s]    = i_ras_status[s].ce_count - ce_base_nxt[s];
-      ue_shown[s]    = i_ras_status[s].ue_count - ue_base_nxt[s];
-      first_shown[s] = cleared_nxt[s] ? first_nxt[s] : i_ras_status[s].first;
-      last_shown[s]  = i_ras_status[s].last;
-      if (hidden_nxt[s]) begin
-        first_shown[s] = '0;
-        last_shown[s]  = '0;
-      end
-    end
-  end
+  // The RAS log clear leaves with the write itself, so that the next read already shows the
+  // cleared log.
+  assign o_ras_clear = wr_hit[IDX_RAS_CLEAR] ?
+    (i_pwdata[RAS_CLEAR_CLEAR_LSB+:NUM_SC] & strobe_bits[RAS_CLEAR_CLEAR_LSB+:NUM_SC]) : '0;
 
   // interrupt sources
   always_comb begin
@@ -256,11 +213,11 @@ module tmc_regs
 
     // RAS log
     for (int s = 0; s < NUM_SC; s++) begin
-      img_nxt[IDX_RAS_COUNT[s]]      = {ue_shown[s], ce_shown[s]};
-      img_nxt[IDX_RAS_FIRST_INFO[s]] = rec_info(first_shown[s]);
-      img_nxt[IDX_RAS_FIRST_ADDR[s]] = rec_addr(first_shown[s].addr);
-      img_nxt[IDX_RAS_LAST_INFO[s]]  = rec_info(last_shown[s]);
-      img_nxt[IDX_RAS_LAST_ADDR[s]]  = rec_addr(last_shown[s].addr);
+      img_nxt[IDX_RAS_COUNT[s]]      = {i_ras_status[s].ue_count, i_ras_status[s].ce_count};
+      img_nxt[IDX_RAS_FIRST_INFO[s]] = rec_info(i_ras_status[s].first);
+      img_nxt[IDX_RAS_FIRST_ADDR[s]] = rec_addr(i_ras_status[s].first.addr);
+      img_nxt[IDX_RAS_LAST_INFO[s]]  = rec_info(i_ras_status[s].last);
+      img_nxt[IDX_RAS_LAST_ADDR[s]]  = rec_addr(i_ras_status[s].last.addr);
     end
 
     // sequencer
@@ -280,21 +237,11 @@ module tmc_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      img_r     <= REG_RESET;
-      ce_base_r <= '0;
-      ue_base_r <= '0;
-      hidden_r  <= '0;
-      cleared_r <= '0;
-      first_r   <= '0;
-      irq_r     <= 1'b0;
+      img_r <= REG_RESET;
+      irq_r <= 1'b0;
     end else begin
-      img_r     <= img_nxt;
-      ce_base_r <= ce_base_nxt;
-      ue_base_r <= ue_base_nxt;
-      hidden_r  <= hidden_nxt;
-      cleared_r <= cleared_nxt;
-      first_r   <= first_nxt;
-      irq_r     <= |img_nxt[IDX_IRQ_STATUS];
+      img_r <= img_nxt;
+      irq_r <= |img_nxt[IDX_IRQ_STATUS];
     end
   end
 
@@ -332,9 +279,10 @@ module tmc_regs
   if (REG_ADDR_W != APB_ADDR_W) begin : g_bad_addr_w
     $error("register map width %0d differs from APB_ADDR_W %0d", REG_ADDR_W, APB_ADDR_W);
   end
-  if (RAS_COUNT_CE_W != COUNT_W || RAS_FIRST_INFO_SYNDROME_W != 2 * SYM_W
-      || RAS_FIRST_ADDR_ROW_W != ROW_W || RAS_FIRST_ADDR_COL_W != LCOL_W
-      || ADDR_W != 31) begin : g_bad_ras_w
+  if (RAS_COUNT_CE_W != $bits(
+      i_ras_status[0].ce_count
+    ) || RAS_FIRST_INFO_SYNDROME_W != 2 * SYM_W || RAS_FIRST_ADDR_ROW_W != ROW_W ||
+      RAS_FIRST_ADDR_COL_W != LCOL_W || ADDR_W != 31) begin : g_bad_ras_w
     $error("RAS record fields differ from tmc_err_rec_t");
   end
   if (SEQ_STATUS_PWR0_W != 2 * MAX_RANKS || SEQ_MRR_DATA0_W != MR_W

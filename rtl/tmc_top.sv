@@ -81,6 +81,7 @@ module tmc_top
   tmc_ref_cfg_t                                                      ref_cfg;
   tmc_prac_cfg_t                                                     prac_cfg;
   tmc_ras_cfg_t                                                      ras_cfg;
+  logic              [   NUM_SC-1:0]                                 ras_clear;
   tmc_seq_cfg_t                                                      seq_cfg;
   tmc_seq_instr_t    [SEQ_DEPTH-1:0]                                 seq_prog;
   tmc_sc_status_t    [   NUM_SC-1:0]                                 sc_status;
@@ -220,6 +221,7 @@ module tmc_top
     .o_ref_cfg     (ref_cfg),
     .o_prac_cfg    (prac_cfg),
     .o_ras_cfg     (ras_cfg),
+    .o_ras_clear   (ras_clear),
     .o_seq_cfg     (seq_cfg),
     .o_seq_prog    (seq_prog),
     .i_tim_copy    (tim_copy),
@@ -273,6 +275,7 @@ module tmc_top
     .rst_n             (rst_n),
     .i_cfg             (cfg),
     .i_ras_cfg         (ras_cfg),
+    .i_clear           (ras_clear),
     .i_ecc_valid       (ecc_valid),
     .i_ecc_rec         (ecc_rec),
     .o_scrub_rd_valid  (scrub_rd_valid),

@@ -36,6 +36,7 @@ module tb_ras;
   logic                                                           rst_n;
   tmc_cfg_t                                                       cfg;
   tmc_ras_cfg_t                                                   ras_cfg;
+  logic            [     NUM_SC-1:0]                              clear;
   logic            [     NUM_SC-1:0]                              ecc_valid;
   tmc_err_rec_t    [     NUM_SC-1:0]                              ecc_rec;
   logic            [     NUM_SC-1:0]                              rd_valid;
@@ -101,6 +102,10 @@ module tb_ras;
   int                                                             count_hold_cycles;
   int                                                             count_hold_wb;
   int                                                             count_race_kind   [     2];
+  int                                                             count_clears;
+  int                                                             count_clear_hits;
+  int                                                             count_clear_sat;
+  int                                                             count_clear_over;
   string                                                          test_name;
 
   tmc_ras dut (
@@ -108,6 +113,7 @@ module tb_ras;
     .rst_n             (rst_n),
     .i_cfg             (cfg),
     .i_ras_cfg         (ras_cfg),
+    .i_clear           (clear),
     .i_ecc_valid       (ecc_valid),
     .i_ecc_rec         (ecc_rec),
     .o_scrub_rd_valid  (rd_valid),
@@ -224,6 +230,18 @@ module tb_ras;
       tmc_err_rec_t rec;
       model_ce_over[s]  = 1'b0;
       model_ue_event[s] = 1'b0;
+      // a clear goes first, so a record of the same cycle is logged after it
+      if (clear[s]) begin
+        count_clears++;
+        if (ecc_valid[s] && ecc_rec[s].kind inside {ECC_CE, ECC_UE, ECC_POISON}) begin
+          count_clear_hits++;
+        end
+        if (model_ce[s] == 16'hFFFF || model_ue[s] == 16'hFFFF) count_clear_sat++;
+        model_ce[s]    = '0;
+        model_ue[s]    = '0;
+        model_first[s] = '0;
+        model_last[s]  = '0;
+      end
       if (!ecc_valid[s]) continue;
       rec       = ecc_rec[s];
       rec.valid = 1'b1;
@@ -242,6 +260,7 @@ module tb_ras;
       end
       if (!model_first[s].valid) model_first[s] = rec;
       model_last[s] = rec;
+      if (clear[s] && model_ce_over[s]) count_clear_over++;
     end
   endfunction
 
@@ -535,6 +554,7 @@ module tb_ras;
   end
 
   task automatic idle_inputs();
+    clear       = '0;
     ecc_valid   = '0;
     ecc_rec     = '0;
     rd_ready    = '0;
@@ -634,6 +654,75 @@ module tb_ras;
       mismatch("counters did not saturate");
     end
     if (count_ce_over != 1) mismatch($sformatf("ce_over fired %0d times", count_ce_over));
+  endtask
+
+  // Clears at random, with records in the same cycle and on saturated counts, and the CE
+  // threshold counting from each clear
+  task automatic test_clear(int cycles);
+    log_en = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      int phase = n % 20000;
+      @(negedge clk);
+      ras_cfg.ce_threshold = phase < 10000 ? 16'd3 : 16'($urandom_range(6));
+      for (int s = 0; s < NUM_SC; s++) begin
+        ecc_valid[s] = $urandom_range(99) < 40;
+        ecc_rec[s]   = random_record(s == 1, $urandom_range(99));
+        clear[s]     = $urandom_range(99) < 3;
+      end
+      // a clear with a CE in the same cycle, with a threshold of one
+      if (n % 97 == 0) begin
+        ras_cfg.ce_threshold = 16'd1;
+        ecc_valid[0]         = 1'b1;
+        ecc_rec[0].kind      = ECC_CE;
+        clear[0]             = 1'b1;
+      end
+    end
+
+    // saturate both counts of subchannel 0, then clear them
+    @(negedge clk);
+    clear                = '0;
+    ras_cfg.ce_threshold = 16'd2;
+    for (int n = 0; n < 2 * 65536 + 8; n++) begin
+      @(negedge clk);
+      ecc_valid[0]    = 1'b1;
+      ecc_rec[0]      = random_record(1'b0, 0);
+      ecc_rec[0].kind = n % 2 == 0 ? ECC_CE : ECC_UE;
+      ecc_valid[1]    = 1'b0;
+    end
+    @(negedge clk);
+    ecc_valid = '0;
+    @(negedge clk);
+    if (status[0].ce_count !== 16'hFFFF || status[0].ue_count !== 16'hFFFF) begin
+      mismatch("counts did not saturate");
+    end
+    begin
+      int ce_over_seen = count_ce_over;
+      clear[0] = 1'b1;
+      @(negedge clk);
+      clear[0] = 1'b0;
+      @(negedge clk);
+      if (status[0].ce_count !== '0 || status[0].ue_count !== '0 || status[0].first.valid
+          || status[0].last.valid) begin
+        mismatch("saturated log not cleared");
+      end
+      for (int n = 0; n < 2; n++) begin
+        ecc_valid[0]    = 1'b1;
+        ecc_rec[0]      = random_record(1'b0, 0);
+        ecc_rec[0].kind = ECC_CE;
+        @(negedge clk);
+      end
+      ecc_valid[0] = 1'b0;
+      @(negedge clk);
+      if (status[0].ce_count !== 16'd2) mismatch("count after the clear of a saturated count");
+      if (count_ce_over != ce_over_seen + 1) mismatch("CE threshold did not count from the clear");
+    end
+
+    $display("clears %0d, with a record %0d, with ce_over %0d, on a saturated count %0d",
+             count_clears, count_clear_hits, count_clear_over, count_clear_sat);
+    if (count_clear_hits == 0 || count_clear_over == 0 || count_clear_sat == 0
+        || count_clears < 100) begin
+      fail("too few clears of each kind");
+    end
   endtask
 
   task automatic test_walk(int cycles);
@@ -757,6 +846,10 @@ module tb_ras;
     count_hold_cycles = 0;
     count_hold_wb     = 0;
     count_race_kind   = '{0, 0};
+    count_clears      = 0;
+    count_clear_hits  = 0;
+    count_clear_sat   = 0;
+    count_clear_over  = 0;
     check_en          = 1'b0;
     reset_seen        = 1'b0;
     log_en            = 1'b0;
@@ -799,6 +892,7 @@ module tb_ras;
       "log_x4":   test_log(1'b0, cycles, 40);
       "log_x8":   test_log(1'b1, cycles, 40);
       "saturate": test_saturate();
+      "clear":    test_clear(cycles);
       "walk":     test_walk(cycles);
       "interval": begin
         // reads go out exactly scrub_interval apart when nothing holds them up

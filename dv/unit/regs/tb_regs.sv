@@ -26,6 +26,7 @@ module tb_regs;
   tmc_ref_cfg_t                       ref_cfg;
   tmc_prac_cfg_t                      prac_cfg;
   tmc_ras_cfg_t                       ras_cfg;
+  logic              [    NUM_SC-1:0] ras_clear;
   tmc_seq_cfg_t                       seq_cfg;
   tmc_seq_instr_t    [ SEQ_DEPTH-1:0] seq_prog;
   logic                               tim_copy;
@@ -61,6 +62,7 @@ module tb_regs;
     .o_ref_cfg     (ref_cfg),
     .o_prac_cfg    (prac_cfg),
     .o_ras_cfg     (ras_cfg),
+    .o_ras_clear   (ras_clear),
     .o_seq_cfg     (seq_cfg),
     .o_seq_prog    (seq_prog),
     .i_tim_copy    (tim_copy),
@@ -90,12 +92,8 @@ module tb_regs;
   logic         [31:0] seen_one         [NUM_REGS];
   logic         [31:0] seen_zero        [NUM_REGS];
 
-  // RAS log clear model
-  logic         [15:0] ce_base          [  NUM_SC];
-  logic         [15:0] ue_base          [  NUM_SC];
-  logic                hidden           [  NUM_SC];
-  logic                cleared          [  NUM_SC];
-  tmc_err_rec_t        first_copy       [  NUM_SC];
+  // RAS log clears seen, per subchannel
+  int                  clears           [  NUM_SC];
 
   initial begin
     clk = 1'b0;
@@ -148,22 +146,21 @@ module tb_regs;
     return 1'b0;
   endfunction
 
-  // RAS views after a clear, used by the generated status images
+  // RAS log as the registers show it, used by the generated status images
   function automatic logic [15:0] ras_ce(int sc);
-    return ras_status[sc].ce_count - ce_base[sc];
+    return ras_status[sc].ce_count;
   endfunction
 
   function automatic logic [15:0] ras_ue(int sc);
-    return ras_status[sc].ue_count - ue_base[sc];
+    return ras_status[sc].ue_count;
   endfunction
 
   function automatic tmc_err_rec_t ras_first(int sc);
-    if (hidden[sc]) return '0;
-    return cleared[sc] ? first_copy[sc] : ras_status[sc].first;
+    return ras_status[sc].first;
   endfunction
 
   function automatic tmc_err_rec_t ras_last(int sc);
-    return hidden[sc] ? '0 : ras_status[sc].last;
+    return ras_status[sc].last;
   endfunction
 
   // monitor and reference model, evaluated with the values before each edge
@@ -173,7 +170,7 @@ module tb_regs;
     logic [31:0] bits;
     logic [31:0] expected;
     logic [31:0] shadow     [NUM_TIM];
-    logic [ 1:0] ras_clear;
+    logic [ 1:0] clear_expected;
     logic        err;
     int          idx;
     cycles++;
@@ -185,25 +182,18 @@ module tb_regs;
     if (!rst_n) begin
       if (pready !== 1'b0) fail("PREADY high in reset");
       for (int i = 0; i < NUM_REGS; i++) img[i] = REG_RESET[i];
-      for (int s = 0; s < NUM_SC; s++) begin
-        ce_base[s]    = '0;
-        ue_base[s]    = '0;
-        hidden[s]     = 1'b0;
-        cleared[s]    = 1'b0;
-        first_copy[s] = '0;
-      end
       rst_seen = 1'b1;
     end else begin
       // outputs follow the images with no lag
       model_checks++;
       if (sink_errors(img) != 0) fail("register outputs differ from the register images");
       if (irq !== |img[IDX_IRQ_STATUS]) fail("o_irq differs from IRQ_STATUS");
-      ras_clear = img[IDX_RAS_CLEAR][RAS_CLEAR_CLEAR_LSB+:NUM_SC];
       for (int k = 0; k < NUM_TIM; k++) shadow[k] = img[IDX_STIM_FIRST+k];
       for (int i = 0; i < NUM_REGS; i++) img[i] &= ~REG_PULSE[i];
 
       // APB access phase
-      clear_bits = '0;
+      clear_bits     = '0;
+      clear_expected = '0;
       if (psel && penable) begin
         idx = reg_index(paddr);
         err = expect_error(paddr, pwrite);
@@ -225,6 +215,9 @@ module tb_regs;
           end
         end else if (!err) begin
           bits = strobe_bits(pstrb) & REG_MASK[idx];
+          if (idx == IDX_RAS_CLEAR) begin
+            clear_expected = 2'((pwdata & bits) >> RAS_CLEAR_CLEAR_LSB);
+          end
           if (REG_ACCESS[idx] == "rw") begin
             img[idx] = (img[idx] & ~bits) | (pwdata & bits);
           end else if (REG_ACCESS[idx] == "w1c") begin
@@ -247,23 +240,23 @@ module tb_regs;
       end
       img[IDX_IRQ_RAW] = (img[IDX_IRQ_RAW] & ~clear_bits) | (set_bits & REG_MASK[IDX_IRQ_RAW]);
 
-      // RAS log clear, then every status image
-      for (int s = 0; s < NUM_SC; s++) begin
-        if (ras_clear[s]) begin
-          ce_base[s] = ras_status[s].ce_count;
-          ue_base[s] = ras_status[s].ue_count;
-          hidden[s]  = 1'b1;
-          cleared[s] = 1'b1;
-        end else if (hidden[s] && (ras_status[s].ce_count != ce_base[s]
-                                   || ras_status[s].ue_count != ue_base[s])) begin
-          hidden[s]     = 1'b0;
-          first_copy[s] = ras_status[s].last;
-        end
+      // the RAS log clear leaves in the access phase of its write
+      if (ras_clear !== clear_expected) begin
+        fail($sformatf("o_ras_clear %b, expected %b", ras_clear, clear_expected));
       end
+      for (int s = 0; s < NUM_SC; s++) if (ras_clear[s]) clears[s]++;
       source_images(img);
       rst_seen = 1'b0;
     end
     img[IDX_IRQ_STATUS] = img[IDX_IRQ_RAW] & img[IDX_IRQ_EN];
+  end
+
+  // A stand-in for the RAS logger: a clear empties its log at the edge that ends the clear.
+  logic       log_stub_on = 1'b0;
+  logic [1:0] stub_cleared = '0;
+  always @(posedge clk) stub_cleared <= log_stub_on && rst_n ? ras_clear : '0;
+  always @(negedge clk) begin
+    for (int s = 0; s < NUM_SC; s++) if (stub_cleared[s]) ras_status[s] = '0;
   end
 
   // APB driver, every input changes at the falling edge
@@ -595,66 +588,57 @@ module tb_regs;
     end
   endtask
 
-  // clearing the RAS log of one subchannel
+  // RAS_CLEAR pulses o_ras_clear in its access phase, and the next read sees the cleared log
   task automatic test_ras_clear();
-    tmc_err_rec_t record;
-    for (int s = 0; s < NUM_SC; s++) begin
-      @(negedge clk);
-      clear_inputs();
-      random_inputs();
-      ras_status[s].first.valid = 1'b1;
-      ras_status[s].last.valid  = 1'b1;
-      @(negedge clk);
-      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], {ras_status[s].ue_count, ras_status[s].ce_count});
+    int clears_seen[NUM_SC];
+    log_stub_on = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      for (int s = 0; s < NUM_SC; s++) begin
+        @(negedge clk);
+        clear_inputs();
+        random_inputs();
+        ras_status[s].first.valid = 1'b1;
+        ras_status[s].last.valid  = 1'b1;
+        @(negedge clk);
+        read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], {ras_status[s].ue_count, ras_status[s].ce_count});
 
-      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h1 << s);
-      read_expect(REG_OFFSET[IDX_RAS_CLEAR], 32'h0);
-      for (int r = 0; r < 5; r++) read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s+r], 32'h0);
-      if (!hidden[s]) fail("model did not take the clear");
-
-      // the other subchannel is untouched
-      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*(1-s)], {ras_ue(1 - s), ras_ce(1 - s)});
-      if (s == 0 && {ras_ue(
-          1
-        ), ras_ce(
-          1
-        )} !== {ras_status[1].ue_count, ras_status[1].ce_count}) begin
-        fail("subchannel 1 counts moved with a clear of subchannel 0");
-      end
-
-      // a new record alone does not end the hidden state, a count does
-      @(negedge clk);
-      ras_status[s].last = tmc_err_rec_t'({$urandom, $urandom});
-      idle(2);
-      read_expect(REG_OFFSET[IDX_RAS_LAST_INFO0+5*s], 32'h0);
-      record = ras_status[s].last;
-      ras_status[s].ce_count++;
-      idle(2);
-      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h1);
-      read_expect(REG_OFFSET[IDX_RAS_FIRST_ADDR0+5*s], img[IDX_RAS_LAST_ADDR0+5*s]);
-      if (ras_first(s) !== record || ras_last(s) !== record) fail("records after the clear");
-
-      // later errors move LAST only
-      @(negedge clk);
-      ras_status[s].last = tmc_err_rec_t'({$urandom, $urandom});
-      ras_status[s].ue_count += 3;
-      idle(2);
-      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h0003_0001);
-      if (ras_first(s) !== record) fail("FIRST moved after a later error");
-      for (int r = 0; r < 5; r++) begin
-        read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s+r], img[IDX_RAS_COUNT0+5*s+r]);
-      end
-
-      // a clear while the counts move
-      fork
+        // the read right after the write already shows the cleared log
+        clears_seen = clears;
         apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h1 << s);
-        begin
-          @(negedge clk);
-          ras_status[s].ce_count++;
+        read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h0);
+        if (clears[s] != clears_seen[s] + 1 || clears[1-s] != clears_seen[1-s]) begin
+          fail($sformatf("clear of subchannel %0d seen %0d and %0d times", s,
+                         clears[s] - clears_seen[s], clears[1-s] - clears_seen[1-s]));
         end
-      join
-      read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s], 32'h0);
+        for (int r = 1; r < 5; r++) read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*s+r], 32'h0);
+        read_expect(REG_OFFSET[IDX_RAS_CLEAR], 32'h0);
+
+        // the other subchannel keeps its log
+        read_expect(REG_OFFSET[IDX_RAS_COUNT0+5*(1-s)],
+                    {ras_status[1-s].ue_count, ras_status[1-s].ce_count});
+        if (ras_status[1-s] == '0) fail("other subchannel cleared");
+      end
+
+      // no clear from a zero, a masked strobe, a read or an erroring write
+      clears_seen = clears;
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h0);
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h3, 4'hE);
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR] + 12'h1, 32'h0, 4'h1);
+      read_expect(REG_OFFSET[IDX_RAS_CLEAR], 32'h0);
+      apb_write(REG_OFFSET[IDX_RAS_COUNT0], 32'h3, 4'hF, 1'b1);
+      if (clears != clears_seen) fail("clear without a written one");
+
+      // both subchannels at once, back to back with another clear
+      @(negedge clk);
+      random_inputs();
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'hFFFF_FFFF);
+      apb_write(REG_OFFSET[IDX_RAS_CLEAR], 32'h2);
+      if (clears[0] != clears_seen[0] + 1 || clears[1] != clears_seen[1] + 2) fail("clears of both");
+      read_expect(REG_OFFSET[IDX_RAS_COUNT0], 32'h0);
+      read_expect(REG_OFFSET[IDX_RAS_COUNT1], 32'h0);
     end
+    log_stub_on = 1'b0;
+    @(negedge clk);
     @(negedge clk);
     clear_inputs();
   endtask
@@ -849,6 +833,7 @@ module tb_regs;
       seen_one[i]  = '0;
       seen_zero[i] = '0;
     end
+    clears = '{0, 0};
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
