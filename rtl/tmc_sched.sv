@@ -59,6 +59,7 @@ module tmc_sched
   // issue
   output tmc_issue_t     [ NUM_SLOTS-1:0]                  o_issue,
   output logic           [    PORT_W-1:0]                  o_act_port,
+  output logic                                             o_act_scrub,
   output logic           [ MAX_RANKS-1:0]                  o_rank_pending,
   output logic                                             o_idle,
   // RMW fill result
@@ -436,6 +437,7 @@ module tmc_sched
     .o_maint_ack    (o_maint_ack),
     .i_gate         (i_gate),
     .o_act_port     (o_act_port),
+    .o_act_scrub    (o_act_scrub),
     .o_drain_valid  (drain_valid),
     .o_drain_rank   (drain_rank),
     .o_issue        (o_issue),

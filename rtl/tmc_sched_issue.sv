@@ -53,6 +53,7 @@ module tmc_sched_issue
   output logic                                              o_maint_ack,
   input  tmc_act_gate_t                                     i_gate,
   output logic             [    PORT_W-1:0]                 o_act_port,
+  output logic                                              o_act_scrub,
   output logic                                              o_drain_valid,
   output logic             [    RANK_W-1:0]                 o_drain_rank,
   // results
@@ -363,11 +364,11 @@ module tmc_sched_issue
   assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
   assign row_hit_wait = i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW];
   assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & i_gate.bank_act_block) ||
-    i_gate.port_act_block[row_r.port];
+    (i_gate.port_act_block[row_r.port] && !row_r.scrub);
   assign row_need_act = !row_open && !row_act_gated;
   // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
   assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
-    !i_gate.port_act_block[row_r.port];
+    !(i_gate.port_act_block[row_r.port] && !row_r.scrub);
   // A row is kept open while a queued entry of either queue hits it, or while the entry that
   // opened it has not issued its column command yet (its hit bit is two cycles late). An aged
   // entry may still close it, unless an aged entry hits it too, but only once per sixteenth of
@@ -450,8 +451,9 @@ module tmc_sched_issue
     end
   end
 
-  assign o_issue    = issue;
-  assign o_act_port = row_r.port;
+  assign o_issue     = issue;
+  assign o_act_port  = row_r.port;
+  assign o_act_scrub = row_r.scrub;
 
   // write buffer read and queue results
   // The write-buffer read needs only the WR masks, so it skips the combined column mask.
@@ -749,7 +751,7 @@ module tmc_sched_issue
     issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank] &&
       !i_gate.bank_act_block[{
     issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
-  }] && !i_gate.port_act_block[o_act_port])
+  }] && !(i_gate.port_act_block[o_act_port] && !o_act_scrub))
   else $error("ACT through a closed gate");
 
   a_col_gate :

@@ -54,6 +54,7 @@ package tmc_sched_pkg;
     logic [RQ_IDX_W-1:0] idx;
     tmc_daddr_t          addr;
     logic [PORT_W-1:0]   port;
+    logic                scrub;
     tmc_class_e          prio;
   } tmc_row_cand_t;
 

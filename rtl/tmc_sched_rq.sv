@@ -276,7 +276,7 @@ module tmc_sched_rq
       tied_r[e] ? (i_fwd_ok[tie_r[e]] && i_credit_ok) :
                   (hit_r[e] && i_rd_soon[bank] && !col_blocked));
     assign row_rdy_nxt[e] = open && !tied_now[e] && !hit_r[e] && i_miss_ok[bank] &&
-      (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
+      (!blocked_r[e] || aged_r[e]) && !(i_port_act_block[port_r[e]] && !scrub_r[e]) &&
       (i_row_allow || aged_r[e]) && !row_bank_busy[e] && !(col_bank_busy[e] && !aged_r[e]);
 
     // per-entry control state
@@ -450,6 +450,7 @@ module tmc_sched_rq
     o_row.addr     = addr;
     o_row.addr.col = '0;
     o_row.port     = port;
+    o_row.scrub    = |(pick_oh[1] & scrub_r);
     o_row.prio     = row_prio;
   end
 

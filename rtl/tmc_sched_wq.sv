@@ -92,6 +92,7 @@ module tmc_sched_wq
   tmc_daddr_t                                        addr_r            [WQ_DEPTH];
   logic              [   WQ_DEPTH-1:0]               qos_high_r;
   logic              [     PORT_W-1:0]               port_r            [WQ_DEPTH];
+  logic              [   WQ_DEPTH-1:0]               scrub_r;
   logic              [   WQ_DEPTH-1:0]               hit_r;
   logic              [   WQ_DEPTH-1:0]               blocked_r;
   logic              [      AGE_W-1:0]               due_r             [WQ_DEPTH];
@@ -302,7 +303,7 @@ module tmc_sched_wq
     assign col_rdy_nxt[e] = open && hit_r[e] && !col_blocked &&
       (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
     assign row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] &&
-      (!blocked_r[e] || aged_r[e]) && !i_port_act_block[port_r[e]] &&
+      (!blocked_r[e] || aged_r[e]) && !(i_port_act_block[port_r[e]] && !scrub_r[e]) &&
       (i_row_allow || aged_r[e] || !i_full[e]) && !row_bank_busy[e] &&
       !(col_bank_busy[e] && !aged_r[e]);
 
@@ -349,6 +350,7 @@ module tmc_sched_wq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_r           <= '0;
+      scrub_r           <= '0;
       pending_r         <= '0;
       issued_r          <= '0;
       poison_r          <= '0;
@@ -362,6 +364,7 @@ module tmc_sched_wq
       wins_prev_valid_r <= 1'b0;
     end else begin
       valid_r           <= (valid_r & ~issued_r & ~discard) | alloc;
+      scrub_r           <= (scrub_r & ~alloc) | (scrub_alloc ? alloc : '0);
       pending_r         <= (pending_r & ~wr_done & ~discard) | alloc;
       issued_r          <= wr_done;
       count_r           <= i_fence ? '0 : count_r + WQ_CNT_W'(do_alloc) - WQ_CNT_W'(wr_issued);
@@ -496,6 +499,7 @@ module tmc_sched_wq
     o_row.addr     = addr;
     o_row.addr.col = '0;
     o_row.port     = port;
+    o_row.scrub    = |(pick_oh[1] & scrub_r);
     o_row.prio     = row_prio;
   end
 

@@ -137,6 +137,7 @@ module tmc_subch
   logic                                             wbuf_ins_scrub;
   logic                                             scrub_wr_drop;
   logic            [    PORT_W-1:0]                 act_port;
+  logic                                             act_scrub;
 
   // maintenance
   tmc_maint_src_t                                   prac_req;
@@ -168,6 +169,7 @@ module tmc_subch
     .i_alert      (alert),
     .i_issue      (issue),
     .i_act_port   (act_port),
+    .i_act_scrub  (act_scrub),
     .i_pwr        (i_pwr),
     .o_req        (prac_req),
     .o_gate       (prac_gate),
@@ -266,6 +268,7 @@ module tmc_subch
     .i_pre_soon      (pre_soon),
     .o_issue         (issue),
     .o_act_port      (act_port),
+    .o_act_scrub     (act_scrub),
     .o_rank_pending  (o_rank_pending),
     .o_idle          (o_idle),
     .i_fill_valid    (fill_valid),

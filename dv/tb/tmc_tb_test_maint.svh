@@ -17,6 +17,7 @@ class tmc_tb_maint_test extends tmc_tb_test;
       "quiet_ref":       test_quiet_ref();
       "timing_safe":     test_timing_safe();
       "throttle":        test_throttle();
+      "throttle_scrub":  test_throttle_scrub();
       "raa_mode":        test_raa_mode();
       "temp_double":     test_temp_double();
       "pullin_idle":     test_pullin_idle();
@@ -432,6 +433,115 @@ class tmc_tb_maint_test extends tmc_tb_test;
              real'(others[1]) / phase, alerts[1]);
     if (alerts[0] == 0) tmc_tb_log::fail("the hammering port raised no Alert");
     check_budget(target.sc, hammer, stop, status_at, status_on);
+  endtask
+
+  // Port 0 hammers as in the throttle test while the scrubber reads with a closed page, so that
+  // every scrub read opens a row, and no other port sends anything. Scrub ACTs must neither
+  // spend port 0's budget nor wait for it: in every throttled interval port 0 makes exactly its
+  // budget of ACTs, and scrub ACTs go on after port 0 has been stopped.
+  task test_throttle_scrub();
+    longint    hammer       [2];
+    longint    status_at    [$];
+    bit        status_on    [$];
+    longint    stop;
+    bit [31:0] status;
+    dram_loc_t target;
+    longint    origin;
+    longint    interval;
+    int        count;
+    int        full = 0;
+    int        scrub_after = 0;
+    int        scrub_total = 0;
+    prac_on(1);
+    env.cfg.random_alert          = 0;
+    env.cfg.alert_threshold       = 8;
+    env.cfg.page_policy           = PAGE_CLOSED;
+    env.cfg.prac_cfg.thr_interval = 20'd4000;
+    env.cfg.prac_cfg.thr_alerts   = 8'd1;
+    env.cfg.prac_cfg.thr_budget   = 12'd8;
+    hammer_pair(hammer);
+    target = env.cfg.decode(hammer[0]);
+    env.cfg.ras_cfg.scrub_en       = 1;
+    env.cfg.ras_cfg.scrub_start    = '0;
+    env.cfg.ras_cfg.scrub_end      = LINE_ADDR_W'(65535);
+    env.cfg.ras_cfg.scrub_interval = 24'd4;
+    wait_reset_release();
+    program_registers();
+    write_ras();
+    backpressure(100, 100);
+    env.masters[0].max_reads = 1;
+    for (int i = 0; i < 6000; i++)
+      send(0, make(0, 0, hammer[i%2] << 6, 1, 5, AXI_BURST_INCR, 0, 0));
+    wait_cycles(2000);
+
+    env.cfg.prac_cfg.thr_en = 1;
+    write_prac_ctrl();
+    foreach (env.phys[sc]) env.phys[sc].act_log_on = 1;
+    alert_edges.delete();
+    forcing = 1;
+    fork
+      watch_alerts(target.sc);
+    join_none
+    for (int c = 0; c < 40000; c += 500) begin
+      wait_cycles(500);
+      apb_read(PRAC_STATUS_OFFSET, status);
+      status_at.push_back(env.cycle);
+      status_on.push_back(status[PRAC_STATUS_THROTTLED_LSB+target.sc]);
+    end
+    stop    = env.cycle;
+    forcing = 0;
+    foreach (env.phys[sc]) env.phys[sc].act_log_on = 0;
+    env.cfg.ras_cfg.scrub_en = 0;
+    write_ras();
+
+    // port 0 never goes past its budget, with the same interval rules as the throttle test
+    check_budget(target.sc, hammer, stop, status_at, status_on);
+
+    // Intervals that are throttled for certain: port 0 reaches its budget exactly, and a scrub
+    // ACT follows its last ACT
+    origin   = prac_written + 2;
+    interval = longint'(env.cfg.prac_cfg.thr_interval);
+    count    = int'((stop - origin) / interval);
+    for (int k = 1; k < count; k++) begin
+      int     alerts_before = 0;
+      bit     near = 0;
+      int     acts = 0;
+      longint last_act = -1;
+      foreach (alert_edges[i]) begin
+        longint offset = alert_edges[i] - origin;
+        if (offset >= (k - 1) * interval && offset < k * interval) alerts_before++;
+        if (offset >= (k - 2) * interval - 2 && offset < (k + 1) * interval + 2 &&
+            (offset % interval < 2 || offset % interval >= interval - 2))
+          near = 1;
+      end
+      if (near || alerts_before <= int'(env.cfg.prac_cfg.thr_alerts)) continue;
+      foreach (env.phys[target.sc].act_log[i]) begin
+        longint offset = env.phys[target.sc].act_log[i] / 8 - origin;
+        if (offset < k * interval || offset >= (k + 1) * interval) continue;
+        if (is_hammer_row(env.phys[target.sc].act_log_row[i], hammer)) begin
+          acts++;
+          last_act = offset;
+        end
+      end
+      foreach (env.phys[target.sc].act_log[i]) begin
+        longint offset = env.phys[target.sc].act_log[i] / 8 - origin;
+        if (offset < k * interval || offset >= (k + 1) * interval ||
+            is_hammer_row(env.phys[target.sc].act_log_row[i], hammer))
+          continue;
+        scrub_total++;
+        if (last_act >= 0 && offset > last_act + 8) scrub_after++;
+      end
+      full++;
+      if (acts != int'(env.cfg.prac_cfg.thr_budget))
+        tmc_tb_log::fail($sformatf(
+                         "port 0 made %0d ACTs in throttled interval %0d beside scrub ACTs, budget %0d",
+                         acts, k, env.cfg.prac_cfg.thr_budget));
+    end
+    $display("METRIC throttle_scrub_intervals %0d scrub_acts %0d scrub_acts_after_budget %0d",
+             full, scrub_total, scrub_after);
+    if (full == 0) tmc_tb_log::fail("no interval was throttled for certain");
+    if (scrub_after == 0) tmc_tb_log::fail("no scrub ACT after port 0 had spent its budget");
+    env.masters[0].read_queue.delete();
   endtask
 
   // Alert edges on the pin of one subchannel, by the cycle they are driven in

@@ -46,6 +46,7 @@ module tb_prac;
   logic alert;
   tmc_issue_t [NUM_SLOTS-1:0] issue;
   logic [PORT_W-1:0] act_port;
+  logic act_scrub;
   tmc_pwr_e [MAX_RANKS-1:0] pwr;
   tmc_maint_src_t req;
   tmc_act_gate_t gate;
@@ -67,6 +68,7 @@ module tb_prac;
     .i_alert      (alert),
     .i_issue      (issue),
     .i_act_port   (act_port),
+    .i_act_scrub  (act_scrub),
     .i_pwr        (pwr),
     .o_req        (req),
     .o_gate       (gate),
@@ -173,6 +175,7 @@ module tb_prac;
     bit col_rank_used[MAX_RANKS];
     int p;
     is = '0;
+    act_scrub = 0;
     taken = '0;
     taken[0] = spill;
     col_rank_used = '{default: 0};
@@ -286,18 +289,21 @@ module tb_prac;
       int r = $urandom_range(ranks - 1);
       int b = $urandom_range(BANKS - 1);
       int port = $urandom_range(NUM_PORTS - 1);
+      // scrub ACTs carry port 0, as the scrubber's requests do, and no budget applies to them
+      bit scrub = $urandom_range(99) < scrub_pct;
       bit held = m_valid && (m.drain || m.block_act) && m.rank == RANK_W'(r);
       bit [BANK_IDX_W-1:0] bi = {RANK_W'(r), BG_W'(b % 8), BA_W'(b / 8)};
       if (pwr_m[r] == PWR_AWAKE) begin
         if (!open[r][b] && $urandom_range(99) < act_pct && !gate.act_block[r] && !held &&
-            !gate.bank_act_block[bi] && !gate.port_act_block[port]) begin
+            !gate.bank_act_block[bi] && (scrub || !gate.port_act_block[port])) begin
           p = first_phase(max2(act_ok[r][b], rank_ok[r]), taken, 1);
           if (p >= 0) begin
             is[1].cmd.valid = 1;
             is[1].cmd.phase = PHASE_W'(p);
             is[1].cmd.cmd = CMD_ACT;
             is[1].cmd = set_bank(is[1].cmd, r, b);
-            act_port = PORT_W'(port);
+            act_port = scrub ? '0 : PORT_W'(port);
+            act_scrub = scrub;
           end
         end else if (open[r][b] && $urandom_range(99) < pre_pct) begin
           p = first_phase(max2(pre_ok[r][b], rank_ok[r]), taken, 0);
@@ -533,6 +539,9 @@ module tb_prac;
   int thr_blocked;
   int thr_on_pulses;
   int thr_on_exp;
+  int scrub_pct;
+  int scrub_acts_throttled;
+  int scrub_acts_blocked;
 
   task automatic throttle_step();
     longint pos;
@@ -547,7 +556,12 @@ module tb_prac;
       if (exp) thr_blocked++;
     end
     if (throttle_on) thr_on_pulses++;
-    if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) thr_spent[act_port]++;
+    if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT && act_scrub) begin
+      if (thr_on) scrub_acts_throttled++;
+      if (gate.port_act_block[0]) scrub_acts_blocked++;
+    end else if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) begin
+      thr_spent[act_port]++;
+    end
     if (rise_now) thr_alerts_now++;
     if (pos == longint'(pcfg.thr_interval) - 1) begin
       bit was = thr_on;
@@ -622,6 +636,7 @@ module tb_prac;
     alert = 0;
     issue = '0;
     act_port = '0;
+    act_scrub = 0;
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -680,6 +695,9 @@ module tb_prac;
     if (!$value$plusargs("ref_pct=%d", ref_pct)) ref_pct = 10;
     if (!$value$plusargs("pd_pct=%d", pd_pct)) pd_pct = 0;
     if (!$value$plusargs("sr_pct=%d", sr_pct)) sr_pct = 0;
+    if (!$value$plusargs("scrub_pct=%d", scrub_pct)) scrub_pct = 0;
+    scrub_acts_throttled = 0;
+    scrub_acts_blocked = 0;
     sr_rank1 = $test$plusargs("sr_rank1");
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
@@ -827,6 +845,11 @@ module tb_prac;
       if (thr_on_pulses != thr_on_exp) fail($sformatf("%0d throttle-on pulses, expected %0d", thr_on_pulses, thr_on_exp));
       if (thr_intervals_on == 0 || thr_blocked == 0) fail("throttling was not exercised");
       $display("throttled intervals %0d, blocked port cycles %0d", thr_intervals_on, thr_blocked);
+      if (scrub_pct != 0) begin
+        $display("scrub ACTs while throttled %0d, with port 0 blocked %0d", scrub_acts_throttled,
+                 scrub_acts_blocked);
+        if (scrub_acts_blocked == 0) fail("no scrub ACT met a blocked port 0");
+      end
     end else begin
       fail({"unknown test ", test_name});
     end

@@ -105,6 +105,7 @@ module tb_sched;
   logic                                 maint_ack;
   tmc_act_gate_t                        gate;
   logic [PORT_W-1:0]                    act_port;
+  logic                                 act_scrub;
   logic [MAX_RANKS-1:0]                 rank_pending;
   logic                                 sched_idle;
   logic                                 scrub_rd_valid;
@@ -161,6 +162,7 @@ module tb_sched;
     .i_pre_soon      (pre_soon),
     .o_issue         (issue),
     .o_act_port      (act_port),
+    .o_act_scrub     (act_scrub),
     .o_rank_pending  (rank_pending),
     .o_idle          (sched_idle),
     .i_fill_valid    (fill_valid),
@@ -314,6 +316,7 @@ module tb_sched;
   bit                     sh_poison[WQ_DEPTH];
   bit                     sh_fill_wait[WQ_DEPTH];
   logic [PORT_W-1:0]      sh_port[WQ_DEPTH];
+  bit                     sh_scrub[WQ_DEPTH];
   bit                     sh_alloc[WQ_DEPTH];
   bit                     sh_wr_issued[WQ_DEPTH];
   longint                 sh_free_at[WQ_DEPTH];
@@ -326,6 +329,7 @@ module tb_sched;
   longint                 n_scrub_rd;
   longint                 n_scrub_wr;
   longint                 n_scrub_drop;
+  longint                 n_scrub_act_blocked;
   longint                 rd_pushed;
 
   bit                     tb_open[NUM_BANKS];
@@ -505,28 +509,29 @@ module tb_sched;
     endcase
   endfunction
 
-  // some queued request of the port needs the row
-  function automatic bit act_port_queued(int b, logic [ROW_W-1:0] row, logic [PORT_W-1:0] port);
+  // some queued request of the port, or of the scrubber, needs the row
+  function automatic bit act_port_queued(int b, logic [ROW_W-1:0] row, logic [PORT_W-1:0] port,
+                                         bit scrub);
     for (int k = 0; k < ROB_DEPTH; k++) begin
       tmc_daddr_t a;
       a = decode(slot_line[k]);
-      if (slot_busy[k] && !slot_issued[k] && slot_port[k] == port && int'(bank_index(a)) == b &&
-          a.row == row) begin
+      if (!scrub && slot_busy[k] && !slot_issued[k] && slot_port[k] == port &&
+          int'(bank_index(a)) == b && a.row == row) begin
         return 1'b1;
       end
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
       tmc_daddr_t a;
       a = decode(sh_line[e]);
-      if (sh_alloc[e] && !sh_wr_issued[e] && sh_port[e] == port && int'(bank_index(a)) == b &&
-          a.row == row) begin
+      if (sh_alloc[e] && !sh_wr_issued[e] && sh_scrub[e] == scrub && (scrub || sh_port[e] == port)
+          && int'(bank_index(a)) == b && a.row == row) begin
         return 1'b1;
       end
     end
     foreach (scrub_pend[i]) begin
       tmc_daddr_t a;
       a = decode(scrub_pend[i]);
-      if (port == '0 && int'(bank_index(a)) == b && a.row == row) return 1'b1;
+      if (scrub && int'(bank_index(a)) == b && a.row == row) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -602,10 +607,14 @@ module tb_sched;
           if (tb_open[b]) fail($sformatf("ACT to open bank %0d", b));
           if (gate.act_block[c.rank]) fail("ACT while the ACT gate is closed");
           if (gate.bank_act_block[b]) fail($sformatf("ACT to bank %0d through its bank gate", b));
-          if (gate.port_act_block[act_port]) fail($sformatf("ACT for throttled port %0d", act_port));
-          if (!act_port_queued(b, c.row, act_port)) begin
-            fail($sformatf("ACT of bank %0d row %0d names port %0d, which has no request there", b,
-                           c.row, act_port));
+          // a scrub ACT is charged to no port, so no port's throttle holds it
+          if (gate.port_act_block[act_port] && !act_scrub) begin
+            fail($sformatf("ACT for throttled port %0d", act_port));
+          end
+          if (act_scrub && gate.port_act_block[0]) n_scrub_act_blocked++;
+          if (!act_port_queued(b, c.row, act_port, act_scrub)) begin
+            fail($sformatf("ACT of bank %0d row %0d names port %0d scrub %0b, which has no request there",
+                           b, c.row, act_port, act_scrub));
           end
           if (maint.valid && (maint.block_act || maint.drain) && maint.rank == c.rank) begin
             fail("ACT to a rank held by a maintenance request");
@@ -953,6 +962,7 @@ module tb_sched;
             sh_poison[e] = 1'b0;
             sh_fill_wait[e] = 1'b0;
             sh_port[e] = wr_cur.port;
+            sh_scrub[e] = 1'b0;
             sh_alloc[e] = 1'b1;
             sh_wr_issued[e] = 1'b0;
             sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1006,6 +1016,7 @@ module tb_sched;
           sh_poison[e] = 1'b0;
           sh_fill_wait[e] = 1'b0;
           sh_port[e] = '0;
+          sh_scrub[e] = 1'b1;
           sh_alloc[e] = 1'b1;
           sh_wr_issued[e] = 1'b0;
           sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1722,6 +1733,32 @@ module tb_sched;
     if (n_scrub_drop != 1 || n_scrub_wr != 2) fail("scrub write-back after the write was dropped");
   endtask
 
+  // Scrub reads and write-backs open their rows while every port's ACT budget is spent, and a
+  // miss of port 0 waits for the throttle to end.
+  task automatic test_scrub_throttle();
+    longint first;
+    longint wr_before = n_wr_cmd;
+    longint rd_before = n_scrub_rd;
+    gate.port_act_block <= '1;
+    first = rd_pushed;
+    push_read(compose(0, 5, 1, 9, 0), 0, 0);
+    scrub_rd_q.push_back(compose(1, 5, 2, 9, 1));
+    scrub_wr_q.push_back(compose(1, 6, 3, 9, 2));
+    for (int k = 0; k < 3000 && (n_scrub_rd == rd_before || n_wr_cmd == wr_before); k++) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    if (n_scrub_rd != rd_before + 1) fail("the scrub read did not issue under the throttle");
+    if (n_wr_cmd != wr_before + 1) fail("the scrub write-back did not issue under the throttle");
+    if (n_scrub_act_blocked < 2) begin
+      fail($sformatf("%0d scrub ACTs with port 0 blocked, expected 2", n_scrub_act_blocked));
+    end
+    if (reads_done(first, 1) != 0) fail("a miss of throttled port 0 completed");
+    gate.port_act_block <= '0;
+    wait_reads(first, 1, 2000, "the miss of port 0 after the throttle");
+    wait_idle();
+  endtask
+
   // The fence rises in the cycle after the only write's WR, so nothing is left to discard.
   task automatic test_fence_issued();
     int pulses;
@@ -2040,6 +2077,7 @@ module tb_sched;
       "gate":        test_gate();
       "port_throttle": test_port_throttle();
       "scrub":       test_scrub();
+      "scrub_throttle": test_scrub_throttle();
       "fence_issued": test_fence_issued();
       "batch_len":   test_batch_len();
       "aged_hit":    test_aged_hit();
