@@ -17,6 +17,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
       "scrub_ue_pending":  test_scrub_ue_pending();
       "scrub_race":        test_scrub_race();
       "ras_log":           test_ras_log();
+      "ras_clear":         test_ras_clear();
       "reset_sequencer":   test_reset_sequencer();
       default:             super.dispatch(test, known);
     endcase
@@ -442,6 +443,69 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     if (raw[IRQ_RAW_UE_LSB+:2] == 0) tmc_tb_log::fail("no UE interrupt");
     if ((want_ce[0] >= 3 || want_ce[1] >= 3) && raw[IRQ_RAW_CE_OVER_LSB+:2] == 0)
       tmc_tb_log::fail("no CE-over interrupt");
+  endtask
+
+  // RAS_CLEAR between CE reads: the next reads see zero counts and empty records, and the counts
+  // and the CE threshold start again from the clear
+  task test_ras_clear();
+    longint    good[$];
+    longint    bad[$];
+    bit [31:0] info;
+    bit [31:0] raw;
+    int        ce;
+    int        ue;
+    int        want_ce[NUM_SC];
+    dram_loc_t loc;
+    env.cfg.ras_cfg.ce_threshold = 16'd2;
+    wait_reset_release();
+    program_registers();
+    damaged_lines(8, 0, good);
+    damaged_lines(1, 1, bad);
+    for (int i = 0; i < 4; i++) begin
+      send(0, make(0, 0, good[i] << 6, 1, 5, AXI_BURST_INCR));
+      wait_idle();
+    end
+
+    apb_write(RAS_CLEAR_OFFSET, 32'h3);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      ras_counts(sc, ce, ue);
+      if (ce != 0 || ue != 0)
+        tmc_tb_log::fail($sformatf("subchannel %0d reads %0d CE and %0d UE after the clear", sc, ce,
+                                   ue));
+      apb_read(RAS_FIRST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * sc), info);
+      if (info != 0) tmc_tb_log::fail($sformatf("first record %08h after the clear", info));
+      apb_read(RAS_LAST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * sc), info);
+      if (info != 0) tmc_tb_log::fail($sformatf("last record %08h after the clear", info));
+    end
+    apb_write(IRQ_RAW_OFFSET, 32'h3 << IRQ_RAW_CE_OVER_LSB);
+
+    foreach (want_ce[sc]) want_ce[sc] = 0;
+    for (int i = 4; i < 8; i++) begin
+      loc = env.cfg.decode(good[i]);
+      send(0, make(0, 0, good[i] << 6, 1, 5, AXI_BURST_INCR));
+      wait_idle();
+      want_ce[loc.sc]++;
+    end
+    apb_read(IRQ_RAW_OFFSET, raw);
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      ras_counts(sc, ce, ue);
+      if (ce != want_ce[sc] || ue != 0)
+        tmc_tb_log::fail($sformatf("subchannel %0d logged %0d CE and %0d UE since the clear, expected %0d and 0",
+                                   sc, ce, ue, want_ce[sc]));
+      if (raw[IRQ_RAW_CE_OVER_LSB+sc] != (want_ce[sc] >= 2))
+        tmc_tb_log::fail($sformatf("CE-over of subchannel %0d is %0d after %0d CE since the clear",
+                                   sc, raw[IRQ_RAW_CE_OVER_LSB+sc], want_ce[sc]));
+    end
+
+    // a UE after the clear is the last record
+    loc = env.cfg.decode(bad[0]);
+    send(1, make(0, 1, bad[0] << 6, 1, 5, AXI_BURST_INCR));
+    wait_idle();
+    ras_counts(loc.sc, ce, ue);
+    if (ue != 1) tmc_tb_log::fail($sformatf("%0d UE logged since the clear, expected 1", ue));
+    apb_read(RAS_LAST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * loc.sc), info);
+    if (!info[RAS_FIRST_INFO_VALID_LSB] || info[RAS_FIRST_INFO_KIND_LSB+:3] != 3'd2)
+      tmc_tb_log::fail($sformatf("last record of subchannel %0d reads %08h", loc.sc, info));
   endtask
 
   // Reset in mid-traffic with the scrubber running, then again in the middle of the cold
