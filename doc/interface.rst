@@ -816,6 +816,8 @@ more than ``THR_ALERTS`` Alerts throttles the next interval, and one with at mos
 ends throttling. In a throttled interval each AXI port may cause ``THR_BUDGET`` ACTs, counted
 by the port of the request each ACT opens a row for. Once a port has spent its budget, its
 requests cannot cause an ACT until the interval ends, while row hits are not affected. The
+scrubber's reads and write-backs belong to no port. Their ACTs are not counted against any
+budget, and the throttle never holds them back. The
 throttle interrupt source pulses in the first cycle of a throttled interval that follows an
 unthrottled one. The Alert counter counts every Alert, whatever the PRAC settings, and the
 Alert interrupt source pulses once per Alert, in cycle A + 1.

@@ -448,6 +448,9 @@ The PRAC and refresh tests print their worst case over both subchannels, for exa
    * - ``throttle_others_off``, ``throttle_others_on``
      - Lines per cycle of the three ports that do not hammer, with the Alert count and, with
        throttling on, the hammering port's most ACTs in one interval
+   * - ``throttle_scrub_intervals``
+     - Intervals throttled for certain, with the scrub ACTs of the hammered subchannel in them
+       and those after port 0 had spent its budget
    * - ``timing_safe_commands_<bin>``
      - Cadence RFMab and REF compared between the two runs
    * - ``raa_worst_count_<bin>``
@@ -556,6 +559,10 @@ Test plan
      - Port 0 alternates two rows of one bank while three ports read at random. Measures the
        other ports' throughput with throttling off and on, and requires the throttle to engage
        and the hammering port to keep within twice its budget in any interval
+   * - throttle_scrub
+     - Port 0 hammers as in throttle while the scrubber reads with a closed page and no other
+       port sends. In every interval that is throttled for certain port 0 must make exactly its
+       budget of ACTs, and scrub ACTs must go on after port 0 has been stopped
    * - raa_mode
      - RAA mode with PRAC off on a hot set. Requires RAA RFMab, and no bank above the maximum
        threshold
@@ -666,7 +673,8 @@ against the schedule formula and across two runs with different traffic.
    * - raa_*
      - Per-bank counts, ACT blocks at the maximum threshold and RFMab requests
    * - throttle_*
-     - Interval decisions, per-port budgets and the throttle-on pulse
+     - Interval decisions, per-port budgets and the throttle-on pulse. In throttle_scrub a
+       quarter of the ACTs are the scrubber's, with port 0, and must leave every budget alone
    * - reset_*
      - Four resets with obligations open and throttling on, no state left over in reset,
        then a full checked run

@@ -764,6 +764,96 @@ module tb_regs;
     if (first_cycle_hits < 4) fail("too few accesses in the first cycle after reset");
   endtask
 
+  // Junk on the bus outside a transfer: PSEL and PENABLE low, everything else random
+  task automatic bus_junk();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'($urandom);
+    paddr   = 12'($urandom);
+    pwdata  = $urandom;
+    pstrb   = 4'($urandom);
+  endtask
+
+  // One transfer whose setup phase lasts setup_cycles, with another address in every setup
+  // cycle but the last. The access phase is checked by the monitor.
+  task automatic apb_stretched(input logic write, input logic [11:0] address,
+                               input logic [31:0] data, input logic [3:0] strobe,
+                               input int setup_cycles);
+    for (int c = 1; c < setup_cycles; c++) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'($urandom);
+      paddr   = 12'($urandom);
+      pwdata  = $urandom;
+      pstrb   = 4'($urandom);
+      @(negedge clk);
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = strobe;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // APB timing corners on every register and on unmapped addresses: setup phases held for
+  // several cycles, back-to-back transfers with PSEL held high, and idle cycles with PENABLE
+  // low and junk on the other signals between transfers
+  task automatic test_apb_corners();
+    int stretched = 0;
+    int chained = 0;
+    int after_junk = 0;
+    int kind_reads[string];
+    int kind_writes[string];
+    int start_accesses = accesses;
+    for (int round = 0; round < 6; round++) begin
+      for (int n = 0; n < NUM_REGS + 32; n++) begin
+        logic        write = 1'($urandom);
+        logic [11:0] address;
+        int          setup_cycles = $urandom_range(0, 2) == 0 ? $urandom_range(2, 5) : 1;
+        int          idx;
+        if (n < NUM_REGS) address = REG_OFFSET[(n * 7 + round * 31) % NUM_REGS];
+        else address = 12'($urandom) & 12'hFFC;
+        // keep the ports off most of the time, so that the active set takes writes too
+        if (address == REG_OFFSET[IDX_CTRL] && write && $urandom_range(0, 3) != 0) write = 1'b0;
+        idx = reg_index(address);
+
+        if (setup_cycles > 1) stretched++;
+        if (psel) chained++;
+        else if (paddr != '0 || pwrite || pwdata != '0) after_junk++;
+        if (idx >= 0 && write) kind_writes[REG_ACCESS[idx]]++;
+        if (idx >= 0 && !write) kind_reads[REG_ACCESS[idx]]++;
+        if ($urandom_range(0, 7) == 0) random_inputs();
+        apb_stretched(write, address, $urandom, 4'($urandom), setup_cycles);
+
+        // next transfer back to back, or after idle cycles with junk on the bus
+        if ($urandom_range(0, 1) == 0) begin
+          repeat ($urandom_range(1, 3)) begin
+            bus_junk();
+            @(negedge clk);
+          end
+          bus_junk();
+        end
+      end
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+
+    $display("corners: %0d accesses, %0d stretched setups, %0d back to back, %0d after junk",
+             accesses - start_accesses, stretched, chained, after_junk);
+    if (stretched == 0 || chained == 0 || after_junk == 0) fail("an APB corner was not reached");
+    foreach (REG_ACCESS[i]) begin
+      if (kind_reads[REG_ACCESS[i]] == 0 || kind_writes[REG_ACCESS[i]] == 0) begin
+        fail($sformatf("%s registers not both read and written", REG_ACCESS[i]));
+      end
+    end
+  endtask
+
   // random traffic with status changes and copies, cut by resets at random points of a transfer
   task automatic random_traffic(int count, bit with_resets);
     logic [31:0] data;
@@ -858,6 +948,7 @@ module tb_regs;
       "ras_clear": test_ras_clear();
       "pulses": test_pulses();
       "tim_copy": test_tim_copy();
+      "apb_corners": test_apb_corners();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_mid": random_traffic(4000, 1'b1);
       "random": random_traffic(20000, 1'b0);
