@@ -437,11 +437,19 @@ RAS logger and scrubber
 ``tmc_ras`` is shared by both subchannels. It holds one ``tmc_ras_log`` per subchannel and a
 single ``tmc_ras_scrub``.
 
+A clear (``i_clear``, one bit per subchannel, from the register block) restarts the counts and
+records. The logger first forms the state after the clear (zero counts and an empty first
+record) and then applies the record of the same cycle to it. So a read logged in the cycle of
+the clear is the first one after it, and the CE-over compare uses that restarted count. There
+is no base kept anywhere, so a count that had saturated before the clear counts again from
+zero, and the CE threshold counts from the clear.
+
 Each subchannel sends ``tmc_ras_log`` one record per logged read, built from the decoder
 outputs and the read's tag. The logger keeps two saturating 16-bit counts, the first and the
 last record and two one-cycle events, all registered. Poison counts as UE and keeps its kind in
 the record. The CE-over event compares the incremented count with the threshold, so it fires
-once, when the count reaches it. A threshold lowered below the count afterwards does not fire.
+once per clear, when the count reaches it. A threshold lowered below the count afterwards does
+not fire.
 
 ``tmc_ras_scrub`` walks the line range as a small state machine, because only one line is
 ever outstanding and its throughput does not matter:
@@ -606,10 +614,22 @@ set by the write and cleared in the next cycle, which gives the sequencer a one-
 ``i_tim_copy`` loads every active timing image from its shadow image in one cycle and
 overrides a write to the active set in that cycle.
 
-The RAS counts and records are kept by ``tmc_ras``, which has no clear input, so a clear
-acts on the images. A write to ``RAS_CLEAR`` takes the current counts as a base that is
-subtracted from then on, and hides both records. The first count change after the clear makes
-the records visible again and copies the current last record into a local first record.
+Loading the decode register outside a setup phase would do no harm, because it is only read in
+an access phase, and under APB the cycle before an access phase is always its setup phase with
+the same address. That is why mutant M44, which also loads it in idle and access cycles, cannot
+be told apart by any legal bus sequence. It is proved equivalent with the Yosys equivalence
+passes on a wrapper (``dv/unit/regs/equiv_regs.sv``) that builds that one rule into the inputs.
+The ports, the images and the interrupt flop are matched by name and proved equal by induction,
+while the decode registers are left unmatched and followed through two cycles. The
+``apb_corners`` unit test runs the bus corners around it (setup phases held for several cycles
+with other addresses, back-to-back transfers with PSEL held high, and idle cycles with junk on
+every other signal) on every register.
+
+A write to ``RAS_CLEAR`` leaves the block as ``o_ras_clear`` in its own access phase, taken
+from the write enable of that image and PWDATA. Unlike the configuration outputs it does not
+come from a flop. We do it so that the logger is cleared at the end of the access phase, and a
+read in the next transfer, which shows the status of the cycle before its access phase, already
+sees the cleared log. With a registered clear that read would still see the old counts.
 
 
 Maintenance
@@ -776,6 +796,13 @@ threshold flags are compares of the next count, registered. The rank request is 
 its banks' initial flags. The throttle keeps one interval timer, an Alert count and a
 12-bit ACT count per port. The per-port gate is the compare of the next ACT count against the
 budget, so a port is stopped in the cycle after its last allowed ACT.
+
+Scrub requests carry port 0 in their request, because the port field has no spare code. We
+mark them instead with the scrub bit that the read queue keeps per entry for the tag, and with
+a like bit in the write queue for the write-backs. The row candidate carries that bit to the
+issue stage, which leaves the port gate out for a scrub candidate and sends the bit beside
+``o_act_port``. The PRAC manager then counts only ACTs without it. So the scrubber neither
+spends port 0's budget nor stalls behind it.
 
 Init and power sequencer
 ------------------------

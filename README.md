@@ -55,8 +55,9 @@ Built and tested at the top level:
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
   x8 mode, poison pattern, ECC disable. RAS logger with correctable and uncorrectable counts,
-  first and last error record, interrupts, and a patrol scrubber whose write-back never
-  overwrites a host write.
+  first and last error record, interrupts and a clear that restarts counts and threshold, and
+  a patrol scrubber whose write-back never overwrites a host write and whose ACTs are charged
+  to no host port.
 - Reorder buffer of two 128-line banks with per-port quotas, in register-file macros.
 - APB4 register block generated from one description (`rtl/regs/tmc_regs.toml`) together with
   the C header and the register tables of the specification.
@@ -151,8 +152,11 @@ placement the reset net is one unbuffered net, so data pins only are timed. A un
 only when a file below it changes. `make synth TOP=<unit>` times one unit alone, with the
 SDC's I/O budgets of 40% of the period on its ports.
 
-The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version.
+The whole design has 1,241,930 standard cells and 58 register-file macros. The netlists of the
+linked run come from the RTL of the version before the RAS clear moved into the logger and the
+scrubber's ACTs were marked. That change touched tmc_regs, tmc_ras, tmc_prac, the scheduler's
+queues and issue stage, tmc_subch and tmc_top, and the design has not been synthesized again
+since.
 
 | unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
 |---|---|---|---|---|
@@ -203,7 +207,8 @@ a figure is missing, a net is unrouted, a DRC violation is left or a slack is ne
 |---|---|---|---|---|---|---|---|---|
 | tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB |
 
-The layout ran on an 8-core machine shared with other jobs. No other unit has been laid out yet. Every layout
+The layout ran on an 8-core machine shared with other jobs, on the RTL before the scrub marker,
+which adds one input and one gate to tmc_prac. No other unit has been laid out yet. Every layout
 target is to stay under about 60,000 cells, the size a 24 GB machine routes. The plan per unit:
 
 | unit | layout |
@@ -221,28 +226,29 @@ checked for each target.
 
 ### Verification
 
-`make test` runs 288 tests and checks in 12 testbenches (the top level and the units with
+`make test` runs 294 tests and checks in 12 testbenches (the top level and the units with
 benches of their own), of which the two listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once and requires each to fire. Expected ECC
 values come from vector files built with galois and cross-checked with reedsolo.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
 `dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine and init sequencer): 38 rows, of which 34 are killed by a test, 2
-are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
-runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
-left the table because their lines are gone: the host arbiter was restructured, and M26's line
-became the mutant's own text when both queues were made to take an insert in the first cycle
-after reset. The register block's three rows stay out of CI because M44 survives (see Known
-issues).
+PRAC manager, refresh engine, init sequencer and register block): 41 rows, of which 36 are
+killed by a test, 3 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, M44 by
+the Yosys equivalence passes under the APB rule that an access phase follows a setup phase,
+each proof run by the mutant runner from `dv/mutants/equivalent.txt`) and 2 are waived with
+their reasons. Rows M09 and M26 left the table because their lines are gone: the host arbiter
+was restructured, and M26's line became the mutant's own text when both queues were made to
+take an insert in the first cycle after reset.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
 for 16 cycles with every input at 0, and requires every output bit to be known on each of the
 next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
 is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
-`TEST=all` for every test). Results on the netlists of the previous version of these units,
-whose RTL has not changed since:
+`TEST=all` for every test). Results on the netlists of earlier versions of these units. The
+RTL of tmc_ras, tmc_prac and tmc_regs has changed since (RAS clear and scrub marker), and those
+three have not been checked again:
 
 | unit | reset check | unit tests on the netlist |
 |---|---|---|
@@ -306,18 +312,13 @@ Missed targets and open weaknesses:
   the slots after a speed change (SRX and the speed-change program) still cannot be answered
   within its window, because no RFMab can issue then and tXS is longer than the window at
   DDR5-3200. The test stays listed in `dv/known_issues.txt`.
+- The synthesis, layout and netlist figures were taken before the RAS clear moved into the
+  logger and the scrubber's ACTs were marked, and the changed units have not been synthesized
+  again (see Synthesis).
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - RFMs and REFs wait while a program owns the slots, so a long WAIT in a program postpones
   refresh. Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A
   sequencer command written while a sequence runs is dropped.
-- The scrubber's requests carry port 0 and QoS class 0, so port 0's ACT throttle also applies
-  to scrub reads. RAS counts saturate, and a clear through `RAS_CLEAR` is kept as a base that
-  is subtracted, so after saturation a clear reads zero, and the CE-over interrupt still
-  counts from reset.
-- Mutant M44 (the APB setup term of tmc_regs) survives. It only changes the decode register in
-  idle bus cycles, which the next setup phase reloads, so it is equivalent under legal APB
-  timing. A SymbiYosys proof with APB assumptions did not finish its induction, so tmc_regs
-  stays out of the CI share of the mutants.
 - Weak checks: the checker allows the refresh debt one tick period plus 64 CK past its limits,
   it excuses a pull-in past its limit when the rank's next command is SRE, and it checks a
   shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
