@@ -872,7 +872,7 @@ first        Record of the first logged read since the last clear or reset
 last         Record of the latest logged read since the last clear or reset
 ue_event     One-cycle event for every UE or POISON read
 ce_over      One-cycle event for the CE read that brings ``ce_count`` to the programmed CE
-             threshold. It fires at most once between two clears, and never with a
+             threshold, so it can fire again after a clear. It never fires with a
              threshold of 0
 ============ ===============================================================================
 
