@@ -100,6 +100,7 @@ module prac_abo_wrap
     .i_alert      (i_alert),
     .i_issue      (issue),
     .i_act_port   ('0),
+    .i_act_scrub  (1'b0),
     .i_pwr        (pwr),
     .o_req        (req),
     .o_gate       (gate),
