@@ -237,7 +237,10 @@ PRAC manager, refresh engine, init sequencer and register block): 41 rows, of wh
 killed by a test, 3 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, M44 by
 the Yosys equivalence passes under the APB rule that an access phase follows a setup phase,
 each proof run by the mutant runner from `dv/mutants/equivalent.txt`) and 2 are waived with
-their reasons. Rows M09 and M26 left the table because their lines are gone: the host arbiter
+their reasons. The M44 proof took 10 minutes of wall time (6 minutes of CPU time) on the shared
+machine. On M46, which is not equivalent, the same script leaves 8,483 of its 10,990 matched
+points unproven after `equiv_simple`, and the induction step that follows fails (that run was
+not taken to its end). Rows M09 and M26 left the table because their lines are gone: the host arbiter
 was restructured, and M26's line became the mutant's own text when both queues were made to
 take an insert in the first cycle after reset.
 
