@@ -61,6 +61,7 @@ module tmc_sched_issue
   input  logic             [ MAX_RANKS-1:0]                 i_obligation,
   input  tmc_act_gate_t                                     i_gate,
   output logic             [    PORT_W-1:0]                 o_act_port,
+  output logic                                              o_act_scrub,
   output logic                                              o_drain_valid,
   output logic             [    RANK_W-1:0]                 o_drain_rank,
   // results
@@ -125,6 +126,7 @@ module tmc_sched_issue
   tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                prev_r;
   logic                                             prev_act;
   logic             [    PORT_W-1:0]                act_port_r;
+  logic                                             act_scrub_r;
   logic             [NUM_PHASES-1:0]                col_corr_rd;
   logic             [NUM_PHASES-1:0]                col_corr_wr;
   logic             [NUM_PHASES-1:0]                row_corr_act;
@@ -258,14 +260,16 @@ module tmc_sched_issue
   // previous cycle's slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prev_r     <= '0;
-      act_port_r <= '0;
+      prev_r      <= '0;
+      act_port_r  <= '0;
+      act_scrub_r <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         prev_r[s] <= issue[s].cmd;
       end
       if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) begin
-        act_port_r <= row_r.port;
+        act_port_r  <= row_r.port;
+        act_scrub_r <= row_r.scrub;
       end
     end
   end
@@ -347,7 +351,7 @@ module tmc_sched_issue
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_gate[p] = i_gate.port_act_block[p] ||
-        (prev_act && act_port_r == PORT_W'(p) && i_gate.port_act_block_next[p]);
+        (prev_act && !act_scrub_r && act_port_r == PORT_W'(p) && i_gate.port_act_block_next[p]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_miss_ok[b] = open_r[b] ? (i_pre_soon[b] && !claim_r[b]) :
@@ -511,11 +515,11 @@ module tmc_sched_issue
   assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
   assign row_hit_wait = i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW];
   assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & bank_gate) ||
-    port_gate[row_r.port];
+    (port_gate[row_r.port] && !row_r.scrub);
   assign row_need_act = !row_open && !row_act_gated;
   // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
   assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
-    !i_gate.port_act_block[row_r.port];
+    !(i_gate.port_act_block[row_r.port] && !row_r.scrub);
   // A row is kept open while a queued entry of either queue hits it, or while the entry that
   // opened it has not issued its column command yet (its hit bit is two cycles late). An aged
   // entry may still close it, unless an aged entry hits it too, but only once per sixteenth of
@@ -598,8 +602,9 @@ module tmc_sched_issue
     end
   end
 
-  assign o_issue    = issue;
-  assign o_act_port = act_port_r;
+  assign o_issue     = issue;
+  assign o_act_port  = act_port_r;
+  assign o_act_scrub = act_scrub_r;
 
   // write buffer read and queue results
   // The write-buffer read needs only the WR masks, so it skips the combined column mask.
@@ -897,7 +902,7 @@ module tmc_sched_issue
     issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank] &&
       !bank_gate[{
     issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
-  }] && !port_gate[row_r.port])
+  }] && !(port_gate[row_r.port] && !row_r.scrub))
   else $error("ACT through a closed gate");
 
   a_col_gate :

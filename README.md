@@ -56,8 +56,9 @@ Built and tested at the top level:
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
   x8 mode, poison pattern, ECC disable. RAS logger with correctable and uncorrectable counts,
-  first and last error record, interrupts, and a patrol scrubber whose write-back never
-  overwrites a host write.
+  first and last error record, interrupts and a clear that restarts counts and threshold, and
+  a patrol scrubber whose write-back never overwrites a host write and whose ACTs are charged
+  to no host port.
 - Reorder buffer of two 128-line banks with per-port quotas, in register-file macros.
 - APB4 register block generated from one description (`rtl/regs/tmc_regs.toml`) together with
   the C header and the register tables of the specification.
@@ -218,7 +219,8 @@ a figure is missing, a net is unrouted, a DRC violation is left or a slack is ne
 |---|---|---|---|---|---|---|---|---|
 | tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB |
 
-The layout ran on an 8-core machine shared with other jobs. No other unit has been laid out yet. Every layout
+The layout ran on an 8-core machine shared with other jobs, on the RTL before the scrub marker,
+which adds one input and one gate to tmc_prac. No other unit has been laid out yet. Every layout
 target is to stay under about 60,000 cells, the size a 24 GB machine routes. The plan per unit:
 
 | unit | layout |
