@@ -154,8 +154,7 @@ Review of the interface decisions
 
 The interface decisions fixed between the units (port lookup and insert validation, the ABO
 reference cycle, the alert quiet time, timing-safe refresh and the age cap) changed the
-architecture, so they were reviewed the same way. The later move of the write buffer into
-register-file macros was reviewed the same way, and its finding is the last row.
+architecture, so they were reviewed the same way.
 
 .. list-table:: Review of the interface decisions
    :header-rows: 1
@@ -217,32 +216,21 @@ register-file macros was reviewed the same way, and its finding is the last row.
        issues.
      - Fixed in the specification (Interface, Scheduling) and the scheduler pick
      - Scheduler unit c5_stream
-   * - 6
-     - With the write buffer in register-file macros, which have no write mask, a merge or a
-       fill rewrites the whole line. If a fill and a host merge to one entry read the line in
-       consecutive cycles, each writes its own copy back and the second one drops the first
-       one's bytes. The line then goes to DRAM with good ECC, so the corruption is silent.
-     - High
-     - At most one read-modify-write per entry is in flight. A later fill joins the entry's
-       op slot, even in its write-back cycle, a merge waits while any slot is busy, and a read
-       of the entry takes the slot's bytes through a bypass while a write-back that meets it
-       retries.
-     - Fixed in the write buffer and in the scheduler's hold of inserts and write-buffer reads
-     - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
-       tests. Top-level merge_race and merge_race_seed33
 
 
-Review of the command path
---------------------------
+
+Review of the command path, write buffer and sequencer
+------------------------------------------------------
 
 The first synthesis missed 480 MHz on the command slots, which went unregistered from the
-issue stage into the timing engine, the PRAC manager, the refresh engine and the sequencer.
-The plan then put one register at the scheduler's boundary and let the issue stage cover the
-cycle that the other units have not seen. One reviewer with only the requirements and the
-plan looked for failures in that change. The numbers continue those of the architecture
-review.
+issue stage into the timing engine, the PRAC manager, the refresh engine and the sequencer,
+and it put the write buffer at about 129,000 cells. The plan then put one register at the
+scheduler's boundary and let the issue stage cover the cycle that the other units have not
+seen, moved the write buffer into register-file macros, and let an open ABO obligation
+pre-empt the sequencer. One reviewer with only the requirements and the plan looked for
+failures in those changes. The numbers continue those of the architecture review.
 
-.. list-table:: Review of the command path
+.. list-table:: Review of the command path, write buffer and sequencer
    :header-rows: 1
    :widths: 4 36 8 32 20
 
@@ -282,6 +270,18 @@ review.
        reads (``o_issue`` of ``tmc_phy_if``).
      - Top-level latency_7600 and latency_3200 (19 and 14 cycles, 8 beyond the programmed
        latency at both bins)
+   * - 18
+     - With the write buffer in register-file macros, which have no write mask, a merge or a
+       fill rewrites the whole line. If a fill and a host merge to one entry read the line in
+       consecutive cycles, each writes its own copy back and the second one drops the first
+       one's bytes. The line then goes to DRAM with good ECC, so the corruption is silent.
+     - High
+     - At most one read-modify-write per entry is in flight. A later fill joins the entry's
+       op slot, even in its write-back cycle, a merge waits while any slot is busy, and a read
+       of the entry takes the slot's bytes through a bypass while a write-back that meets it
+       retries.
+     - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
+       tests. Top-level merge_race and merge_race_seed33
    * - 19
      - A PRE in cycle p loads the quiet timer a cycle late and counts only the device and PHY
        latency. An SRE then goes out before the controller can have seen the rank's own
@@ -293,3 +293,60 @@ review.
      - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level self_refresh, speed_change and
        alert_power_down under the device model's quiet-rule check with the 16 CK. Top-level
        quiet_ref and alert_sleep fail (README, Known issues)
+
+
+Findings from tests and known issues
+------------------------------------
+
+These weaknesses were found by tests and listed as known issues, not by a review. Each was
+fixed the same way as a review finding and has its row here.
+
+.. list-table:: Findings from tests and known issues
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - An Alert sampled while the sequencer owns the subchannel (the speed-change program after
+       SRX) gets no RFMab within its window, because the sequencer keeps the maintenance slot
+       for the whole program.
+     - High
+     - An open obligation on an awake rank pre-empts the sequencer at its next instruction or
+       quiesce-step boundary. The PRAC manager's RFMab takes the slot, a plain WAIT keeps
+       counting, and a WAIT with rank targets (a quiet wait, such as tZQCAL) restarts.
+     - Init sequencer unit preempt_r2, preempt_r1 and preempt_alerts, mutant M51. Top-level
+       alert_sweep_* across the speed-change, cold-restart, self-refresh and shadow-apply
+       sequences at ACT limits 0 and 3
+   * - 21
+     - The ABO and refresh-debt proofs were bounded (depth 36 and 96), so they proved nothing
+       about longer traces.
+     - Medium
+     - Both proofs run with PDR, which decides every reachable state, at two ranks of two
+       banks, with the invariants they need proved alongside.
+     - make formal, and the planted bugs of dv/formal/broken.sh, each of which makes its proof
+       fail (outside CI, see the Verification document)
+   * - 22
+     - Mutant M44 of the register block (APB setup term) survived, so the register block's
+       mutant rows were out of CI.
+     - Low
+     - M44 is proved equivalent under legal APB timing by the equivalence script of the
+       register bench, and the rows run in CI again.
+     - Register unit apb_corners. make mutants (M44 equivalent, M45 and M46 killed)
+   * - 23
+     - A RAS clear was kept as a base subtracted in the register block. After a count
+       saturated a clear read zero, and the CE-over interrupt still counted from reset.
+     - Medium
+     - The clear resets the logger's counts and records, and the CE threshold counts from the
+       clear. An error logged in the clear's cycle is counted after it.
+     - RAS unit clear, register unit ras_clear, top-level ras_clear
+   * - 24
+     - Scrub reads carried port 0, so port 0's ACT budget was spent by the scrubber and a
+       throttled port 0 held scrub ACTs back.
+     - Medium
+     - Queue entries of the scrubber carry a scrub marker to the ACT port output, and the
+       throttle neither charges nor blocks their ACTs.
+     - PRAC unit throttle_scrub, scheduler unit scrub_throttle, top-level throttle_scrub
