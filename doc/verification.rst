@@ -617,7 +617,11 @@ Test plan
        tRFCsb with same-bank refresh and a window long enough that REFsb is kept
    * - quiet_ref
      - Interface review case 3: closed pages under traffic with refresh, so REF follows the
-       quiet time of RDA and WRA precharges. Requires such REFs to occur
+       quiet time of RDA and WRA precharges. After the traffic, each rank waits until its
+       pull-in is used up and one REF has come from a tick. One read is then sent half a
+       quiet time (tRCD, tRTP, tALERT_QUIET and the controller's 16 CK) before the next tick,
+       so the REF of that tick must wait for the quiet time of the RDA precharge. Requires a
+       REF within 64 CK of the end of such a quiet time
    * - timing_safe
      - Interface review case 4: timing-safe mode run under heavy traffic and, after a reset,
        under a trickle. The CK of every cadence RFMab and REF from the mode entry must match

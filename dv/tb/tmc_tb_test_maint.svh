@@ -238,7 +238,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
     else require_case("Alerts inside tRFC", sum_counter("rfc"));
   endtask
 
-  // closed pages, so REF follows the quiet time of RDA and WRA precharges
+  // Closed pages, so REF follows the quiet time of RDA and WRA precharges. Random traffic meets
+  // that case only by chance, so a directed read per rank follows it.
   task test_quiet_ref();
     longint count = 0;
     env.cfg.page_policy = PAGE_CLOSED;
@@ -246,10 +247,76 @@ class tmc_tb_maint_test extends tmc_tb_test;
     wait_reset_release();
     program_registers();
     full_traffic(300);
+    env.cfg.random_alert = 0;
+    foreach (env.phys[sc]) for (int r = 0; r < env.cfg.ranks; r++) read_before_tick(sc, r);
     foreach (env.phys[sc])
       foreach (env.phys[sc].devices[r]) count += env.phys[sc].devices[r].refreshes_after_auto;
     report_refresh({"quiet_", speed()});
     require_case("REF right behind an auto-precharge quiet time", count);
+  endtask
+
+  // cycle in which the device model next sees a REF to the rank, or -1 after limit cycles
+  task wait_refresh(tmc_tb_ddr5_device device, longint limit, output longint seen);
+    longint start = env.cycle;
+    longint known = device.refreshes;
+    seen = -1;
+    while (env.cycle - start < limit) begin
+      @(env.tick);
+      if (device.refreshes != known) begin
+        seen = env.cycle;
+        return;
+      end
+    end
+  endtask
+
+  // An idle rank that has used up its pull-in takes its next REF one tREFI after the last one,
+  // as soon as the tick makes it due. We send one read half a quiet time ahead of that tick, so
+  // the REF it brings waits for the quiet time of the RDA precharge and issues at its end.
+  task read_before_tick(int sc, int rank);
+    tmc_tb_ddr5_device device = env.phys[sc].devices[rank];
+    longint            period = env.cfg.tim.t_refi / 8;
+    longint            settle = env.cfg.tim.t_rfc / 8 + 16;
+    longint            quiet;
+    longint            seen;
+    longint            sent;
+    longint            line;
+    dram_loc_t         loc;
+
+    quiet = (longint'(env.cfg.tim.t_rcd) + env.cfg.tim.t_rtp + env.cfg.tim.t_alert_quiet +
+             tmc_tb_ddr5_device::ALERT_CTRL_CK) / 8;
+    if (env.cfg.ref_cfg.pullin_max == 0)
+      tmc_tb_log::fail("quiet_ref needs a pull-in limit above 0 for its directed read");
+
+    // pull-in used up
+    do begin
+      wait_refresh(device, settle, seen);
+    end while (seen >= 0);
+
+    wait_refresh(device, period + settle, seen);
+    if (seen < 0) begin
+      tmc_tb_log::fail($sformatf(
+                       "idle rank %0d of subchannel %0d got no REF within a tREFI", rank, sc));
+      return;
+    end
+
+    // one line of this rank
+    do begin
+      line = random_line();
+      loc  = env.cfg.decode(line[LINE_ADDR_W-1:0]);
+    end while (loc.sc != sc || int'(loc.addr.rank) != rank);
+
+    sent = seen + period - quiet / 2;
+    while (env.cycle < sent) @(env.tick);
+    send(0, make(0, 0, line << 6, 1, 5, AXI_BURST_INCR));
+    wait_idle();
+    while (env.cycle < seen + period + quiet + 16) @(env.tick);
+    tmc_tb_log::info($sformatf(
+                     "subchannel %0d rank %0d: read in cycle %0d, quiet end at CK %0d",
+                     sc,
+                     rank,
+                     sent,
+                     device.quiet_end()
+                     ));
   endtask
 
   // Cadence RFMab and REF times from the cycle the mode was entered, under heavy traffic and
