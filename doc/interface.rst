@@ -870,8 +870,8 @@ fits before the next drain:
 
 * ``TS_LEAD >= ceil((max(tRC, tRAS + tRP, tRTP + tRP, CWL + 8 + tWR + tRP) + 8) / 8) + 3``
 * ``TS_PERIOD >= TS_LEAD + N*G + 3 + ceil(tRFC / 8)``
-* ``8 * (TS_LEAD + N*G) >= tALERT_QUIET``, so the quiet time of the PREab has run out by the
-  REFab
+* ``8 * (TS_LEAD + N*G) >= tALERT_QUIET + 16``, so the quiet time of the PREab, with the
+  controller's own Alert delay, has run out by the REFab
 
 A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must fit in the
 lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
