@@ -66,8 +66,11 @@ the last line has moved, so back-to-back single-line bursts still give one line 
 W beats go straight into the tail of a two-entry line queue with their byte enables, limited
 to the active lanes of narrow and unaligned beats. A line is closed when the next beat of the
 burst falls into another line, or with the last beat, and only then is it offered. A
-multi-line WRAP that starts in the middle of a line therefore writes its first line in two
-pieces. A line in which no byte is enabled is not requested. The B response is queued when
+multi-line WRAP that starts in the middle of a line comes back to that line with its last
+beats. Its first piece is held in a park buffer of one line per port and joins the last
+beats as they enter the queue, so the line is requested once, with the last beat. Two
+requests would let a WR or a forward take the line between them, and a read would see half
+of the write. A line in which no byte is enabled is not requested. The B response is queued when
 the last line of the burst is granted, so B leaves in AW order, and W is taken only after its
 AW.
 

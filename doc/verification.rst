@@ -600,6 +600,10 @@ Test plan
        again
    * - random_mix_seed31, id_order_seed32, merge_race_seed33
      - The same tests on further seeds and timing sets
+   * - wrap_write_whole
+     - random_mix on the closed page policy at a seed where a 128-byte WRAP write starts in the
+       middle of a line that a waiting read then takes. The line must be inserted once, or the
+       read sees the last 48 bytes of the write without its first 16
    * - line_atomic
      - Full-line writes from two ports race reads of the same twelve lines, read as two
        32-byte beats and as eight 8-byte beats, so a torn line fails the line check

@@ -1,6 +1,7 @@
 // Write side of a host port: AW queue, W line assembly, write line requests and B.
 // W beats go straight into the tail of a two-entry line queue, and a line is closed when the next
-// beat falls into another line or the burst ends. The head line is offered with lookups that are
+// beat falls into another line or the burst ends. The first piece of a WRAP that comes back to its
+// first line waits in a park buffer for the last beats. The head line is offered with lookups that are
 // redone until it is granted, and B follows the grant of a burst's last line. An error burst
 // drops its beats and queues a marker that only releases its B.
 module tmc_axi_port_wr
@@ -93,6 +94,16 @@ module tmc_axi_port_wr
   logic            [      MASK_W-1:0]             beat_be;
   logic                                           beat_fire;
   logic                                           line_end;
+
+  logic                                           wrap_back;
+  logic                                           start_line_hit;
+  logic                                           park_fill;
+  logic                                           park_merge;
+  logic                                           park_open_r;
+  logic                                           park_valid_r;
+  logic            [      LINE_W-1:0]             park_data_r;
+  logic            [      MASK_W-1:0]             park_mask_r;
+  logic            [      MASK_W-1:0]             merge_be;
 
   logic            [LINE_ENTRIES-1:0][LINE_W-1:0] data_r;
   logic            [LINE_ENTRIES-1:0][MASK_W-1:0] mask_r;
@@ -192,10 +203,48 @@ module tmc_axi_port_wr
   assign line_end = beat_last
       || (!(head.burst.burst == AXI_BURST_WRAP && head.burst.wrap_in_line)
           && ((cur_addr[LINE_OFF_W-1:0] | bytes_m1) == '1));
-  assign line_push = beat_fire && (head_err ? beat_last : line_end);
+  assign line_push = beat_fire && (head_err ? beat_last : line_end && !park_fill);
+
+  // A WRAP over several lines that starts inside a line comes back to that line with its last
+  // beats. The first piece is parked and joins the last one, so that the line is inserted once
+  // and no read or WR can see half of it.
+  assign wrap_back = !head_err && head.burst.burst == AXI_BURST_WRAP && !head.burst.wrap_in_line
+      && head.burst.addr[LINE_OFF_W-1:0] != '0;
+  assign start_line_hit = cur_addr[AXI_ADDR_W-1:LINE_OFF_W]
+      == head.burst.addr[AXI_ADDR_W-1:LINE_OFF_W];
+  assign park_fill = wrap_back && (beat_first_r || park_open_r);
+  assign park_merge = park_valid_r && start_line_hit;
+  assign merge_be = park_merge ? park_mask_r : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_open_r  <= 1'b0;
+      park_valid_r <= 1'b0;
+      park_mask_r  <= '0;
+    end else if (beat_fire) begin
+      if (park_fill) begin
+        park_open_r  <= !line_end;
+        park_valid_r <= line_end;
+        park_mask_r  <= park_mask_r | beat_be;
+      end else if (park_merge) begin
+        park_valid_r <= 1'b0;
+        park_mask_r  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && park_fill) begin
+      for (int b = 0; b < MASK_W; b++) begin
+        if (beat_be[b]) begin
+          park_data_r[8*b+:8] <= i_wdata[8*(b%HALF_BYTES)+:8];
+        end
+      end
+    end
+  end
 
   // a line with no byte enabled is dropped like an error burst, it only carries B
-  assign push_meta.marker = head_err || ((mask_r[tail_r] | beat_be) == '0);
+  assign push_meta.marker = head_err || ((mask_r[tail_r] | beat_be | merge_be) == '0);
   assign push_meta.last = beat_last;
   assign push_meta.resp = head_resp;
   assign push_meta.qos = head.burst.qos;
@@ -214,8 +263,8 @@ module tmc_axi_port_wr
       count_r    <= '0;
       mask_r     <= '0;
     end else begin
-      if (beat_fire) begin
-        mask_r[tail_r] <= mask_r[tail_r] | beat_be;
+      if (beat_fire && !park_fill) begin
+        mask_r[tail_r] <= mask_r[tail_r] | beat_be | merge_be;
       end
       if (retire) begin
         mask_r[head_idx_r] <= '0;
@@ -229,10 +278,12 @@ module tmc_axi_port_wr
   end
 
   always_ff @(posedge clk) begin
-    if (beat_fire) begin
+    if (beat_fire && !park_fill) begin
       for (int b = 0; b < MASK_W; b++) begin
         if (beat_be[b]) begin
           data_r[tail_r][8*b+:8] <= i_wdata[8*(b%HALF_BYTES)+:8];
+        end else if (merge_be[b]) begin
+          data_r[tail_r][8*b+:8] <= park_data_r[8*b+:8];
         end
       end
     end
@@ -377,6 +428,10 @@ module tmc_axi_port_wr
   a_aw_count :
   assert property (@(posedge clk) disable iff (!rst_n) aw_count <= AW_CNT_W'(AW_DEPTH))
   else $error("AW queue count out of range");
+  a_park_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_fire && beat_last |-> !park_fill && (!park_valid_r || park_merge))
+  else $error("parked WRAP line not joined by the end of its burst");
   a_b_count :
   assert property (@(posedge clk) disable iff (!rst_n) b_count <= B_CNT_W'(B_DEPTH))
   else $error("B queue count out of range");

@@ -419,7 +419,10 @@ module tb_axi_port;
     beat_t                 beats    [$];
     beat_t                 bt;
     wline_t                cur;
+    wline_t                park;
     bit                    have;
+    bit                    parked;
+    bit                    revisit;
     int                    count;
     longint unsigned       a;
     longint unsigned       aligned;
@@ -449,13 +452,23 @@ module tb_axi_port;
     end
     b_exp.push_back('{id: b.id, resp: resp, serial: serial});
     count = 0;
+    // A line that the burst comes back to (the first line of a WRAP that starts inside it) is
+    // one request, made with the last beat.
     if (resp == AXI_RESP_OKAY) begin
-      have = 1'b0;
-      cur  = '0;
+      have   = 1'b0;
+      parked = 1'b0;
+      cur    = '0;
       for (int n = 0; n <= int'(b.len); n++) begin
         a = beat_addr(b, n);
         if (have && (a >> 6) != cur.line) begin
-          if (cur.mask != '0) begin
+          revisit = 1'b0;
+          for (int m = n; m <= int'(b.len); m++) begin
+            revisit |= (beat_addr(b, m) >> 6) == cur.line;
+          end
+          if (revisit) begin
+            park   = cur;
+            parked = 1'b1;
+          end else if (cur.mask != '0) begin
             wline_exp.push_back(cur);
             count++;
           end
@@ -467,6 +480,10 @@ module tb_axi_port;
           cur.qos    = cfg.qos_class[b.qos];
           cur.serial = serial;
           have       = 1'b1;
+          if (parked && park.line == cur.line) begin
+            cur    = park;
+            parked = 1'b0;
+          end
         end
         aligned = (a / (64'd1 << b.size)) * (64'd1 << b.size);
         lo      = int'(a % HALF_BYTES);
@@ -1087,6 +1104,30 @@ module tb_axi_port;
     wait_drained(50000);
   endtask
 
+  // WRAP bursts over two to eight lines that start inside a line and come back to it, at every
+  // start beat, with random strobes
+  task automatic run_wrap_back();
+    burst_t b;
+    int     id;
+    id = 0;
+    for (int size = 3; size <= 5; size++) begin
+      for (int len = 1; len <= 15; len = 2 * len + 1) begin
+        int wrap_bytes = (len + 1) << size;
+        if (wrap_bytes <= 64) begin
+          continue;
+        end
+        for (int start = 1; start < 64 >> size; start++) begin
+          b = mk_burst(id % 16, 40'h2_0000 + id * 40'h400 + (start << size), len, size,
+                       AXI_BURST_WRAP, id % 16);
+          add_pool(b);
+          add_write(b, STRB_RANDOM);
+          id++;
+        end
+      end
+    end
+    wait_drained(100000);
+  endtask
+
   // rates and latency with no backpressure
   task automatic run_throughput();
     burst_t b;
@@ -1263,6 +1304,8 @@ module tb_axi_port;
 
     if (test_name == "directed") begin
       run_directed();
+    end else if (test_name == "wrap_back") begin
+      run_wrap_back();
     end else if (test_name == "throughput") begin
       run_throughput();
     end else if (test_name == "disable") begin
