@@ -327,7 +327,8 @@ module tb_prac;
       int b = $urandom_range(BANKS - 1);
       int port = $urandom_range(NUM_PORTS - 1);
       // scrub ACTs carry port 0, as the scrubber's requests do, and no budget applies to them
-      bit scrub = $urandom_range(99) < scrub_pct;
+      // drawn only when scrubbing is on, so other tests keep their random sequence
+      bit scrub = scrub_pct != 0 && $urandom_range(99) < scrub_pct;
       bit held = m_valid && (m.drain || m.block_act) && m.rank == RANK_W'(r);
       bit [BANK_IDX_W-1:0] bi = {RANK_W'(r), BG_W'(b % 8), BA_W'(b / 8)};
       if (pwr_m[r] == PWR_AWAKE) begin
@@ -340,6 +341,8 @@ module tb_prac;
             is[1].cmd = set_bank(is[1].cmd, r, b);
             act_port = scrub ? '0 : PORT_W'(port);
             act_scrub = scrub;
+            if (scrub && thr_on) scrub_acts_throttled++;
+            if (scrub && gate.port_act_block[0]) scrub_acts_blocked++;
           end
         end else if (open[r][b] && $urandom_range(99) < pre_pct) begin
           p = first_phase(max2(pre_ok[r][b], rank_ok[r]), taken, 0);
@@ -638,10 +641,7 @@ module tb_prac;
     end
     if (throttle_on) thr_on_pulses++;
     // the manager counts an ACT in the cycle after it issues
-    if (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT && act_scrub_r) begin
-      if (thr_on) scrub_acts_throttled++;
-      if (gate.port_act_block[0]) scrub_acts_blocked++;
-    end else if (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT) begin
+    if (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT && !act_scrub_r) begin
       thr_spent[act_port_r]++;
     end
     if (rise_now) thr_alerts_now++;
