@@ -69,6 +69,7 @@ module tmc_prac
   logic           [MAX_RANKS-1:0]              rfm;
   logic           [MAX_RANKS-1:0]              refab;
   logic           [MAX_RANKS-1:0]              prea;
+  logic           [MAX_RANKS-1:0]              srx;
   logic           [MAX_RANKS-1:0][PHASE_W-1:0] phase;
   logic                                        any_act;
 
@@ -123,7 +124,8 @@ module tmc_prac
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      rank_start[r] = start && ranks[r] && i_pwr[r] != PWR_SR;
+      // An SRX on the pins now wakes the rank before 8R, although i_pwr shows it only in R.
+      rank_start[r] = start && ranks[r] && (i_pwr[r] != PWR_SR || srx[r]);
       // The power state we see in R includes an SRE issued in the cycle before the edge.
       rank_open[r]  = start_r[r] && i_pwr[r] != PWR_SR;
     end
@@ -183,6 +185,7 @@ module tmc_prac
     rfm     = '0;
     refab   = '0;
     prea    = '0;
+    srx     = '0;
     phase   = '0;
     any_act = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -194,9 +197,10 @@ module tmc_prac
               CMD_RFMAB: rfm[r] = 1'b1;
               CMD_REFAB: refab[r] = 1'b1;
               CMD_PREAB: prea[r] = 1'b1;
+              CMD_SRX:   srx[r] = 1'b1;
               default:   ;
             endcase
-            if (i_issue[s].cmd.cmd inside {CMD_RFMAB, CMD_REFAB}) begin
+            if (i_issue[s].cmd.cmd inside {CMD_RFMAB, CMD_REFAB, CMD_SRX}) begin
               phase[r] = i_issue[s].cmd.phase;
             end
           end
@@ -219,6 +223,7 @@ module tmc_prac
       .i_t_abo         (i_tim.t_abo),
       .i_t_rfc         (i_tim.t_rfc),
       .i_t_rfm         (i_tim.t_rfm),
+      .i_t_xs          (i_tim.t_xs),
       .i_act_thr       (act_thr_r),
       .i_rd_thr        (rd_thr_r),
       .i_wr_thr        (wr_thr_r),
@@ -227,6 +232,7 @@ module tmc_prac
       .i_act           (act[r]),
       .i_rfm           (rfm[r]),
       .i_refab         (refab[r]),
+      .i_srx           (srx[r]),
       .i_phase         (phase[r]),
       .o_need          (abo_need[r]),
       .o_first         (abo_first[r]),

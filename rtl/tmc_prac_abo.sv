@@ -18,6 +18,7 @@ module tmc_prac_abo
   input  logic        [  TIM_W-1:0] i_t_abo,
   input  logic        [  TIM_W-1:0] i_t_rfc,
   input  logic        [  TIM_W-1:0] i_t_rfm,
+  input  logic        [  TIM_W-1:0] i_t_xs,
   input  logic signed [ LEFT_W-1:0] i_act_thr,
   input  logic signed [ LEFT_W-1:0] i_rd_thr,
   input  logic signed [ LEFT_W-1:0] i_wr_thr,
@@ -27,6 +28,7 @@ module tmc_prac_abo
   input  logic                      i_act,
   input  logic                      i_rfm,
   input  logic                      i_refab,
+  input  logic                      i_srx,
   input  logic        [PHASE_W-1:0] i_phase,
   output logic                      o_need,
   output logic                      o_first,
@@ -65,15 +67,17 @@ module tmc_prac_abo
   logic                     wr_block_r;
   logic                     drain_nxt;
 
-  // REFab and RFMab busy time, CK left from phase 0 of the next cycle
+  // REFab, RFMab and SRX busy time, CK left from phase 0 of the next cycle
   always_comb begin
     busy_load = '0;
     if (i_refab) begin
       busy_load = (BUSY_W + 1)'(i_phase) + (BUSY_W + 1)'(i_t_rfc);
     end else if (i_rfm) begin
       busy_load = (BUSY_W + 1)'(i_phase) + (BUSY_W + 1)'(i_t_rfm);
+    end else if (i_srx) begin
+      busy_load = (BUSY_W + 1)'(i_phase) + (BUSY_W + 1)'(i_t_xs);
     end
-    if (i_refab || i_rfm) begin
+    if (i_refab || i_rfm || i_srx) begin
       busy_nxt = busy_load > (BUSY_W + 1)'(8) ? BUSY_W'(busy_load - (BUSY_W + 1)'(8)) : '0;
     end else begin
       busy_nxt = busy_r > BUSY_W'(8) ? busy_r - BUSY_W'(8) : '0;
@@ -81,7 +85,7 @@ module tmc_prac_abo
   end
 
   // A window opening in this cycle starts at phase 0 or where the busy time of an earlier
-  // REFab or RFMab ends. A REFab or RFMab of this cycle does not move it.
+  // REFab, RFMab or SRX ends. A command of this cycle does not move it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abo_less_r <= '0;
