@@ -151,6 +151,14 @@ module tb_prac;
   bit     sr_rank1;
   maint_rec_t maint_log[$];
 
+  // scripted self-refresh of rank 0 for the tXS test
+  bit     xs_test;
+  int     xs_state;
+  int     xs_offset;
+  longint xs_srx_at;
+  longint xs_srx_ck;
+  longint xs_alert_at;
+
   function automatic int first_phase(longint earliest, bit [8:0] taken, bit two_ck);
     for (int p = 0; p < 8; p++) begin
       if (8 * cycle + p >= earliest && !taken[p] && !(two_ck && taken[p+1])) return p;
@@ -212,7 +220,17 @@ module tb_prac;
     m_valid = 0;
 
     // sequencer: power-down and self-refresh
-    for (int r = 0; r < ranks && !m_valid; r++) begin
+    if (xs_test) begin
+      if (xs_state == 0 && pwr_m[0] == PWR_AWAKE && !obligation[0]) begin
+        m = mk_req(CMD_SRE, 0, 0);
+        m.drain = 1;
+        m_valid = 1;
+      end else if (xs_state == 1 && pwr_m[0] == PWR_SR && cycle >= xs_srx_at) begin
+        m = mk_req(CMD_SRX, 0, 0);
+        m_valid = 1;
+      end
+    end
+    for (int r = 0; r < ranks && !m_valid && !xs_test; r++) begin
       if (pwr_m[r] == PWR_PD && (wake[r] || $urandom_range(99) < 2)) begin
         if (wake_delay[r] > 0) wake_delay[r]--;
         else begin
@@ -395,7 +413,13 @@ module tb_prac;
         CMD_REFSB:
         for (int k = 0; k < BANKS; k++) if (k / 8 == int'(c.ba)) act_ok[r][k] = t + tim.t_rfcsb;
         CMD_PDE: pwr_m[r] = PWR_PD;
-        CMD_SRE: pwr_m[r] = PWR_SR;
+        CMD_SRE: begin
+          pwr_m[r] = PWR_SR;
+          if (xs_test) begin
+            xs_state = 1;
+            xs_srx_at = cycle + 40;
+          end
+        end
         CMD_PDX: begin
           pwr_m[r] = PWR_AWAKE;
           rank_ok[r] = t + tim.t_xp;
@@ -403,6 +427,11 @@ module tb_prac;
         CMD_SRX: begin
           pwr_m[r] = PWR_AWAKE;
           rank_ok[r] = t + tim.t_xs;
+          if (xs_test) begin
+            xs_state = 2;
+            xs_srx_ck = t;
+            xs_alert_at = cycle + 1 + xs_offset;
+          end
         end
         default: ;
       endcase
@@ -522,6 +551,7 @@ module tb_prac;
       end
       if (c.cmd == CMD_RFMAB) busy_end[r] = t + tim.t_rfm;
       if (c.cmd == CMD_REFAB) busy_end[r] = t + tim.t_rfc;
+      if (c.cmd == CMD_SRX) busy_end[r] = t + tim.t_xs;
       if (c.cmd == CMD_REFSB) refsb_end[r] = t + tim.t_rfcsb;
     end
 
@@ -646,6 +676,10 @@ module tb_prac;
   int trace_to = -1;
 
   task automatic drive_alert(bit enable);
+    if (xs_test) begin
+      alert = cycle >= xs_alert_at && cycle < xs_alert_at + 2;
+      return;
+    end
     if (alert_hold > 0) begin
       alert_hold--;
       alert = alert_hold > 0;
@@ -827,6 +861,52 @@ module tb_prac;
       run(cycles, 1, 2000, start);
       if (windows == 0 || first_rfms == 0) fail("no window after the resets");
       $display("windows after the resets %0d, throttled intervals %0d", windows, thr_intervals_on);
+    end else if (test_name == "xs") begin
+      // One Alert per run at a set distance after an SRX of rank 0. Inside tXS the window of
+      // rank 0 opens where tXS ends, and the ACT gate check holds the gates to that start.
+      int xs_cycles;
+      int offsets[$];
+      int in_count;
+      int after_count;
+      xs_cycles = (int'(tim.t_xs) + 7) / 8;
+      offsets = '{0, 1, 2, xs_cycles / 2, xs_cycles - 3, xs_cycles - 2, xs_cycles - 1,
+                  xs_cycles + 2};
+      in_count = 0;
+      after_count = 0;
+      act_check = 1;
+      fake_refresh = 0;
+      xs_test = 1;
+      foreach (offsets[i]) begin
+        int postponed_before;
+        int windows_before;
+        bit in_xs;
+        postponed_before = postponed;
+        windows_before = windows;
+        xs_state = 0;
+        xs_offset = offsets[i];
+        xs_srx_at = NEVER;
+        xs_srx_ck = NEVER;
+        xs_alert_at = NEVER;
+        run(xs_cycles + int'(tim.t_abo + 4 * tim.t_rfm) / 8 + 400, 0, 1500, start);
+        if (xs_srx_ck == NEVER || windows == windows_before) begin
+          fail($sformatf("offset %0d: no SRX or no window", offsets[i]));
+        end else begin
+          in_xs = 8 * xs_alert_at < xs_srx_ck + tim.t_xs;
+          if (in_xs) in_count++;
+          else after_count++;
+          if (in_xs != (postponed > postponed_before))
+            fail($sformatf("offset %0d: Alert at CK %0d, SRX at CK %0d, window %0s postponed",
+                           offsets[i], 8 * xs_alert_at, xs_srx_ck, in_xs ? "not" : "wrongly"));
+          $display("offset %0d: reference CK %0d, %0d CK after SRX, %0s tXS", offsets[i],
+                   8 * xs_alert_at, 8 * xs_alert_at - xs_srx_ck, in_xs ? "inside" : "after");
+        end
+      end
+      if (in_count < 4 || after_count == 0)
+        fail($sformatf("%0d Alerts inside tXS and %0d after it", in_count, after_count));
+      if (pcfg.act_limit != 0 && max_acts == 0) fail("no ACT was counted inside a window");
+      if (edge_checks == 0) fail("no ACT gate checked");
+      $display("tXS %0d CK, %0d Alerts inside, %0d after, %0d ACT gate checks, most ACTs %0d",
+               tim.t_xs, in_count, after_count, edge_checks, max_acts);
     end else if (test_name == "asleep") begin
       // every rank in self-refresh: Alerts are counted and open nothing
       ranks = 1;
