@@ -564,7 +564,12 @@ class tmc_tb_ddr5_device;
   // CK at which a window that would open at s really opens for this rank
   function longint window_start(longint s);
     if (s >= busy_start && s < busy_until) return busy_until;
+    if (in_xs(s)) return last_srx + longint'(cfg.tim.t_xs);
     return s;
+  endfunction
+
+  function bit in_xs(longint t);
+    return t >= last_srx && t < last_srx + longint'(cfg.tim.t_xs);
   endfunction
 
   function void corrupt(dram_key_t key, burst_t error);

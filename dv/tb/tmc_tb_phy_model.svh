@@ -107,6 +107,7 @@ class tmc_tb_phy_model;
   longint            alerts_in_sequence;
   longint            alerts_in_rfc;
   longint            alerts_in_rfcsb;
+  longint            alerts_in_xs;
   longint            alerts_in_power_down;
   longint            alerts_all_asleep;
   longint            alerts_some_asleep;
@@ -182,6 +183,7 @@ class tmc_tb_phy_model;
     alerts_in_sequence   = 0;
     alerts_in_rfc        = 0;
     alerts_in_rfcsb      = 0;
+    alerts_in_xs         = 0;
     alerts_in_power_down = 0;
     alerts_all_asleep    = 0;
     alerts_some_asleep   = 0;
@@ -724,6 +726,8 @@ class tmc_tb_phy_model;
       if (reference_ck >= device.busy_start && reference_ck < device.busy_until && device.busy_name == "tRFC")
         alerts_in_rfc++;
       if (device.in_refsb(reference_ck)) alerts_in_rfcsb++;
+      if (device.power != tmc_tb_ddr5_device::POWER_SELF_REFRESH && device.in_xs(reference_ck))
+        alerts_in_xs++;
       if (coverage != null)
         coverage.sample_alert(obligation[r].open ? obligation[r].acts : 0,
                               obligation[r].open && obligation[r].first_done,
@@ -765,7 +769,8 @@ class tmc_tb_phy_model;
     end
   endfunction
 
-  // a REFab or RFMab on the reference CK itself still postpones the window
+  // A REFab or RFMab on the reference CK itself still postpones the window. An SRX there
+  // cannot, because its rank was in self-refresh at the reference CK and got no window.
   function void abo_busy(int rank, longint t, longint busy);
     if (!obligation[rank].open || obligation[rank].first_done) return;
     if (t == obligation[rank].reference && obligation[rank].acts == 0) begin

@@ -1186,6 +1186,26 @@ class tmc_tb_test;
     phy_case("tRFM postpones the window, RFMab late after its end", "first RFMab",
              '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 0, 0, 0, 0)},
              '{0, cfg.tim.t_rfm / 8 + late}, cases, '{2});
+    begin
+      int           srx_end = 2 + cfg.tim.t_xs / 8;
+      tmc_phy_cmd_t slots  [$];
+      int           cycles [$];
+      phy_case("tXS postpones the window, RFMab late after its end", "first RFMab",
+               '{
+                 command(CMD_SRE, 0, 0, 0, 0, 0),
+                 command(CMD_SRX, 0, 0, 0, 0, 0),
+                 command(CMD_RFMAB, 0, 0, 0, 0, 0)
+               },
+               '{0, 2, srx_end + late}, cases, '{4});
+      slots  = '{command(CMD_SRE, 0, 0, 0, 0, 0), command(CMD_SRX, 0, 0, 0, 0, 0)};
+      cycles = '{0, 2};
+      for (int i = 0; i <= int'(cfg.prac_cfg.act_limit); i++) begin
+        slots.push_back(command(CMD_ACT, 0, 0, i, 0, 1));
+        cycles.push_back(srx_end + 2 + 4 * i);
+      end
+      phy_case("tXS postpones the window, ACTs after its end still counted", "limit", slots,
+               cycles, cases, '{4});
+    end
     phy_case("REFab in the reference cycle", "reference cycle of an Alert",
              '{command(CMD_REFAB, 0, 0, 0, 0, 0)}, '{2}, cases, '{2});
     cfg.prac_cfg.rfm_count = 1;

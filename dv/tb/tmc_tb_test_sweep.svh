@@ -97,6 +97,7 @@ class tmc_tb_sweep_test extends tmc_tb_power_test;
     tmc_tb_phy_model phy = env.phys[0];
     longint          met = phy.obligations_met;
     longint          asleep = phy.alerts_all_asleep;
+    longint          in_xs = phy.alerts_in_xs;
     longint          reference_cycle;
     string           where;
     int              shift = offset;
@@ -128,6 +129,8 @@ class tmc_tb_sweep_test extends tmc_tb_power_test;
     if (phy.obligations_met == met && phy.alerts_all_asleep == asleep)
       tmc_tb_log::fail(
         {"alert_sweep: the edge opened no obligation and found no rank asleep: ", where});
+    if (edge_event == "SRX" && offset > 0 && phy.alerts_in_xs == in_xs)
+      tmc_tb_log::fail({"alert_sweep: the edge after SRX found no rank inside tXS: ", where});
     tmc_tb_log::info($sformatf(
                      "alert_sweep case %s: edge in cycle %0d, reference CK %0d, %0d obligations met",
                      where,
