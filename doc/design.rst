@@ -823,7 +823,7 @@ Module                       Contents
 ``tmc_prac``                 Alert edge, Alert counter, cut-off thresholds, request choice,
                              gate OR
 ``tmc_prac_abo``             One per rank: remaining RFMab, ACT count, deadline countdown,
-                             REFab and RFMab busy time, gates
+                             REFab, RFMab and SRX busy time, gates
 ``tmc_prac_cadence``         Timing-safe cadence counter, slots and pending commands
 ``tmc_prac_raa``             Rolling activation count and threshold flags per bank
 ``tmc_prac_throttle``        Alert count per interval and ACT budget per port
@@ -838,16 +838,22 @@ commands we issue in cycle A + 1 are on the pins in cycle R = A + 2. The window 
 opens in the cycle that sees the edge, and that cycle's commands already belong to it: an ACT
 there is counted and an RFMab there is the first of the new sequence. The deadline is kept as
 a countdown of the CK left from phase 0 of the current issue cycle. It starts at tABO plus
-whatever is left of the rank's REFab or RFMab busy time and drops by eight per cycle. The
-busy time is a second countdown loaded from the phase of each REFab and RFMab. REFsb does not
-load it, because the rule postpones the window only for the all-bank busy times.
+whatever is left of the rank's busy time and drops by eight per cycle. The busy time is a
+second countdown loaded from the phase of each REFab, RFMab and SRX with tRFC, tRFM or tXS.
+REFsb does not load it, because the rule postpones the window only for the rank-wide busy
+times. We need the SRX load because tXS is longer than the window at both bins (1159 CK
+against 684 at DDR5-7600, 488 against 288 at DDR5-3200), so an Alert just after SRX could not
+be answered otherwise. The countdown is 13 bits, which holds the largest programmable tXS
+(4095 CK) plus phase 7.
 
 Every gate and the request are computed from next-state values and registered. The gate of
 cycle t therefore covers the ACTs of cycle t - 1, and an ACT count of ``L`` closes the gate
 for the very next cycle. The issue stage sends at most one ACT per cycle, so the count never
 passes the limit. The start cycle is the exception. At ``L = 0`` its ACT gate is the edge
 itself, ANDed with the limit, and the same edge is ORed into ``o_obligation`` so that the
-sequencer sends no SRE or PDE in it. A REFab in the start cycle would reach the pins in
+sequencer sends no SRE or PDE in it. A rank whose SRX is on the pins in that cycle counts as
+awake there already, because ``i_pwr`` shows the exit only a cycle later and the rank is
+awake at ``8R``. A REFab in the start cycle would reach the pins in
 cycle R, where it does not postpone the window but still keeps the rank busy for tRFC, past
 the deadline. ``tmc_subch`` holds any REFab to the rank back for that one cycle.
 

@@ -105,7 +105,7 @@ test or run that covers it.
      - For a rank inside an all-bank busy time at the Alert, the window opens when that busy
        time ends. No ACT can reach the rank in between. Specification, device model and
        checker use the same rule. (Narrowed to tRFC and tRFM by case 2 of the interface
-       review below.)
+       review below, and extended to tXS by case 7.)
      - Top-level second_alert, alert_refresh_ab and alert_refresh_sb, with the checker's
        window rule
    * - 12
@@ -155,7 +155,9 @@ Review of the interface decisions
 The interface decisions fixed between the units (port lookup and insert validation, the ABO
 reference cycle, the alert quiet time, timing-safe refresh and the age cap) changed the
 architecture, so they were reviewed the same way. The later move of the write buffer into
-register-file macros was reviewed the same way, and its finding is the last row.
+register-file macros was reviewed the same way, and its finding is row 6. Row 7 was not found
+by a review but by the Alert sweep of the top-level tests, and it changes the same rule as
+row 2.
 
 .. list-table:: Review of the interface decisions
    :header-rows: 1
@@ -230,6 +232,17 @@ register-file macros was reviewed the same way, and its finding is the last row.
      - Fixed in the write buffer and in the scheduler's hold of inserts and write-buffer reads
      - Write-buffer unit fill_race, merge_burst, merge_read, forward_stream and the random
        tests. Top-level merge_race and merge_race_seed33
+   * - 7
+     - An Alert sampled in the cycle after an SRX, or later within tXS, cannot be answered in
+       its window, because tXS is longer than the window at both bins (1159 CK against 684 at
+       DDR5-7600, 488 against 288 at DDR5-3200).
+     - Medium
+     - tXS after an SRX postpones the window like tRFC and tRFM. No command, so no ACT, can
+       reach the rank before tXS ends.
+     - Fixed in the specification (Interface, Alert and the ABO window), in the PRAC
+       manager's busy time and in the device model's window start
+     - PRAC unit xs_7600_l2_n2, xs_7600_l0_n1, xs_3200_l3_n4 and xs_3200_l1_n2. Checker
+       self-test cases for tXS. Top-level alert_sweep_speed_srx* and alert_sweep_selfref_srx*
 
 
 Review of the command path

@@ -280,10 +280,13 @@ and the window of each rank starts at CK ``S = 8R``. Any latency between the dev
 port belongs to the integrator, who subtracts it from the programmed window and covers it
 with the device back-off threshold.
 
-Only the all-bank busy times postpone the window. If a rank is inside tRFC of a REFab or
-inside tRFM of an RFMab issued before cycle R, its window starts where that busy time ends
-(``S = T_REF + tRFC`` or ``S = T_RFM + tRFM``, with ``T_REF`` and ``T_RFM`` the CK of that
-command). No command can reach the rank before then. A REFab in cycle R or later would not
+Only the rank-wide busy times postpone the window. If a rank is inside tRFC of a REFab, tRFM
+of an RFMab or tXS of an SRX issued before cycle R, its window starts where that busy time
+ends (``S = T + tRFC``, ``S = T + tRFM`` or ``S = T + tXS``, with ``T`` the CK of that
+command). No command can reach the rank before then. For example, at DDR5-3200 (tXS 488 CK,
+tABO 288 CK) an SRX at CK 8000 and an Alert with ``8R = 8024`` give ``S = 8488``, and the
+first RFMab is due by CK 8776. An SRX in cycle R or later leaves the rank in self-refresh at
+``8R``, so it is excluded as described below. A REFab in cycle R or later would not
 postpone the window, so the controller puts none for an awake rank on the slots in cycles R
 and R + 1, after which the RFMab of the obligation take precedence over it. A rank
 inside tRFCsb of a same-bank refresh is not postponed: its window and ACT count start at

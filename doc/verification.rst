@@ -164,9 +164,9 @@ million cycles), during an RFMab sequence (``+alert_in_sequence``) or inside tRF
 (``+alert_in_refresh``).
 
 The PHY model checks the window rule of the Interface document for every Alert edge and every
-rank that is not in self-refresh at CK ``8R``. The window starts at ``S = 8R``, or where tRFC or
-tRFM ends if the rank is inside one that started before cycle R. tRFCsb never moves it. From
-then on the checker requires:
+rank that is not in self-refresh at CK ``8R``. The window starts at ``S = 8R``, or where tRFC,
+tRFM or tXS ends if the rank is inside one that started before cycle R. tRFCsb never moves it.
+From then on the checker requires:
 
 * at most ``act_limit`` ACTs to the rank at CK ``S`` or later before its first RFMab;
 * the first RFMab no later than ``S + tABO``;
@@ -725,8 +725,9 @@ Every point runs at ACT limits 0 and 3, each line with its own seed. The first c
 reset is not swept, because refresh and PRAC are held until it ends and PRAC is enabled only
 after it.
 
-On this version 31 of the 82 lines fail, each listed in ``dv/known_issues.txt``. The 82 lines
-took 137 seconds in all, run two at a time on a loaded machine.
+Before tXS postponed the window, 31 of the 82 lines failed, each listed in
+``dv/known_issues.txt``, and the 82 lines took 137 seconds in all, run two at a time on a
+loaded machine. The six lines after SRX pass since that change.
 
 .. list-table:: Alert sweep results
    :header-rows: 1
@@ -742,9 +743,9 @@ took 137 seconds in all, run two at a time on a loaded machine.
      - 10 of 10
      - The same
    * - The cycle after SRX (speed change and ``sr_req`` exit)
-     - 6 of 6
-     - No RFMab within the window. tXS is longer than the window at both bins, so no design
-       can meet it under the present window rule
+     - 0 of 6
+     - Answered since tXS postpones the window. Before that no design could meet the window,
+       because tXS is longer than it at both bins
    * - Own Alert of rank 0 at the end of its quiet time before ``sr_req`` self-refresh
      - 2 of 2
      - SRE in the cycle the Alert reaches the pin, so the Alert is never answered
@@ -786,8 +787,9 @@ shorter than the design's or a postponement limit of 0.
      - ACT limit 3 and 0, no RFMab in the window, a window shorter than the design's, N of 2
        with an ACT after the first RFMab, a second Alert reloading N, an RFM count of 3 taken
        as 4, tRFCsb not postponing the window, a late RFMab after a window postponed by tRFC
-       and by tRFM, a REFab in the reference cycle, a second RFMab with PRAC-1, SRE with an
-       obligation open, SRE before the rank's own Alert is seen
+       and by tRFM, a late RFMab and one ACT over the limit after a window postponed by tXS,
+       a REFab in the reference cycle, a second RFMab with PRAC-1, SRE with an obligation
+       open, SRE before the rank's own Alert is seen
    * - Refresh
      - Postponement limit 1 with two ticks owed, pull-in limit 0, the temperature flag
        doubling the tick, ACT at
@@ -873,6 +875,10 @@ against the schedule formula and across two runs with different traffic.
      - The ACT gate as the issue stage applies it must be closed exactly when the window
        holds L ACTs, from the cycle the window opens (an ACT issued in the cycle before
        counts), at L = 0 to 3 with a long window
+   * - xs_<speed>_l<L>_n<N>
+     - One Alert per run after an SRX of rank 0, at eight distances from the cycle after the
+       SRX to past the end of tXS, at the DDR5-7600 and DDR5-3200 values. Inside tXS the
+       window must open where tXS ends, and the ACT gate is checked as in act_edge
 
 The window rule is also proved formally, unbounded, at two ranks and small timings (see
 `Formal`_). The same
@@ -1113,23 +1119,23 @@ counterexample, so the length can change from run to run.
      - Failing assertion
      - Counterexample
    * - prac_abo
-     - tmc_prac_abo.sv 155
+     - tmc_prac_abo.sv 162
      - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
      - a_gate_at_limit
      - step 4, 4
    * - prac_abo
-     - tmc_prac_abo.sv 135
+     - tmc_prac_abo.sv 141
      - ``left_nxt < i_drain_thr`` taken out of ``drain_nxt``, so the request drains only after
        the first RFMab
      - a_first_rfm_deadline
      - step 15, 18
    * - prac_abo
-     - tmc_prac_abo.sv 120
+     - tmc_prac_abo.sv 126
      - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
      - a_same_hold
      - step 6, 6
    * - prac_abo
-     - tmc_prac.sv 177
+     - tmc_prac.sv 196
      - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
      - a_same_acts
      - step 5, 4
