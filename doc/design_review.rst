@@ -105,7 +105,7 @@ test or run that covers it.
      - For a rank inside an all-bank busy time at the Alert, the window opens when that busy
        time ends. No ACT can reach the rank in between. Specification, device model and
        checker use the same rule. (Narrowed to tRFC and tRFM by case 2 of the interface
-       review below.)
+       review below, and extended to tXS by case 7.)
      - Top-level second_alert, alert_refresh_ab and alert_refresh_sb, with the checker's
        window rule
    * - 12
@@ -350,3 +350,12 @@ fixed the same way as a review finding and has its row here.
      - Queue entries of the scrubber carry a scrub marker to the ACT port output, and the
        throttle neither charges nor blocks their ACTs.
      - PRAC unit throttle_scrub, scheduler unit scrub_throttle, top-level throttle_scrub
+   * - 25
+     - An Alert sampled in the cycle after an SRX, or later within tXS, cannot be answered in
+       its window, because tXS is longer than the window at both bins (1159 CK against 684 at
+       DDR5-7600, 488 against 288 at DDR5-3200).
+     - Medium
+     - tXS after an SRX postpones the window like tRFC and tRFM. No command, so no ACT, can
+       reach the rank before tXS ends. This changes the same rule as interface finding 2.
+     - PRAC unit xs_7600_l2_n2, xs_7600_l0_n1, xs_3200_l3_n4 and xs_3200_l1_n2. Checker
+       self-test cases for tXS. Top-level alert_sweep_speed_srx* and alert_sweep_selfref_srx*
