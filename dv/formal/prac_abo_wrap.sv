@@ -87,8 +87,7 @@ module prac_abo_wrap
   logic           [MAX_RANKS-1:0] obligation;
   logic           [MAX_RANKS-1:0] abo_start;
 
-  // Manager ports. The slots reach the manager in the cycle they issue, and the gates and the
-  // request are used in the cycle they are shown.
+  // manager ports
   tmc_issue_t     [NUM_SLOTS-1:0] prac_issue;
   tmc_pwr_e       [MAX_RANKS-1:0] pwr;
   logic           [MAX_RANKS-1:0] wake;
@@ -98,8 +97,7 @@ module prac_abo_wrap
   logic                           throttle_on;
   logic                           raa_rfm;
 
-  assign prac_issue = issue;
-  assign pwr        = {PWR_AWAKE, PWR_AWAKE};
+  assign pwr = {PWR_AWAKE, PWR_AWAKE};
 
   tmc_prac u_prac (
     .clk          (clk),
@@ -141,21 +139,77 @@ module prac_abo_wrap
     return now > W'(8) ? now - W'(8) : '0;
   endfunction
 
-  logic [RANKS-1:0][W-1:0] pre_ready;
-  logic [RANKS-1:0][W-1:0] act_ready;
-  logic [RANKS-1:0]        any_open;
-  logic [RANKS-1:0]        drain_now;
-  logic                    col_ok;
-  logic                    col_wr;
-  logic                    col_auto;
-  logic                    row_ok;
-  logic                    ref_ok;
-  logic                    maint_rank;
-  logic                    maint_pre;
-  logic [    W-1:0]        maint_wait;
-  logic                    maint_legal;
-  logic [      2:0]        maint_phase;
-  logic                    maint_go;
+  logic       [    RANKS-1:0][W-1:0] pre_ready;
+  logic       [    RANKS-1:0][W-1:0] act_ready;
+  logic       [    RANKS-1:0]        any_open;
+  logic       [    RANKS-1:0]        drain_now;
+  logic                              col_ok;
+  logic                              col_wr;
+  logic                              col_auto;
+  logic                              row_ok;
+  logic                              ref_ok;
+  logic                              maint_rank;
+  logic                              maint_pre;
+  logic       [        W-1:0]        maint_wait;
+  logic                              maint_legal;
+  logic       [          2:0]        maint_phase;
+  logic                              maint_go;
+
+  // Issue stage model. The manager takes the slots from the PHY interface's register, so it
+  // sees each command a cycle after it issues. The issue stage therefore uses the gate for one
+  // more ACT when it sent an ACT to that rank in the previous cycle, does not grant the same
+  // request to the same rank again for two cycles, holds a maintenance command for a cycle
+  // after any command to its rank, closes a rank for a cycle after a maintenance command to
+  // it, and holds a REFab in the start cycle and the one after.
+  tmc_issue_t [NUM_SLOTS-1:0]        issue_r;
+  logic       [    RANKS-1:0]        act_gate;
+  logic       [    RANKS-1:0]        rank_used_r;
+  logic       [    RANKS-1:0]        rank_maint_r;
+  logic       [    RANKS-1:0]        refab_hold;
+  logic       [    RANKS-1:0]        abo_start_r;
+  logic       [          1:0]        grant_hold_r;
+  tmc_cmd_e                          grant_cmd_r;
+  logic                              grant_rank_r;
+  logic                              maint_repeat;
+  logic                              prev_act;
+
+  assign prac_issue = issue_r;
+  assign prev_act   = issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT;
+
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      act_gate[r] = gate.act_block[r] ||
+        (prev_act && issue_r[1].cmd.rank == RANK_W'(r) && gate.act_block_next[r]);
+      rank_used_r[r] = (issue_r[0].cmd.valid && issue_r[0].cmd.rank == RANK_W'(r)) ||
+        (issue_r[1].cmd.valid && issue_r[1].cmd.rank == RANK_W'(r));
+      rank_maint_r[r] = issue_r[1].cmd.valid && issue_r[1].cmd.rank == RANK_W'(r) &&
+        !(issue_r[1].cmd.cmd inside {CMD_ACT, CMD_PREPB});
+      refab_hold[r] = abo_start[r] || abo_start_r[r];
+    end
+  end
+
+  assign maint_repeat = grant_hold_r != '0 && req.req.cmd == grant_cmd_r &&
+    req.req.rank == grant_rank_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_r      <= '0;
+      abo_start_r  <= '0;
+      grant_hold_r <= '0;
+      grant_cmd_r  <= CMD_NOP;
+      grant_rank_r <= 1'b0;
+    end else begin
+      issue_r     <= issue;
+      abo_start_r <= abo_start[RANKS-1:0];
+      if (maint_go && !maint_pre) begin
+        grant_hold_r <= 2'd2;
+        grant_cmd_r  <= req.req.cmd;
+        grant_rank_r <= req.req.rank;
+      end else if (grant_hold_r != '0) begin
+        grant_hold_r <= grant_hold_r - 2'd1;
+      end
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < RANKS; r++) begin
@@ -176,13 +230,14 @@ module prac_abo_wrap
       W'(i_col_phase) >= col_wait[i_col_rank][i_col_bank] &&
       W'(i_col_phase) >= rank_wait[i_col_rank] &&
       !(col_wr ? gate.wr_block[i_col_rank] : gate.rd_block[i_col_rank]) &&
-      !drain_now[i_col_rank];
+      !drain_now[i_col_rank] && !rank_maint_r[i_col_rank];
 
     // maintenance: PREab first while banks are open and the request drains
     maint_rank = req.req.rank;
     maint_pre = req.req.drain && any_open[maint_rank];
     maint_wait = maint_pre ? pre_ready[maint_rank] : act_ready[maint_rank];
-    maint_legal = req.req.valid && (maint_pre || !any_open[maint_rank]) && maint_wait <= W'(7);
+    maint_legal = req.req.valid && !maint_repeat && !rank_used_r[maint_rank] &&
+      (maint_pre || !any_open[maint_rank]) && maint_wait <= W'(7);
     maint_phase = maint_wait[2:0];
     maint_go = rst_n && maint_legal && !(col_ok && i_col_rank == maint_rank);
 
@@ -194,15 +249,15 @@ module prac_abo_wrap
     end else begin
       row_ok = !open[i_row_rank][i_row_bank] &&
         W'(i_row_phase) >= act_wait[i_row_rank][i_row_bank] &&
-        W'(i_row_phase) >= rank_wait[i_row_rank] && !gate.act_block[i_row_rank] &&
+        W'(i_row_phase) >= rank_wait[i_row_rank] && !act_gate[i_row_rank] &&
         !(req.req.valid && req.req.rank == i_row_rank && (req.req.drain || req.req.block_act));
     end
-    row_ok = rst_n && i_row && !maint_go && row_ok;
+    row_ok = rst_n && i_row && !maint_go && !rank_maint_r[i_row_rank] && row_ok;
 
-    // Refresh stand-in. It yields to a PRAC request of the ABO class, as urgent refresh does,
-    // and it is held back in the cycle a window opens, as the subchannel does.
+    // Refresh stand-in. It yields to a PRAC request of the ABO class, as urgent refresh does.
     ref_ok = rst_n && i_ref && !(req.req.valid && req.pri > MPRI_URGENT) &&
-      !any_open[i_ref_rank] && !maint_go && !row_ok && !abo_start[i_ref_rank] &&
+      !any_open[i_ref_rank] && !maint_go && !row_ok && !refab_hold[i_ref_rank] &&
+      !rank_used_r[i_ref_rank] &&
       W'(i_ref_phase) >= act_ready[i_ref_rank];
 
     issue = '0;
@@ -385,17 +440,37 @@ module prac_abo_wrap
         assert (!(need != '0 && !first && (rfm_now ? DW'(rfm_phase) > deadline :
                                                      deadline < DW'(8))));
         a_obligation_shown : assert (!(need != '0 && !obligation[r]));
-        a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !gate.act_block[r]));
+        a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !act_gate[r]));
       end
     end
 
-    // Strengthening invariants: the manager's window state equals the reference, cycle by cycle
+    // Strengthening invariants. The manager sees the slots a cycle late, so its window state
+    // equals the reference of the previous cycle.
+    logic [2:0] need_d;
+    logic [1:0] acts_d;
+    logic       first_d;
+    logic       hold_d;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_d  <= '0;
+        acts_d  <= '0;
+        first_d <= 1'b0;
+        hold_d  <= 1'b0;
+      end else begin
+        need_d  <= need_r;
+        acts_d  <= acts_r;
+        first_d <= first_r;
+        hold_d  <= hold_r;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_same_need : assert (need_r == u_prac.g_abo[r].u_abo.need_r);
-        a_same_acts : assert (need_r == '0 || acts_r == u_prac.g_abo[r].u_abo.acts_r);
-        a_same_first : assert (first_r == u_prac.g_abo[r].u_abo.first_r);
-        a_same_hold : assert (hold_r == u_prac.g_abo[r].u_abo.hold_r);
+        a_same_need : assert (need_d == u_prac.g_abo[r].u_abo.need_r);
+        a_same_acts : assert (need_d == '0 || acts_d == u_prac.g_abo[r].u_abo.acts_r);
+        a_same_first : assert (first_d == u_prac.g_abo[r].u_abo.first_r);
+        a_same_hold : assert (hold_d == u_prac.g_abo[r].u_abo.hold_r);
       end
     end
 

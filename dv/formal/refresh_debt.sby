@@ -1,12 +1,15 @@
 # Refresh debt of tmc_refresh, unbounded (PDR). Environment rules, all in refresh_debt_env.sv:
-# one or two ranks, 16 or 32 banks, postpone_max 1 or 2, pullin_max 0 or 1 and tREFI 320 to
-# 400 CK, chosen at reset; the temperature flag is free in every cycle; a request presented
-# unchanged is issued by its second cycle unless a due PDX takes the slot; ABO-class PRAC
-# requests last at most two cycles with three free cycles after each burst, and PRAC requests
-# of lower classes are free; a rank stays at least four cycles in a power state, enters
-# power-down only at a debt of zero or less, and gets PDX within two cycles of asking to
-# wake; REFab from other units may come at any time. The strengthening invariants (urgent
-# REF within 18 cycles, tREFI phase since the limit) are asserted and proved with the rest.
+# one or two ranks, 16 or 32 banks, postpone_max 1 or 2, pullin_max 0 or 1 and tREFI 320 to 400
+# CK, chosen at reset; the temperature flag is free in every cycle; the engine sees the slots and
+# the power state a cycle late; the issue stage grants the same request to the same rank at most
+# once in three cycles, takes a request only to an awake rank, and takes a request or a power
+# change only if its rank had no command in the previous cycle; a request offered unchanged is
+# issued by its second cycle unless a due PDX takes the slot or it may not be taken; ABO-class
+# PRAC requests last at most two cycles with three free cycles after each burst, and PRAC
+# requests of lower classes are free; a rank stays at least four cycles in a power state, enters
+# power-down only at a debt of zero or less, and gets PDX within two cycles of asking to wake;
+# REFab from other units may come at any time. The strengthening invariants (urgent REF within 18
+# cycles, tREFI phase since the limit) are asserted and proved with the rest.
 [options]
 mode prove
 

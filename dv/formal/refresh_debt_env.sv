@@ -62,6 +62,14 @@ module refresh_debt_env
   logic           [MAX_RANKS-1:0]            wake_due;
   logic                                      pwr_ok;
   tmc_cmd_e                                  pwr_cmd;
+  tmc_issue_t     [NUM_SLOTS-1:0]            issue_r;
+  tmc_pwr_e       [MAX_RANKS-1:0]            pwr_seen_r;
+  logic           [MAX_RANKS-1:0]            rank_used_r;
+  logic           [          1:0]            grant_hold_r;
+  tmc_maint_req_t                            grant_r;
+  logic                                      maint_repeat;
+  logic                                      offered;
+  logic                                      take_legal;
 
   always_ff @(posedge clk) started_r <= 1'b1;
   assign rst_n = started_r;
@@ -115,24 +123,58 @@ module refresh_debt_env
     end
   end
 
-  // issue stage: a request presented unchanged is taken by its ISSUE_BOUND-th cycle
+  // Issue stage model. The engine takes the slots and the power state from registers, so it
+  // sees each command a cycle after it issues. The issue stage does not grant the same request
+  // to the same rank again for two cycles, and holds a maintenance command or a power change
+  // for a cycle after any command to its rank. A rank that has just gone to sleep takes no
+  // request, because the timing engine closes it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_r      <= '0;
+      pwr_seen_r   <= {MAX_RANKS{PWR_AWAKE}};
+      grant_hold_r <= '0;
+      grant_r      <= '0;
+    end else begin
+      issue_r    <= issue;
+      pwr_seen_r <= pwr_r;
+      if (take) begin
+        grant_hold_r <= 2'd2;
+        grant_r      <= maint;
+      end else if (grant_hold_r != '0) begin
+        grant_hold_r <= grant_hold_r - 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_used_r[r] = issue_r[SLOT_ROW].cmd.valid && issue_r[SLOT_ROW].cmd.rank == RANK_W'(r);
+    end
+  end
+
+  assign maint_repeat = grant_hold_r != '0 && maint.cmd == grant_r.cmd &&
+    maint.rank == grant_r.rank;
+  assign offered = maint.valid && !maint_repeat;
+  assign take_legal = !rank_used_r[maint.rank] && pwr_r[maint.rank] == PWR_AWAKE;
+
+  // issue stage: a request offered unchanged is taken by its ISSUE_BOUND-th cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       age_r        <= '0;
       maint_prev_r <= '0;
     end else begin
       maint_prev_r <= maint;
-      age_r <= maint.valid && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
+      age_r        <= offered && !take ? (maint == maint_prev_r ? age_r + 1'b1 : AGE_W'(1)) : '0;
     end
   end
 
-  assign take     = maint.valid && i_take;
+  assign take     = offered && take_legal && i_take;
 
   // A due PDX goes first and the request waits one more cycle.
-  assign take_due = maint.valid && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1);
+  assign take_due = offered && maint == maint_prev_r && age_r >= AGE_W'(ISSUE_BOUND - 1);
 
   always_comb begin
-    assume (!take_due || take || (pdx_now && wake_due[i_pwr_rank]));
+    assume (!take_due || take || !take_legal || (pdx_now && wake_due[i_pwr_rank]));
   end
 
   // power changes, each rank held PWR_HOLD cycles in a state
@@ -147,7 +189,7 @@ module refresh_debt_env
     end
     // Power-down is entered only at a debt of zero or less, as the power sequencer does.
     pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
-      (i_pwr_rank == '0 || cfg_r.two_ranks) &&
+      (i_pwr_rank == '0 || cfg_r.two_ranks) && !rank_used_r[i_pwr_rank] &&
       !(pwr_cmd == CMD_PDE && $signed(debt[i_pwr_rank]) > 0);
     pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
@@ -206,8 +248,8 @@ module refresh_debt_env
     .i_ref_cfg       (ref_cfg_r),
     .i_prac_cfg      (prac_cfg_r),
     .i_temp_high     (i_temp_high),
-    .i_issue         (issue),
-    .i_pwr           (pwr_r),
+    .i_issue         (issue_r),
+    .i_pwr           (pwr_seen_r),
     .i_rank_pending  (i_rank_pending),
     .i_prac_req      (i_prac_req),
     .o_maint         (maint),
