@@ -952,12 +952,18 @@ window) for each rank. The environment is:
 * The ACT limit (0 to 3) and the RFM count (1, 2 or 4) are free at reset and then held.
 * The Alert bit is free in every cycle, so Alerts can arrive inside an RFM sequence, inside
   tRFC of a REFab and inside tRFM of an RFMab.
-* The manager sees the slots in the cycle they issue, and the harness obeys the gates and the
-  maintenance request in the cycle they are shown.
+* The manager takes the slots from a register, so it sees each command a cycle after it
+  issues, as it does from the PHY interface's command register in the subchannel.
+* The harness's issue stage follows the real one in one marked block. It uses a rank's
+  ``act_block``, or its ``act_block_next`` when it sent an ACT to that rank in the previous
+  cycle. It does not grant the same maintenance request to the same rank again in the two
+  cycles after a grant. A maintenance command waits a cycle after any command to its rank, and
+  a rank takes no other command in the cycle after a maintenance command to it.
 * The maintenance request issues at its first legal phase, with PREab first while it drains,
   unless a column command to the same rank takes that cycle.
 * A stand-in refresh engine may send a REFab to a closed rank in any cycle, except while a
-  request of the ABO class is shown and in the cycle a window opens.
+  request of the ABO class is shown, in the cycle a window opens and in the cycle after it,
+  as the subchannel holds it.
 
 .. list-table:: ABO window properties (per rank)
    :header-rows: 1
@@ -975,10 +981,12 @@ window) for each rank. The environment is:
    * - a_obligation_shown
      - The obligation is shown to the power sequencer while RFMab are owed
    * - a_gate_at_limit
-     - The ACT gate is closed while the count is at the limit
+     - The ACT gate that the issue stage uses (``act_block_next`` after its own ACT to the rank
+       in the previous cycle) is closed while the count is at the limit
    * - a_same_need, a_same_acts, a_same_first, a_same_hold
      - Strengthening invariants: the remaining count, the ACT count and the sequence flags of
-       ``tmc_prac_abo`` equal the harness's copy in every cycle
+       ``tmc_prac_abo`` equal the harness's copy of the previous cycle, because the manager
+       sees the slots a cycle late
 
 Refresh debt
 ~~~~~~~~~~~~
@@ -989,8 +997,13 @@ within these rules:
 * One or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or 1 and tREFI
   from 320 to 400 CK are chosen at reset and then held. The temperature flag is free in every
   cycle, so the doubled rate comes and goes at any time.
-* A request presented unchanged is issued by its second cycle, unless a PDX that is due takes
-  the slot in that cycle.
+* The engine takes the slots and the power state from registers, so it sees each command and
+  each power change a cycle late.
+* The issue stage does not grant the same request to the same rank again in the two cycles
+  after a grant. It takes a request only to an awake rank, and a request or a power change
+  only if its rank had no command in the previous cycle.
+* A request offered unchanged is issued by its second cycle, unless a PDX that is due takes
+  the slot in that cycle or the rule above keeps it back.
 * PRAC requests of the ABO class last at most two cycles, with at least three cycles free after
   each burst. PRAC requests of the lower classes (cadence and RAA) are free, so they can hold
   normal refresh back until the debt reaches its limit.
@@ -998,6 +1011,10 @@ within these rules:
   It enters power-down only at a debt of zero or less, as the power sequencer does, and it gets
   PDX within two cycles of asking to wake.
 * REFab from other units may come at any time to an awake rank.
+
+The PRAC requests are free inputs here, with no Alert behind them, so the environment does not
+hold a REFab in the two cycles in which a new ABO window opens, as the subchannel does. That
+hold can delay an urgent REFab by two more cycles, which this proof does not cover.
 
 The lower-class PRAC stream can take the debt to ``postpone_max`` and hold it there until the
 urgent REFab wins, and an ABO burst can then delay that REFab on the urgent rank. Opportunistic
@@ -1068,19 +1085,19 @@ cycle.
      - Reached at
    * - c_window_after_refab
      - A window opened inside tRFC of a REFab gets its first RFMab (each rank)
-     - step 5 and 6
+     - step 6 and 7
    * - c_alert_in_sequence
      - An Alert arrives after the first RFMab of a sequence (each rank)
-     - step 5 and 6
+     - step 7 and 6
    * - c_reload_served
      - The last RFMab of a reloaded sequence issues (each rank)
-     - step 8 and 9
+     - step 10 and 9
    * - c_three_acts
      - Three ACTs counted in one window at limit 3 (each rank)
-     - step 7 and 8
+     - step 8 and 7
    * - c_limit_zero
      - A first RFMab at limit 0 (each rank)
-     - step 4 and 5
+     - step 6 and 5
    * - c_postponed_two_hot
      - Debt 2 at ``postpone_max`` 2 with the temperature flag set
      - step 42
@@ -1092,7 +1109,7 @@ cycle.
      - step 22
    * - c_pulled_in
      - Debt -1 at ``pullin_max`` 1
-     - step 3
+     - step 4
 
 Planted bugs
 ~~~~~~~~~~~~
@@ -1113,78 +1130,87 @@ counterexample, so the length can change from run to run.
      - Failing assertion
      - Counterexample
    * - prac_abo
-     - tmc_prac_abo.sv 155
+     - tmc_prac_abo.sv 158
      - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
      - a_gate_at_limit
-     - step 4, 4
+     - step 6, 5
    * - prac_abo
-     - tmc_prac_abo.sv 135
+     - tmc_prac_abo.sv 137
      - ``left_nxt < i_drain_thr`` taken out of ``drain_nxt``, so the request drains only after
        the first RFMab
      - a_first_rfm_deadline
-     - step 15, 18
+     - step 23, 21
    * - prac_abo
-     - tmc_prac_abo.sv 120
+     - tmc_prac_abo.sv 122
      - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
      - a_same_hold
-     - step 6, 6
+     - step 10, 8
    * - prac_abo
-     - tmc_prac.sv 177
+     - tmc_prac.sv 193
      - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
      - a_same_acts
-     - step 5, 4
+     - step 6, 6
    * - refresh_debt
      - tmc_refresh.sv 219
      - urgent class only above the limit (``>`` for ``>=``), so it is never reached
      - a_urgent_served
-     - step 43, 48
+     - step 64, 55
    * - refresh_debt
      - tmc_refresh.sv 216
      - the engine may ask for a REF at the pull-in limit (``>=`` for ``>``)
      - a_own_ref_above_floor
-     - step 5, 5
+     - step 6, 6
    * - refresh_debt
      - tmc_maint_arb.sv 14
      - a valid PRAC request always wins, so a cadence or RAA stream holds the urgent REFab off
      - a_urgent_served
-     - step 44, 46
+     - step 46, 43
 
 Rows 3, 4, 5 and 7 are caught first by a strengthening invariant, which is as much part of the
 proof as the other assertions. A copy in which ``tmc_prac`` always serves rank 0 first, instead
-of letting the ranks take turns, was also run, and the proof still passed at these timings, so
-it is not in the table.
+of letting the ranks take turns, passed the proof of the previous version at these timings, so
+it is not in the table. It has not been run against the current harness.
 
 Run time
 ~~~~~~~~
 
-Two runs of the two proofs on two cores (``taskset -c 0,1``), while the machine was shared with
-other jobs (load average about 40 on eight cores), gave these times:
+One run of ``make formal`` on two cores (``taskset -c 0,1``), while the machine was shared with
+other jobs (load average 20 to 27 on eight cores), gave these times:
 
 .. list-table:: Proof run times on two cores
    :header-rows: 1
    :widths: 28 24 24 24
 
-   * - Run
+   * - Task
+     - Result
      - Wall time
-     - prac_abo processor time
-     - refresh_debt processor time
-   * - First
-     - 21:38
-     - 5:16
-     - 7:22
-   * - Second
-     - 29:40
-     - 4:04
-     - 13:52
+     - Processor time
+   * - prac_abo
+     - PASS
+     - 33:37
+     - 20:33
+   * - refresh_debt
+     - PASS
+     - 27:56
+     - 14:55
+   * - prac_abo_cover
+     - PASS
+     - 0:09
+     - 0:04
+   * - refresh_debt_cover
+     - PASS
+     - 0:47
+     - 0:16
 
-PDR's time varies from run to run, most of all on the refresh proof. Each proof runs on one
-core, so even two idle cores would need more than 5 minutes, and ``make formal`` stays outside
-CI. The cover runs were added after these measurements. Alone, they took 5 and 18 seconds of
-processor time.
+The whole target took 33:38 of wall time. Each proof runs on one core, and the other jobs on
+the same cores took part of them. PDR's time varies from run to run. The ABO proof took about
+four times the processor time of the version before the slots were registered (4 to 5
+minutes), and the refresh proof about as much as its slower run then (7 to 14 minutes). Even
+two idle cores would need more than 5 minutes, so ``make formal`` stays outside CI.
 
-``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. A row
-took between 5 seconds and 6 minutes on the shared machine.
-
+``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. It ran
+twice on one core of the shared machine, in 8:28 and 9:51 of wall time, and every row failed
+as planted both times. A row took between 1 second and 5 minutes.
 
 Coverage
 --------

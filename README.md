@@ -141,14 +141,16 @@ first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each
 80 Alerts. `make formal` proves with property-directed reachability (PDR), for every reachable state and not only to a depth,
 that the ABO window and the ACT limit hold at two ranks of two banks with a 100 CK window and
 ACT limits 0 to 3, and that the refresh debt stays within its limits and loses no tick
-(Verification document, Formal). Both proofs pass. Each one fails on planted bugs applied to
-a copy of the RTL (`dv/formal/broken.sh`), and two cover runs show that the harnesses reach the
-corner cases they are meant to cover. On two cores (`taskset -c 0,1`), on a
-machine shared with other jobs, two runs of the two proofs took 21 minutes 38 seconds and 29
-minutes 40 seconds of wall time. Their processor time was 5:16 and 4:04 for the ABO proof and
-7:22 and 13:52 for the refresh proof, each proof on one core. CI takes the proofs only if they
-finish within 5 minutes on two cores, so `make formal` stays outside CI. The two cover runs
-added afterwards took 5 and 18 seconds of processor time.
+(Verification document, Formal). Both harnesses give the units the command slots a cycle
+late, as the PHY interface's register does, and model the issue stage's correction for that
+cycle: the ACT gate for one more ACT and the two-cycle hold of a granted request, and in the
+ABO harness also the REFab hold at a new window. Both proofs pass on this version. Each one fails on every planted bug
+applied to a copy of the RTL (`dv/formal/broken.sh`, 7 bugs, two runs), and two cover runs show
+that the harnesses reach the corner cases they are meant to cover. On two cores (`taskset -c
+0,1`), on a machine shared with other jobs, one run of `make formal` took 33 minutes 38
+seconds of wall time. The ABO proof used 20:33 of processor time and the refresh proof 14:55,
+each on one core, and the cover runs 4 and 16 seconds. CI takes the proofs only if they finish
+within 5 minutes on two cores, so `make formal` stays outside CI.
 
 ### Synthesis
 
@@ -340,7 +342,9 @@ Missed targets and open weaknesses:
   shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
   has not been run. Coverage is not collected by `make test`. The ABO proof covers awake ranks
   only (no power-down or self-refresh) and no REFsb, and the refresh proof assumes the
-  environment bounds listed in the Verification document (Formal). The timing engine's rework was
+  environment bounds listed in the Verification document (Formal). The refresh proof's PRAC
+  requests are free inputs, so it does not model the REFab hold at a new window, which can keep
+  a REFab back for two more cycles. The timing engine's rework was
   checked against the previous engine by random co-simulation (5 million cycles, outputs
   compared every cycle) in a bench outside the repository, not by a formal equivalence proof.
 - A multi-line WRAP write that starts in the middle of a line inserts its first line in two
