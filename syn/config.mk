@@ -41,5 +41,9 @@ endif
 ifeq ($(DESIGN_NAME),tmc_rob_beat)
 export CORE_UTILIZATION    = 30
 endif
+# The RAS unit, with 2,943 pins, needs about 283 um.
+ifeq ($(DESIGN_NAME),tmc_ras)
+export CORE_UTILIZATION    = 20
+endif
 export PLACE_DENSITY      ?= 0.55
 export SKIP_LAST_GASP      = 1
