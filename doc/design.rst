@@ -960,7 +960,8 @@ PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) o
 SETTLE         Wait for quiet ranks and no obligation, and before a clock change also for
                ``i_settled`` of both subchannels
 CLOCK          Clock-change request and acknowledge
-OWN            Slots owned, ``i_settled`` read from the third cycle on
+OWN            Slots owned, ``i_settled`` read from the third cycle on, then the copy or
+               the program of a cold restart
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
 FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
                an obligation is open
@@ -972,10 +973,12 @@ Command engine
 Every program instruction and every quiesce step becomes a target set of one bit per
 subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
-same command to the same rank while our request is presented. A PREab that the issue stage
-puts in front of a drain does not match, so the request simply stays. The step is over once the
-target set is empty, so the request of the next instruction is up three cycles after the last
-command of the previous one.
+same command to the same rank and our request was presented two cycles earlier, since the
+subchannel registers the request and we see the slots a cycle after the grant. An obligation
+that opens in between withdraws the current request, and the command must still count. A PREab
+that the issue stage puts in front of a drain does not match, so the request simply stays. The
+step is over once the target set is empty, so the request of the next instruction is up three
+cycles after the last command of the previous one.
 
 Quiesce targets come from the registered power state, which is current when a step starts
 because the previous step ended a cycle after its last command. Moving out of HOLD also waits

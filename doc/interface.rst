@@ -1068,6 +1068,7 @@ First cold-start program         yes        yes, yielded to obligations  RFMab o
 Normal operation                 no         no                           as usual
 Drain, precharge, refresh, SRE   yes        no                           as usual
 Timer wait and copy              yes        yes, see Timing set change   held
+Cold restart timer wait          yes        yes, see Timing set change   held
 Speed-change SRX and program     yes        yes, yielded to obligations  RFMab of obligations
 Cold restart program             yes        yes, yielded to obligations  RFMab of obligations
 ================================ ========== ============================ =======================
@@ -1186,7 +1187,10 @@ pulse ``o_tim_copy`` and release the hold. Ranks in self-refresh stay there.
 
 A ``cold_start`` pulse after the first cold start drains the same way, wakes every rank with
 PDX or SRX and gives every rank PREab. It then waits until no obligation is open and every rank
-is quiet and runs the program from ``cold_entry``.
+is quiet, takes the slots, waits for the timers as in a timing set change and runs the program
+from ``cold_entry``. A REFab that the refresh engine put on the slots just before would
+otherwise keep the first program command to its rank waiting for tRFC, and that command would
+hold the maintenance slot against the RFMab of a pre-emption.
 
 Timing set change
 ^^^^^^^^^^^^^^^^^

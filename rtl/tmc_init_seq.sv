@@ -136,6 +136,9 @@ module tmc_init_seq
   logic                                          wait_hit;
   logic           [   NUM_SC-1:0]                yield_r;
   logic           [   NUM_SC-1:0]                yield_nxt;
+  logic           [   NUM_SC-1:0]                req_valid;
+  logic           [   NUM_SC-1:0]                req_valid_d1;
+  logic           [   NUM_SC-1:0]                req_valid_d2;
   logic                                          load;
   target_t                                       load_targets;
 
@@ -321,15 +324,13 @@ module tmc_init_seq
       end
 
       // Once every rank is quiet and no obligation is open, no Alert can come from our ranks
-      // until the next ACT or PRE, so we may hold the slots. A cold restart then runs its program
-      // and a shadow apply waits for the timers under ownership. A speed change has every rank
-      // in self-refresh already and only needs the timers settled before the clock changes.
+      // until the next ACT or PRE, so we may hold the slots. A cold restart and a shadow apply
+      // then wait for the timers under ownership. A speed change has every rank in self-refresh
+      // already and only needs the timers settled before the clock changes.
       ST_SETTLE: begin
         step_nxt = '0;
         if (!any_obligation && all_quiet) begin
-          if (kind_r == KIND_COLD) begin
-            start_prog = 1'b1;
-          end else if (kind_r == KIND_APPLY || &chg_ack_r) begin
+          if (kind_r inside {KIND_COLD, KIND_APPLY} || &chg_ack_r) begin
             state_nxt = ST_OWN;
           end else if (&i_settled) begin
             state_nxt   = ST_CLOCK;
@@ -348,12 +349,16 @@ module tmc_init_seq
 
       // The ownership takes a cycle to reach the subchannels, so settled is read from the third
       // cycle on, and nothing else issues between that read and the copy. Should an obligation
-      // open meanwhile, we give the slots back for its RFMab and start over.
+      // open meanwhile, we give the slots back for its RFMab and start over. A cold restart runs
+      // its program only once a REFab that slipped in before the ownership has run out, because
+      // a program command waiting out tRFC would hold the slot against a pre-emption's RFMab.
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
         end else if (any_obligation) begin
           state_nxt = ST_SETTLE;
+        end else if (&i_settled && kind_r == KIND_COLD) begin
+          start_prog = 1'b1;
         end else if (&i_settled) begin
           copy_nxt  = 1'b1;
           step_nxt  = '0;
@@ -455,7 +460,8 @@ module tmc_init_seq
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
-        issued[sc][r] = eng_req_r[sc].valid && req[sc].valid && eng_req_r[sc].rank == RANK_W'(r)
+        issued[sc][r] = eng_req_r[sc].valid && (req_valid[sc] || req_valid_d2[sc])
+          && eng_req_r[sc].rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.valid && i_issue[sc][NUM_SLOTS-1].cmd.rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.cmd == eng_req_r[sc].cmd;
       end
@@ -516,6 +522,25 @@ module tmc_init_seq
         pick.valid = 1'b0;
       end
       req[sc] = pick;
+    end
+  end
+
+  // A command on the slots was granted from the request we presented two cycles earlier, which
+  // the subchannel registers on its way to the issue stage. That request clears its target even
+  // when an obligation opening in between has withdrawn the current one.
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      req_valid[sc] = req[sc].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_d1 <= '0;
+      req_valid_d2 <= '0;
+    end else begin
+      req_valid_d1 <= req_valid;
+      req_valid_d2 <= req_valid_d1;
     end
   end
 
@@ -619,27 +644,7 @@ module tmc_init_seq
   assert property (@(posedge clk) disable iff (!rst_n) o_tim_copy |-> &i_settled)
   else $error("timing set copy while a timer still runs");
 
-  logic [NUM_SC-1:0] req_valid;
-  logic [NUM_SC-1:0] req_valid_d1;
-  logic [NUM_SC-1:0] req_valid_d2;
-
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      req_valid[sc] = req[sc].valid;
-    end
-  end
-
   // The acknowledge comes back through the subchannel's request and acknowledge registers.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid_d1 <= '0;
-      req_valid_d2 <= '0;
-    end else begin
-      req_valid_d1 <= req_valid;
-      req_valid_d2 <= req_valid_d1;
-    end
-  end
-
   a_ack_has_request :
   assert property (@(posedge clk) disable iff (!rst_n) (i_seq_maint_ack & ~req_valid_d2) == '0)
   else $error("maintenance acknowledge without a sequencer request");
