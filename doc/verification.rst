@@ -732,8 +732,8 @@ Every point runs at ACT limits 0 and 3, each line with its own seed. The first c
 reset is not swept, because refresh and PRAC are held until it ends and PRAC is enabled only
 after it.
 
-On this version 31 of the 82 lines fail, each listed in ``dv/known_issues.txt``. The 82 lines
-took 137 seconds in all, run two at a time on a loaded machine.
+On this version 6 of the 82 lines fail, each listed in ``dv/known_issues.txt``. On an earlier
+version the 82 lines took 137 seconds in all, run two at a time on a loaded machine.
 
 .. list-table:: Alert sweep results
    :header-rows: 1
@@ -742,31 +742,12 @@ took 137 seconds in all, run two at a time on a loaded machine.
    * - Points
      - Failing lines
      - What is seen
-   * - Speed-change program, first MRW to the tZQCAL wait
-     - 10 of 10
-     - No RFMab within the window, because the sequencer keeps the slots
-   * - Cold-restart program, first MRW to the tZQCAL wait
-     - 10 of 10
-     - The same
    * - The cycle after SRX (speed change and ``sr_req`` exit)
      - 6 of 6
      - No RFMab within the window. tXS is longer than the window at both bins, so no design
        can meet it under the present window rule
-   * - Own Alert of rank 0 at the end of its quiet time before ``sr_req`` self-refresh
-     - 2 of 2
-     - SRE in the cycle the Alert reaches the pin, so the Alert is never answered
-   * - Cold-restart drain, 24 cycles after the pulse
-     - 1 of 2
-     - No RFMab to rank 1 within the window while its banks are closed one at a time
-   * - Shadow apply, 1 to 8 cycles after the last PREab
-     - 1 of 2
-     - No RFMab to rank 0 within the window during the timer wait
-   * - Speed change, around the SRE
-     - 1 of 8
-     - The refresh step gives each rank REFab twice, and the second goes beyond the pull-in
-       limit without an SRE behind it
    * - All other points
-     - 0 of 42
+     - 0 of 76
      - Window and quiet rules kept
 
 Checker self-test

@@ -383,15 +383,9 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 - perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
   Performance).
-- alert_sweep_* (the cases named in `dv/known_issues.txt`): an Alert is not answered within
-  its window while the init sequencer owns the slots (the speed-change program after SRX and a
-  cold restart), during a cold-restart drain, and in the timer wait of a shadow apply at one
-  seed. An Alert in the cycle after SRX cannot be answered by any design, because tXS is longer
-  than the window at both bins. A rank put into self-refresh by `sr_req` goes in at the end of
-  its alert quiet time, in the same cycle as its own Alert reaches the pin, so that Alert is
-  never answered. The quiet time does not yet cover the controller's own delay. At one seed
-  the speed change's refresh step gives each rank REFab twice, tRFC apart, and the second goes
-  beyond the pull-in limit without an SRE behind it.
+- alert_sweep_* (the six cases named in `dv/known_issues.txt`): an Alert in the cycle after SRX
+  is not answered within its window, after a speed change and after an `sr_req` exit. No design
+  can answer it, because tXS is longer than the window at both bins.
 
 Failures at drawn seeds, listed in `dv/known_issues.txt` as `test@seed` (see Regression at drawn
 seeds). Each reruns with `make regress SEED_LIST=<seed>` or the command the regression prints.
