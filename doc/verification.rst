@@ -740,9 +740,10 @@ Every point runs at ACT limits 0 and 3, each line with its own seed. The first c
 reset is not swept, because refresh and PRAC are held until it ends and PRAC is enabled only
 after it.
 
-Before tXS postponed the window, 31 of the 82 lines failed, each listed in
-``dv/known_issues.txt``, and the 82 lines took 137 seconds in all, run two at a time on a
-loaded machine. The six lines after SRX pass since that change.
+On this version all 82 lines pass (``make test``). Before the sequencer was pre-empted by an
+open obligation, 31 of them failed, and before tXS postponed the window, the six lines after
+SRX failed too. The 82 lines took 137 seconds in all, run two at a time on a loaded machine,
+on an earlier version.
 
 .. list-table:: Alert sweep results
    :header-rows: 1
@@ -751,31 +752,12 @@ loaded machine. The six lines after SRX pass since that change.
    * - Points
      - Failing lines
      - What is seen
-   * - Speed-change program, first MRW to the tZQCAL wait
-     - 10 of 10
-     - No RFMab within the window, because the sequencer keeps the slots
-   * - Cold-restart program, first MRW to the tZQCAL wait
-     - 10 of 10
-     - The same
    * - The cycle after SRX (speed change and ``sr_req`` exit)
      - 0 of 6
      - Answered since tXS postpones the window. Before that no design could meet the window,
        because tXS is longer than it at both bins
-   * - Own Alert of rank 0 at the end of its quiet time before ``sr_req`` self-refresh
-     - 2 of 2
-     - SRE in the cycle the Alert reaches the pin, so the Alert is never answered
-   * - Cold-restart drain, 24 cycles after the pulse
-     - 1 of 2
-     - No RFMab to rank 1 within the window while its banks are closed one at a time
-   * - Shadow apply, 1 to 8 cycles after the last PREab
-     - 1 of 2
-     - No RFMab to rank 0 within the window during the timer wait
-   * - Speed change, around the SRE
-     - 1 of 8
-     - The refresh step gives each rank REFab twice, and the second goes beyond the pull-in
-       limit without an SRE behind it
    * - All other points
-     - 0 of 42
+     - 0 of 76
      - Window and quiet rules kept
 
 Checker self-test
