@@ -292,7 +292,8 @@ failures in those changes. The numbers continue those of the architecture review
        Alert is high or an obligation is open, and the clock-change request is held low then.
      - Timing unit quiet_7600_r2 and quiet_3200_r1. Top-level self_refresh, speed_change and
        alert_power_down under the device model's quiet-rule check with the 16 CK. Top-level
-       quiet_ref and alert_sleep fail (README, Known issues)
+       quiet_ref, and alert_sweep_selfref_quiet_l0 and _l3 (own Alert at the end of the quiet
+       time before self-refresh)
 
 
 Findings from tests and known issues

@@ -101,6 +101,7 @@ module tmc_top
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
   logic              [   NUM_SC-1:0]                                 sc_alert;
   logic              [   NUM_SC-1:0]                                 clk_chg_req;
+  logic              [   NUM_SC-1:0]                                 clk_chg_on_r;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  quiet;
   logic              [   NUM_SC-1:0]                                 idle;
   logic              [   NUM_SC-1:0]                                 settled;
@@ -240,9 +241,20 @@ module tmc_top
 
   // The clock-change request waits while the registered Alert of its subchannel is up or an
   // obligation is open there, because the sequencer decided on it a cycle or more earlier.
+  // Once on the pins it stays until the sequencer drops it, because the handshake must not
+  // be withdrawn before its acknowledge.
   always_comb begin
     for (int s = 0; s < NUM_SC; s++) begin
-      o_phy_clk_chg_req[s] = clk_chg_req[s] && !sc_alert[s] && !(|obligation[s]);
+      o_phy_clk_chg_req[s] = clk_chg_req[s] &&
+        (clk_chg_on_r[s] || (!sc_alert[s] && !(|obligation[s])));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clk_chg_on_r <= '0;
+    end else begin
+      clk_chg_on_r <= o_phy_clk_chg_req;
     end
   end
 

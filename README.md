@@ -24,7 +24,8 @@ two command slots of eight CK phases per controller cycle. Everything runs on on
 Built and tested at the top level:
 
 - Four AXI4 slave ports, 256-bit data, 40-bit address, parameterized ID width. INCR and WRAP of
-  any length, sizes 1 to 32 bytes, narrow and unaligned transfers. FIXED bursts get SLVERR and
+  any length, sizes 1 to 32 bytes, narrow and unaligned transfers. A WRAP write that comes back
+  to its first line inserts that line once, whole. FIXED bursts get SLVERR and
   lines beyond the programmed capacity DECERR, with no memory access. Exclusive accesses are
   answered OKAY. B once every line sits in a write queue, in AW order. R per ID in AR order,
   never interleaved, under backpressure on any port.
@@ -35,13 +36,17 @@ Built and tested at the top level:
   open, closed and adaptive page policies, read-after-write forwarding, write merging, and
   read-modify-write of partial lines with poisoning of uncorrectable fills. A row opened for a
   queued entry stays open until that entry's column command, and every ACT of the random mix
-  is followed by its column command.
+  is followed by its column command. The command slots reach the PHY through the PHY
+  interface's command register, which every other unit reads a cycle later, and the issue
+  stage corrects its timing masks, ACT gates and maintenance grants for that cycle.
 - Timing engine with every DDR5 constraint of the specification in CK, including the PRAC
   precharge and row-cycle timings, power-down entry (tRDPDEN, tWRPDEN, tCPDED) and exit (tXP,
   tXS), and the mode-register timings.
 - PRAC manager per subchannel: ABO window per rank and per Alert with the ACT limit 0 to 3
   exact at the ACT gate, drain with cut-offs from the active timing set, 1, 2 or 4 RFMab per
-  Alert, reload on a second Alert, power-down ranks woken and self-refresh ranks excluded.
+  Alert, reload on a second Alert, power-down ranks woken and self-refresh ranks excluded. A
+  rank inside tRFC, tRFM or tXS when its Alert is sampled has its window opened when that time
+  ends.
   Timing-safe cadence with fixed RFMab and REFab points, RAA counters for devices without PRAC,
   Alert-rate throttling with a per-port ACT budget, Alert counters and interrupts.
 - Refresh engine per subchannel: REFab or REFsb, postponement and pull-in limits, doubled rate
@@ -59,6 +64,8 @@ Built and tested at the top level:
   first and last error record, interrupts and a clear that restarts counts and threshold, and
   a patrol scrubber whose write-back never overwrites a host write and whose ACTs are charged
   to no host port.
+- Write buffer of 32 lines per subchannel in register-file macros, with merges and RMW fills
+  done as read-modify-writes inside it, at most one in flight per line.
 - Reorder buffer of two 128-line banks with per-port quotas, in register-file macros.
 - APB4 register block generated from one description (`rtl/regs/tmc_regs.toml`) together with
   the C header and the register tables of the specification.
@@ -69,7 +76,7 @@ Built and tested at the top level:
 |---|---|
 | `rtl/` | SystemVerilog sources, `rtl/tmc.f` file list, register description and generator in `rtl/regs/` |
 | `sw/` | `tmc_regs.h`, the C register header (generated) |
-| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`), netlist checks (`dv/gls/`) |
+| `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`), netlist checks (`dv/gls/`), coverage report and waivers (`dv/coverage/`), regression (`dv/regress.sh`) |
 | `doc/` | specification (`interface.rst`), design, design review, verification |
 | `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, the unit-by-unit synthesis make file, timing, sign-off and report scripts |
 
@@ -81,7 +88,7 @@ Built and tested at the top level:
 | `make elab` | Yosys elaborates `tmc_top` and fails on any latch, loop, undriven or multiply driven net |
 | `make test` | builds every testbench once and runs every test (`dv/run_tests.sh`), ends with `N passed, N failed` |
 | `make mutants` | runs the mutant table of the units listed in `dv/mutants/ci_units.txt` |
-| `make formal` | SymbiYosys proofs of the ABO window and the refresh debt (outside CI) |
+| `make formal` | unbounded SymbiYosys proofs of the ABO window and the refresh debt, with their cover runs (outside CI) |
 | `make model` | runs the two Murphi models with rumur (outside CI) |
 | `make synth` | synthesizes the design unit by unit with the flow and times the linked netlists at the slow corner; `TOP=<unit>` times one unit alone (outside CI) |
 | `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup at the slow and hold at the fast corner (outside CI) |
@@ -95,8 +102,8 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make m
 
 ### Performance
 
-Measured by the top-level tests of `make test` (`dv/tests/tests.txt`), each of which prints a
-`METRIC` line. Timing sets are in `dv/tests/cases/timing/` (x4, one rank, 32 banks). The bound
+Measured by the top-level tests of `make test` (`dv/tests/tests.txt`), each of which prints
+`METRIC` lines. Timing sets are in `dv/tests/cases/timing/` (x4, one rank, 32 banks). The bound
 is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
@@ -108,18 +115,37 @@ is the reference model's, from the programmed timings, with refresh on.
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
-The mix tests also print command statistics. In both bins there is one ACT per column command
-and no PREpb without a column command since its ACT (0.64 wasted ACT and PREpb pairs per line
-were measured before the scheduler's row rules were reworked). The remaining gap is the
-data-bus turnaround between read and write batches (9,280 CK of data-bus gap over 144 changes
-of direction at DDR5-7600, 4,096 CK over 140 at DDR5-3200) and, at DDR5-7600, cycles in which the row slot stays empty because a row
-candidate fails at the issue stage on bank-group or rank timing. The tests program the
-write-queue settings we recommend for production, `WQ_WM` high 24 and low 8 and `BATCH.max`
-32. They come from these measurements only, no sweep of the settings has been run. The
-reorder buffer now reports a burst's first line to its port one cycle after the line is
-written, which took the DDR5-3200 mix from 0.622 to 0.602. Registering the command slots
-then moved the mixes from 0.414 to 0.392 (DDR5-7600) and from 0.602 to 0.681 (DDR5-3200). We
-have not traced the causes of either change.
+Each perf test gives every idle CK of the data bus one cause, over the middle 80% of its
+bursts (Verification document, Performance). The causes come from the PHY command stream and
+from a diagnostic probe of the scheduler's stage signals, and the test fails if they do not
+add up to the idle CK counted from the bursts alone.
+
+| cause of idle CK | perf_mix_7600 | perf_mix_3200 |
+|---|---|---|
+| turnaround | 4,986 | 1,968 |
+| no candidate | 37,376 | 8,556 |
+| candidate failed at stage 3 | 2,404 | 2,548 |
+| refresh | 5,779 | 4,832 |
+| issue phase (the burst started later in its cycle) | 8,900 | 48 |
+| queue empty, forward, row slot maintenance, insert limit | 0 | 12 |
+| idle CK of the window's CK | 59,445 of 97,848 | 17,964 of 56,364 |
+
+Most of the loss is cycles without a column candidate. In both bins there is one ACT per
+column command, and the ACT rate is 0.63 (DDR5-7600) and 0.69 (DDR5-3200) of the tFAW and
+tRRD_S limit, so rows are not opened fast enough, and the row slot stays empty in 5,061 of
+the window's cycles at DDR5-7600. A cycle trace of perf_mix_3200 on the previous command path
+showed why: with the PRAC-lengthened tRP a bank is busy for about 20 cycles after each write,
+so write batches issue one WR every 3 to 5 cycles and run to `BATCH.max`, while rows opened
+early for the next read batch hold 15 to 25 of the 32 banks. Registering the command slots moved
+the mixes from 0.414 to 0.392 (DDR5-7600) and from 0.602 to 0.681 (DDR5-3200). A timing-aware
+pick was built and measured on the previous command path (a fallback column candidate from
+the other half of the bank groups, a column pick that avoids the previous column command's
+bank group, and a cap on rows opened for the other queue). It cut the data-bus gap at changes
+of direction from 13,395 CK to 7,573 CK at DDR5-7600 but left utilization within the spread of
+the seeds (75.8% to 78.4% of the bound at DDR5-7600, 68.1% to 83.0% at DDR5-3200), grew the
+scheduler by 9,000 cells and added a −235 ps register path, so it is not in this version. The
+tests program `WQ_WM` high 24 and low 8 and `BATCH.max` 32, the settings we recommend for
+production. No sweep of the settings has been run.
 
 ### PRAC and refresh
 
@@ -128,32 +154,35 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 593 (684) | 1 (4) |
-| prac_random_7600_l1 | 1 | 1 | 633 (684) | 3 (4) |
-| prac_random_7600_l2 | 2 | 2 | 632 (684) | 1 (4) |
-| prac_random_7600_l3 | 3 | 3 | 569 (684) | 2 (4) |
-| prac_random_3200_l0 | 0 | 0 | 234 (288) | 1 (4) |
-| prac_random_3200_l1 | 1 | 1 | 248 (288) | 1 (4) |
-| prac_random_3200_l2 | 2 | 2 | 258 (288) | 1 (4) |
-| prac_random_3200_l3 | 3 | 3 | 274 (288) | 1 (4) |
+| prac_random_7600_l0 | 0 | 0 | 601 (684) | 1 (4) |
+| prac_random_7600_l1 | 1 | 1 | 623 (684) | 2 (4) |
+| prac_random_7600_l2 | 2 | 2 | 592 (684) | 2 (4) |
+| prac_random_7600_l3 | 3 | 3 | 623 (684) | 2 (4) |
+| prac_random_3200_l0 | 0 | 0 | 218 (288) | 1 (4) |
+| prac_random_3200_l1 | 1 | 1 | 256 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 234 (288) | 1 (4) |
+| prac_random_3200_l3 | 3 | 3 | 266 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
-and every limit). The window starts at the reference cycle unless a REFab or RFMab was in
-progress there, as the specification states, and counted from the reference cycle itself the
-first RFMab came at most 1,368 CK (DDR5-7600) and 600 CK (DDR5-3200) later. Each run saw 16 to
-80 Alerts. `make formal` proves with property-directed reachability (PDR), for every reachable state and not only to a depth,
-that the ABO window and the ACT limit hold at two ranks of two banks with a 100 CK window and
-ACT limits 0 to 3, and that the refresh debt stays within its limits and loses no tick
-(Verification document, Formal). Both harnesses give the units the command slots a cycle
-late, as the PHY interface's register does, and model the issue stage's correction for that
-cycle: the ACT gate for one more ACT and the two-cycle hold of a granted request, and in the
-ABO harness also the REFab hold at a new window. Both proofs pass on this version. Each one fails on every planted bug
-applied to a copy of the RTL (`dv/formal/broken.sh`, 7 bugs, two runs), and two cover runs show
-that the harnesses reach the corner cases they are meant to cover. On two cores (`taskset -c
-0,1`), on a machine shared with other jobs, one run of `make formal` took 33 minutes 38
-seconds of wall time. The ABO proof used 20:33 of processor time and the refresh proof 14:55,
-each on one core, and the cover runs 4 and 16 seconds. CI takes the proofs only if they finish
-within 5 minutes on two cores, so `make formal` stays outside CI.
+and every limit). The window starts at the reference cycle unless a REFab, RFMab or the tXS of
+an SRX was in progress there, as the specification states. Counted from the reference cycle
+itself, the first RFMab came at most 1,120 CK (DDR5-7600) and 466 CK (DDR5-3200) later. Each
+run saw 22 to 68 Alerts. The `alert_sweep_*` tests place an Alert at every instruction of the
+speed-change and cold-restart programs, around the drain, the SRE, the clock change, each SRX,
+the hand-back and a shadow apply under traffic, at ACT limits 0 and 3: all 82 pass.
+
+`make formal` proves with property-directed reachability (PDR), for every reachable state and
+not only to a depth, that the ABO window and the ACT limit hold at two ranks of two banks with a
+100 CK window and ACT limits 0 to 3, and that the refresh debt stays within its limits and loses
+no tick (Verification document, Formal). The harnesses model the issue stage as it is now: the
+units see the slots a cycle late, the ACT gate uses the manager's gate after one more ACT, and
+a maintenance grant is held for two cycles. Both proofs pass, each fails on the planted bugs
+of `dv/formal/broken.sh` (applied to a copy of the RTL), and two cover runs show that the
+harnesses reach their corner cases. On two cores (`taskset -c 0,1`) on a machine shared with
+other jobs, `make formal` took 33 minutes 38 seconds of wall time (20:33 of processor time for
+the ABO proof, 14:55 for the refresh proof), so it stays outside CI, which takes proofs that
+finish within 5 minutes. The proofs ran on the RTL just before SRX was made a busy time of the
+window, which the harness never issues.
 
 ### Synthesis
 
@@ -163,106 +192,104 @@ together (tmc_subch and tmc_top) are synthesized with those units as black boxes
 host ports are synthesized inside the tmc_top run because each has its own `PORT` parameter.
 OpenSTA then links every netlist and times the whole design at the slow corner with the 480 MHz
 clock (2,080 ps), so paths between units are timed as they will be in the chip. Before
-placement the reset net is one unbuffered net, so data pins only are timed. A unit runs again
-only when a file below it changes. `make synth TOP=<unit>` times one unit alone, with the
-SDC's I/O budgets of 40% of the period on its ports.
+placement the reset net is one unbuffered net, so data pins only are timed. `make synth
+TOP=<unit>` times one unit alone, with the SDC's I/O budgets of 40% of the period on its ports.
 
-The whole design has 1,241,930 standard cells and 58 register-file macros. Every netlist of
-the linked run comes from the RTL of this version, except those of tmc_init_seq, tmc_subch and
-tmc_top, which gained the sequencer's pre-emption after it. The run of tmc_init_seq alone is of
-this version.
+The linked run has not been repeated since the command slots were registered, so this version
+has no figure for the whole design. The figures alone:
 
-| unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) | worst slack of its endpoints, linked (`make synth`) |
-|---|---|---|---|---|
-| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +479.5 ps | not run for this version |
-| tmc_sched | 2 | 127,058 | −483 ps (input-to-output paths only) | +209 ps |
-| tmc_phy_if | 2 | 90,308 | +171 ps | +84 ps |
-| tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps | +468 ps |
-| tmc_timing | 2 | 83,335 | −17 ps (input to register) | −861 ps (command slots) |
-| tmc_axi_port | 4 | 38,855 to 38,955 | not run | +414 ps |
-| tmc_regs | 1 | 31,687 | +264 ps | +264 ps (APB read data) |
-| tmc_prac | 2 | 21,896 | +43 ps | −833 ps (command slots) |
-| tmc_ecc_dec | 2 | 10,599 | +649 ps | +1,100 ps |
-| tmc_host_arb | 1 | 10,500 | +177 ps | +1,094 ps |
-| tmc_ras | 1 | 8,054 | +226 ps | +674 ps |
-| tmc_init_seq | 1 | 7,885 | +156 ps | −112 ps (command slots, before the pre-emption) |
-| tmc_ecc_enc | 2 | 4,724 | +847 ps | +1,554 ps |
-| tmc_subch (wiring) | 2 | 3,535 | | |
-| tmc_refresh | 2 | 1,579 | +133 ps | −453 ps (command slots) |
+| unit | instances | cells each | worst slack alone (`make synth TOP=<unit>`) |
+|---|---|---|---|
+| tmc_sched | 2 | 129,063 | −827.7 ps (input-to-output paths only, 2,414 of the 2,418 failing endpoints from the timing engine's distance table `i_delay_next`) |
+| tmc_timing | 2 | 86,913 | −26.0 ps (from the registered slots into the 64 bank PRE timers) |
+| tmc_phy_if | 2 | 89,166 | +134.8 ps |
+| tmc_rob | 1 | 84,718 and 58 register-file macros | +121 ps (previous version, RTL unchanged) |
+| tmc_axi_port | 4 | 41,845 | +205.0 ps |
+| tmc_regs | 1 | 28,270 | +115.2 ps |
+| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +479.5 ps |
+| tmc_prac | 2 | 22,446 | +106.5 ps |
+| tmc_ecc_dec | 2 | 10,599 | +649 ps (previous version, RTL unchanged) |
+| tmc_host_arb | 1 | 10,500 | +177 ps (previous version, RTL unchanged) |
+| tmc_ras | 1 | 8,104 | +270.2 ps |
+| tmc_init_seq | 1 | 7,891 | +170.9 ps |
+| tmc_ecc_enc | 2 | 4,724 | +847 ps (previous version, RTL unchanged) |
+| tmc_refresh | 2 | 1,579 | +133.4 ps |
 
-The linked design fails setup at 13,700 endpoints, all in the four units that follow the
-command slots of the issue stage (`o_issue` of tmc_sched, which reaches them without a
-register). The worst endpoints are in the timing engine's bank timers (−861 ps), the RAA
-counters of tmc_prac (−833 ps), the refresh engine's wake flags (−453 ps) and the sequencer's
-power units (−112 ps). The two worst paths we traced (into the bank ACT and bank PRE timers)
-also pass through the sequencer before they reach the issue stage: they start at the write
-queue's valid flags, leave the scheduler as its per-rank pending flags, go through the
-sequencer's maintenance pick (which drops a PDE to a rank with a pending entry in the same
-cycle) and the subchannel's maintenance mux into the issue stage, and leave it through the
-slot valid bits. The PHY interface registers the same
-slots with +84 ps. Every other path of the design has positive slack.
-
-Alone, the scheduler fails only on paths from its input ports (given 832 ps by the SDC) to its
-output ports, the worst from the timing masks through the 64-way mask select and the phase
-choice to `o_issue`. The timing engine alone fails by 17 ps at seven endpoints of its bank PRE
-timers, from the slot phase through the comparison of the two slots' reloads, which drives 64
-timers.
-
-The host ports were synthesized only inside the tmc_top run, so they have no figure alone.
+With the slots registered, no unit's logic follows the issue stage in the same cycle, so the
+13,700 failing endpoints of the previous linked run (−861 ps, all behind the unregistered
+slots) have no path left in that form. The misses alone are the scheduler's input-to-output
+paths and the timing engine's fan-out from one slot's command decode into the 64 bank PRE
+timers. Nearly all of the scheduler's start at `i_delay_next`, the per-distance table that the
+timing engine derives from the active timing set and the issue stage's correction reads. It
+changes only with the timing set, so a register for it inside the scheduler would take those
+paths off. That register is not built yet.
 
 ### Layout
 
 `make pnr UNIT=<unit>` lays out one unit with the stock flow from the same config and SDC, then
 times the routed design with its extracted parasitics, setup at the slow corner (WC) and hold at
 the fast corner (BC), counts nets without wires and reads the router's DRC count. It fails when
-a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative.
+a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative. Units
+with many pins get a lower utilization in `syn/config.mk`, so that the pin placer has room.
 
-| unit | cells | area | utilization | unrouted nets | DRC | setup WNS (WC) | hold WNS (BC) | run time, peak memory |
-|---|---|---|---|---|---|---|---|---|
-| tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB |
+| unit | cells | area | utilization | unrouted nets | DRC | setup WNS (WC) | hold WNS (BC) | run time, peak memory | result |
+|---|---|---|---|---|---|---|---|---|---|
+| tmc_ecc_enc | 6,156 | 858 µm² | 45.8% | 0 | 0 | +666.4 ps | +48.6 ps | 50 min, 2.4 GB | pass |
+| tmc_ecc_dec | 12,656 | 1,747 µm² | 44.1% | 0 | 0 | +523.8 ps | +48.3 ps | 153 min, 4.2 GB | pass |
+| tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB | pass (previous version) |
+| tmc_rob_fetch | 8,802 | 1,612 µm² | 42.4% | 0 | 0 | −115.8 ps | −1.6 ps | 156 min, 3.2 GB | fails |
+| tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails |
 
-The layout ran on an 8-core machine shared with other jobs, on the RTL before the scrub marker,
-which adds one input and one gate to tmc_prac. No other unit has been laid out yet. Every layout
-target is to stay under about 60,000 cells, the size a 24 GB machine routes. The plan per unit:
+The layouts ran on an 8-core machine shared with eight other jobs, so their run times are long.
+tmc_rob_fetch misses setup on an input-to-output path (`i_hint_first` to `o_fetch_valid`), which
+the SDC's two budgets of 40% leave 416 ps, and hold by 1.6 ps at a register-file input.
+tmc_rob_beat misses setup on the input-to-output path from `i_start` to `o_free`. Both paths
+are timed alone against budgets that assume a register on each side, and in the reorder
+buffer they run between its own parts, where `make synth` times them linked.
+tmc_rob_bank stopped in clock-tree synthesis when hold repair reached its buffer limit: 1,743
+register-file inputs missed hold by up to 229 ps at the fast corner, because the macros' clock
+pins sit at the end of a clock tree while the SDC's minimum input delays are taken from an
+ideal clock. tmc_host_arb, with 5,004 pins, first stopped at pin placement and then, at 6%
+utilization, did not converge in global placement after 90 minutes. The plan for the units
+over 60,000 cells:
 
 | unit | layout |
 |---|---|
 | tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh, tmc_wbuf | whole |
 | tmc_sched | by its read queue (52,407 cells), the read queue's age matrix (12,607), the write queue with its age matrix (34,758) and the issue stage (21,342) |
-| tmc_rob | by bank (about 9,900 cells and 21 macros each), fetch side per port (about 7,700 and 4 macros) and beat side per port (about 8,500) |
+| tmc_rob | by bank (tmc_rob_bank, about 9,900 cells and 21 macros each), fetch side per port (tmc_rob_fetch) and beat side per port (tmc_rob_beat) |
 | tmc_timing | by timer row: bank ACT (21,302), bank PRE (21,978), bank column (11,735) and the rest (24,330) |
-| tmc_phy_if | by its read side (38,722) and write side (43,433) |
+| tmc_phy_if | by its read side (tmc_phy_if_rdata) and write side (tmc_phy_if_wdata) |
 
-The paths between split targets are timed by `make synth`. Targets whose instances take
-parameters other than their defaults need them in the flow's top parameters, which has not been
-checked for each target.
+The scheduler's parts other than its queues and the timing engine's rows are not yet modules
+of their own, and tmc_axi_port, tmc_regs, tmc_wbuf, tmc_init_seq, tmc_refresh and the PHY
+interface's sides have not been laid out. tmc_sched, tmc_timing, tmc_prac, tmc_refresh and
+tmc_init_seq changed with the registered command slots, so their layouts wait for those units
+to settle.
 
 ### Verification
 
-`make test` runs 301 tests and checks in 13 testbenches (the top level and the units with
-benches of their own), of which the three listed under Known issues fail. `checker_selftest`
-breaks every rule of the device model and checker once and requires each to fire. Expected ECC
-values come from vector files built with galois and cross-checked with reedsolo.
+`make test` runs 407 tests and checks in 13 testbenches (the top level and the units with
+benches of their own), of which the two listed under Known issues fail. `checker_selftest`
+breaks every rule of the device model and checker once, the ABO window with its busy times,
+the quiet rule and the init program's command stream among them, and requires each to fire.
+Expected ECC values come from vector files built with galois and cross-checked with reedsolo.
 
-Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of the units listed in
-`dv/mutants/ci_units.txt` run in CI (timing, front end, reorder buffer, ECC, scheduler, RAS,
-PRAC manager, refresh engine, init sequencer and write buffer): 42 rows, of which 38 are killed
-by a test, 2 are proved equivalent (M32 by SymbiYosys with a miter, M35 by eqy, each proof run by the mutant
-runner from `dv/mutants/equivalent.txt`) and 2 are waived with their reasons. Rows M09 and M26
-left the table because their lines are gone: the host arbiter was restructured, and M26's line
-became the mutant's own text when both queues were made to take an insert in the first cycle
-after reset. Rows M47 to M54 (the issue stage's correction, grant hold and gate for one more
-ACT, and the PRAC manager's gate for one more ACT) came with the registered command slots and
-were run one by one on this version, each killed. The older rows were not run again on it. The register block's three rows stay out of CI because M44 survives (see Known
-issues).
+Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): the rows of every unit run in CI
+(`dv/mutants/ci_units.txt`). The table has 54 rows: 49 are killed by a test, 3 are
+proved equivalent and 2 are waived. M32, M35 and M44 are proved
+equivalent by the runner from `dv/mutants/equivalent.txt` (M32 by SymbiYosys with a miter, M35
+by eqy, and M44, the APB setup term, by the register bench's Yosys equivalence script with
+legal APB timing built into its inputs), and M02 and M13 are waived with their reasons. Rows
+M09 and M26 left the table because their lines are gone.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
 for 16 cycles with every input at 0, and requires every output bit to be known on each of the
 next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
 is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
-`TEST=all` for every test). Results on the netlist of this version for tmc_init_seq and on
-the netlists of the previous version for the other units, whose RTL has not changed since:
+`TEST=all` for every test). These were run on earlier netlists (tmc_init_seq with the
+pre-emption, the others before this version), and not again since the slots were registered:
 
 | unit | reset check | unit tests on the netlist |
 |---|---|---|
@@ -273,29 +300,23 @@ the netlists of the previous version for the other units, whose RTL has not chan
 | tmc_regs | pass | 12 of 12 |
 | tmc_phy_if | pass, with the returned read's address and tag as payload | 2 of 2 |
 
-The checks were shown to fail on a netlist with one flop made to hold its value, on a netlist
-with one reset gate removed (the unit test fails), and on a module with a register without
-reset. The whole design and the units over 60,000 cells have not been run through `make gls`.
+The whole design and the units over 60,000 cells have not been run through `make gls`.
 
-CI time: `.ci/run` on a fresh clone with an empty HOME, held to two cores (`taskset -c 0,1`)
-with `JOBS=2`, took 44 minutes 27 seconds of wall time (78 minutes of user and 6 of system
-time): lint and elab side by side 1 minute, the tests 18 minutes and the mutants 25 minutes.
-This was measured on the version before the timing engine's rework, which shrank the engine's
-part of the top-level and scheduler benches, and with the other six cores busy with other jobs.
-Every bench is built by `dv/build_bench.sh` with one object file per generated file and
-ccache, so a mutant rebuild compiles only the generated files that its fault changes. The
-scheduler bench went from 70 MB to 30 MB of generated C++, most of it by expanding the
-testbench's state dump once instead of at every wait of the test program, and the top-level
-bench from 121 MB to 83 MB. On this version, `.ci/run` on a fresh clone with all eight cores
-took 15 minutes 13 seconds (89 minutes of user and 6 of system time), with 289 passed and 0
-failed. That run used 95 minutes of processor time against 84 in the two-core run. The
-two-core time of this version was not measured, and with about 44 minutes before it, it may
-land on either side of the 45-minute aim.
+CI time: `.ci/run` on a fresh clone of this version with an empty HOME and all eight cores took
+22 minutes 20 seconds of wall time, with one layout running beside it on two cores: lint and
+elab side by side 1 minute, the tests 5 minutes and the mutants 16 minutes, with 407 passed and
+0 failed, on the version just before the clock-change hold fix and its test. It used 80
+minutes of user and 5 of system time. Its time on two cores has not been
+measured. With 85 minutes of processor time it will exceed the 45-minute aim there. Every
+bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, so a
+mutant rebuild compiles only the generated files that its fault changes.
 
 ### Coverage
 
-`make coverage` was run on the RTL of this version, with the tests of every bench on the
-coverage builds at `JOBS=3`. Because the machine was shared, the tests ran in several groups on
+`make coverage` was run on the RTL before this version's changes (the registered command slots,
+the write buffer in macros, the sequencer's pre-emption, the RAS clear, the scrub marker, tXS
+as a busy time and the WRAP write fix), with the tests of every bench on the coverage builds at
+`JOBS=3`. It has not been run on this version. Because the machine was shared, the tests ran in several groups on
 the same builds and their data files were merged once. perf_mix_7600 and perf_mix_3200 fail
 (see Known issues) and so wrote no data, and init_seq/cold_rerun_refresh failed in the
 coverage build only (see Known issues). Figures are points hit of the total, with the points
@@ -346,105 +367,110 @@ limit. In this build the per-value bins of the refresh debt were empty of bins (
 no bins of a negative range) and the testbench decoder took poisoned bursts as uncorrectable.
 Both are fixed in the testbench since, and neither fix has been measured yet.
 
+
 ### Regression at drawn seeds
 
-`make regress SEEDS=20 JOBS=3` ran the 59 random top-level tests at 20 drawn seeds on the RTL
-of this version, 1,180 runs: 1,116 passed and 64 failed. The seeds and every failure, with the
-command that reruns it, are printed by the run. The failures:
+`make regress SEEDS=20 JOBS=3` ran the 59 random top-level tests at 20 drawn seeds, 1,180 runs,
+on the same earlier RTL as the coverage run: 1,116 passed and 64 failed. The seeds and every
+failure, with the command that reruns it, are printed by the run.
 
-| test | failed runs | what failed |
-|---|---|---|
-| perf_mix_7600 | 20 of 20 | the 2:1 mix below 85% of the bound (known issue) |
-| perf_mix_3200 | 20 of 20 | the same (known issue) |
-| alert_sleep | 19 of 20 | `a_deadline` of tmc_prac_abo: the first RFMab comes after the ABO deadline (known issue) |
-| random_mix_adaptive | seed 213223916 | a read returned a torn line: byte 33 from one write, byte 22 still 00 |
-| random_mix_closed | seeds 137164043, 140428677 | torn lines of the same kind |
-| speed_change | seed 11408853 | a REF pulls refresh in by 3 against a pull-in limit of 2 |
-| scrub_race | seed 140266603 | the test finds no injected error pattern with the decode it wants and stops before its checks |
+| test | failed runs | what failed | now |
+|---|---|---|---|
+| perf_mix_7600, perf_mix_3200 | 20 of 20 each | the 2:1 mix below 85% of the bound | known issue |
+| alert_sleep | 19 of 20 | the first RFMab after the ABO deadline | replaced by the Alert sweep, which passes |
+| random_mix_adaptive | seed 213223916 | a read returned a torn line | fixed (WRAP write inserted its first line in two pieces) |
+| random_mix_closed | seeds 137164043, 140428677 | torn lines of the same kind | fixed, as above |
+| speed_change | seed 11408853 | a REF pulls refresh in by 3 against a pull-in limit of 2 | not rerun, known issue |
+| scrub_race | seed 140266603 | the test finds no injected error pattern with the decode it wants and stops before its checks | not rerun, known issue |
 
-Spread of the performance figures over the 20 seeds (minimum, median, maximum):
+The torn lines came from WRAP writes of several lines that start in the middle of a line: the
+host port inserted that line's first piece and, at the end of the burst, its last beats as a
+second request, so a WR issued in between carried half of the write. The port now parks the
+first piece and inserts the line once. The five random tests named by the fault then passed
+at 20 drawn seeds each, and `wrap_write_whole` reruns the seed that showed it on this version.
+
+Spread of the performance figures over the 20 seeds of that run (minimum, median, maximum):
 
 | figure | min | median | max |
 |---|---|---|---|
 | mix_util_7600 (bound 0.511 to 0.516) | 0.354 | 0.393 | 0.414 |
 | mix_util_3200 (bound 0.850 to 0.855) | 0.585 | 0.669 | 0.711 |
-| act_per_column_7600 | 1.002 | 1.005 | 1.007 |
-| act_per_column_3200 | 1.007 | 1.010 | 1.016 |
-| turnaround_cycles_7600 | 773 | 1,254 | 1,680 |
-| turnaround_cycles_3200 | 330 | 533 | 720 |
 
-The sequential-read and latency tests have no random seed and are not part of the regression.
-The PRAC figures of the `prac_random_*` tests stayed within their limits at every seed. The
-ACTs before the first RFMab never passed the ACT limit, the first RFMab came at most 640 CK
-after the window start at DDR5-7600 (window 684) and 240 CK at DDR5-3200 (window 288), and the
-worst refresh debt was 4, at its limit of 4.
+The PRAC figures of the `prac_random_*` tests stayed within their limits at every seed.
+
+On this version, `make regress SEEDS=3` (seeds 431066585, 89424057 and 1043506187) ran the 143
+random top-level tests, 429 runs: 415 passed and 14 failed. The six perf_mix runs miss 85% of
+the bound (0.393 to 0.411 at DDR5-7600, 0.668 to 0.685 at DDR5-3200, within 2 points of the CI
+seeds' 0.392 and 0.681 at DDR5-7600 and 1.3 points at DDR5-3200). alert_sweep_speed_clock_l0
+and _l3 failed at all three seeds: the clock-change hold withdrew a request that was already on
+the pins when the Alert came. The hold now applies only before the request goes out, and the
+six runs pass, with `alert_sweep_clock_hold` at seed 89424057 in the suite. alert_power_down
+and alert_refresh_ab failed at seed 89424057 with the first RFMab after the ABO deadline
+(`a_deadline`), which is listed under Known issues and not yet traced. The PRAC figures of the
+other runs stayed within their limits.
 
 ## Known issues
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound (see
-  Performance).
+- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound, at 76% and 80%
+  (see Performance). The command path and the pick have been reworked three times against
+  this target.
 
-Failures at drawn seeds, listed in `dv/known_issues.txt` as `test@seed` (see Regression at drawn
-seeds). Each reruns with `make regress SEED_LIST=<seed>` or the command the regression prints.
-The three torn lines are data corruption and block a release.
+Failures at drawn seeds, listed in `dv/known_issues.txt` as `test@seed`, found on the earlier
+RTL and not rerun on this version (each reruns with `make regress SEED_LIST=<seed>`):
 
-- random_mix_adaptive at seed 213223916, random_mix_closed at 137164043 and 140428677: a read
-  returns a line with bytes of one write next to bytes that no allowed write gave.
 - speed_change at seed 11408853: a REF to rank 0 of subchannel 0 pulls refresh in past the
   pull-in limit.
-- alert_sleep fails at 19 of 20 drawn seeds (see below).
 - scrub_race at seed 140266603: the testbench finds no error pattern for one line and stops.
-- init_seq/cold_rerun_refresh fails in the coverage build of `make coverage` (a sequence does
-  not complete in 4,000 cycles) and passes in the `make test` build and at eight Verilator
-  seeds there. The cause is not known.
-- `make coverage` fails until the four data ports of `tmc_top` get toggle points (see
-  Coverage).
+
+Failures at drawn seeds on this version, listed the same way (see Regression at drawn seeds):
+
+- alert_power_down and alert_refresh_ab at seed 89424057: the first RFMab comes after the ABO
+  deadline. Both miss the window rule that the `prac_random_*` tests and the sweep keep, so a
+  release must not ship before they are traced.
 
 Missed targets and open weaknesses:
 
-- The whole design misses 480 MHz by 861 ps on the paths through the command slots (see
-  Synthesis). The slots go from the issue stage to the timing engine, the PRAC manager, the
-  refresh engine and the sequencer without a register, because each of them must see the
-  commands of cycle t in its state for cycle t+1 (the timing masks and the exact ACT gate rest
-  on this). The two worst paths traced also run from the scheduler's per-rank pending flags through the
-  sequencer's same-cycle PDE check back into the issue stage, so that check must come off the
-  path as well. Two rounds of restructuring brought the scheduler alone from −1,008 ps to −483 ps
-  but did not close the linked paths: into the PRAC manager they went from −557 ps (previous
-  scheduler, subchannel linked alone) to −833 ps. The fix we plan is to register the slots once for
-  these units and have each unit correct its next state for the commands of the previous cycle,
-  which the issue stage can give them a cycle early. It is not made.
-- tmc_timing alone misses by 17 ps (seven endpoints of the bank PRE timers) since it was cut
-  from 126,446 to 83,335 cells. The comparison of the two slots' reloads that drives a whole
-  row of 64 timers is the path to take off.
-- Sizes: tmc_sched (127,058 cells), tmc_phy_if (90,308), tmc_rob (84,718) and tmc_timing
-  (83,335) are over the 60,000-cell layout size and are to be laid out by their parts (see
-  Layout). The scheduler's read queue alone is 52,407 cells with its age matrix apart. Only
-  tmc_prac has been laid out.
-- The sign-off after layout uses the one typical RC extraction for both corners.
+- 480 MHz is not shown for the whole design. The linked `make synth` has not been run since the
+  command slots were registered. Alone, tmc_timing misses by 26 ps (one slot's command decode
+  fans out to the 64 bank PRE timers) and tmc_sched by 828 ps on input-to-output paths,
+  nearly all from the timing engine's distance table `i_delay_next` through the previous-cycle
+  correction to the slots (see Synthesis).
+- Sizes: tmc_sched, tmc_phy_if, tmc_rob and tmc_timing are over the 60,000-cell layout size.
+  The scheduler's issue stage and age matrices and the timing engine's rows are not yet modules
+  of their own, so those layout targets do not exist yet (see Layout).
+- Layouts: tmc_rob_fetch misses setup by 116 ps on an input-to-output path and hold by 1.6 ps,
+  tmc_rob_bank stops in clock-tree synthesis on hold at its register-file inputs, and
+  tmc_host_arb did not place (see Layout). The sign-off after layout uses the one typical RC
+  extraction for both corners.
+- `make coverage` fails because four data ports of `tmc_top` (`i_axi_wdata`, `o_axi_rdata`,
+  `o_phy_wdata`, `i_phy_rdata`) are wider than the 256-bit toggle width of the coverage build.
+  init_seq/cold_rerun_refresh fails in the coverage build only (a sequence does not complete in
+  4,000 cycles), for a reason not yet found. Coverage and the regression were measured on the
+  earlier RTL.
+- The write buffer lets an issue or forward read of an entry go ahead while that entry's merge
+  or fill is in flight, and has the read-modify-write retry (the read takes the merged bytes
+  through the bypass). The plan has the read wait instead. Any busy read-modify-write slot holds
+  every insert, so merge-heavy traffic is slower.
+- The sequencer clears a request's target when it sees its own command, if the request was
+  valid then or two cycles before. The current-cycle term is there only for the sequencer's
+  unit bench, which still drives the slots without the register of the subchannel.
+- A cold restart now waits for every timer to run out before its program, which delays its
+  start by up to one tRFC.
 - The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
 - REFs wait while a program owns the slots, also while an Alert obligation pre-empts it, so a
   long WAIT in a program postpones refresh. Host requests to a rank in software self-refresh
   wait until `sr_req` is cleared. A sequencer command written while a sequence runs is dropped.
-- The scrubber's requests carry port 0 and QoS class 0, so port 0's ACT throttle also applies
-  to scrub reads. RAS counts saturate, and a clear through `RAS_CLEAR` is kept as a base that
-  is subtracted, so after saturation a clear reads zero, and the CE-over interrupt still
-  counts from reset.
-- Mutant M44 (the APB setup term of tmc_regs) survives. It only changes the decode register in
-  idle bus cycles, which the next setup phase reloads, so it is equivalent under legal APB
-  timing. A SymbiYosys proof with APB assumptions did not finish its induction, so tmc_regs
-  stays out of the CI share of the mutants.
+  An obligation still open when a RESET instruction ends gets its RFMab before the devices are
+  initialized, so software must clear `prac_en` across a cold restart.
 - Weak checks: the checker allows the refresh debt one tick period plus 64 CK past its limits,
   it excuses a pull-in past its limit when the rank's next command is SRE, and it checks a
   shadow apply against the smaller of the two timing sets. RAA checking under same-bank refresh
-  has not been run. Coverage is not collected by `make test`. The ABO proof covers awake ranks
-  only (no power-down or self-refresh) and no REFsb, and the refresh proof assumes the
-  environment bounds listed in the Verification document (Formal). The refresh proof's PRAC
-  requests are free inputs, so it does not model the REFab hold at a new window, which can keep
-  a REFab back for two more cycles. The timing engine's rework was
-  checked against the previous engine by random co-simulation (5 million cycles, outputs
-  compared every cycle) in a bench outside the repository, not by a formal equivalence proof.
-- A multi-line WRAP write that starts in the middle of a line inserts its first line in two
-  pieces. The Murphi models leave out exact timer failures at the issue stage and bound the
-  number of writes per line (dv/model/README.rst).
+  has not been run. The ABO proof covers awake ranks only (no power-down or self-refresh), no
+  REFsb and no SRX, and the refresh proof assumes the environment bounds listed in the
+  Verification document (Formal) and does not model the REFab hold at a new window. The timing
+  engine's earlier rework was checked against the engine before it by random co-simulation in a
+  bench outside the repository, not by a formal equivalence proof.
+- The Murphi models leave out exact timer failures at the issue stage and bound the number of
+  writes per line (dv/model/README.rst).
