@@ -312,8 +312,9 @@ window. An Alert while every rank is in self-refresh is counted and raises no ob
 Self-refresh entry and the clock-change request wait until no obligation is open. They also
 wait while the registered Alert is high, because the obligation of a new Alert opens only in
 cycle R: an SRE on the slots of a subchannel in cycle c means that ``i_phy_alert`` was low in
-cycle c - 2, and ``o_phy_clk_chg_req`` of the subchannel is low in every cycle that follows a
-cycle with ``i_phy_alert`` high.
+cycle c - 2, and ``o_phy_clk_chg_req`` of the subchannel does not rise in a cycle that follows
+a cycle with ``i_phy_alert`` high. Once it has risen, it stays high until
+``i_phy_clk_chg_ack``, whatever Alert does, because every rank is then in self-refresh.
 
 The deadline holds whenever the programmed window is at least the longest drain plus 48 CK,
 that is ``tABO >= max(tRC, tRAS + tRP, tRTP + tRP, CWL + 8 + tWR + tRP) + 48``, and a rank in
