@@ -216,10 +216,10 @@ module tmc_subch
 
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
   // subchannel, which holds the PRAC and refresh requests back. While it yields the subchannel
-  // to an open obligation, only the RFMab of that obligation may take the slot. Those two come from registers
-  // of their units, and the sequencer's request, decided from the queues of the same cycle, is
-  // registered here on its way to the issue stage. The acknowledge is registered on its way
-  // back.
+  // to an open obligation, only the RFMab of that obligation may take the slot. The PRAC and
+  // refresh requests come from registers of their units, and the sequencer's request, decided
+  // from the queues of the same cycle, is registered here on its way to the issue stage. The
+  // acknowledge is registered on its way back.
   logic           [MAX_RANKS-1:0] abo_start_d;
   logic           [MAX_RANKS-1:0] refab_hold;
   tmc_maint_req_t                 seq_maint_r;
