@@ -236,6 +236,7 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 |---|---|---|---|---|---|---|---|---|---|
 | tmc_ecc_enc | 6,156 | 858 µm² | 45.8% | 0 | 0 | +666.4 ps | +48.6 ps | 50 min, 2.4 GB | pass |
 | tmc_ecc_dec | 12,656 | 1,747 µm² | 44.1% | 0 | 0 | +523.8 ps | +48.3 ps | 153 min, 4.2 GB | pass |
+| tmc_ras | 11,955 | 1,304 µm² | 25.6% | 0 | 0 | +171.2 ps | +44.3 ps | 35 min, 4.4 GB | pass |
 | tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB | pass (previous version) |
 | tmc_rob_fetch | 8,802 | 1,612 µm² | 42.4% | 0 | 0 | −115.8 ps | −1.6 ps | 156 min, 3.2 GB | fails |
 | tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails |
