@@ -304,11 +304,10 @@ pre-emption, the others before this version), and not again since the slots were
 The whole design and the units over 60,000 cells have not been run through `make gls`.
 
 CI time: `.ci/run` on a fresh clone of this version with an empty HOME and all eight cores took
-22 minutes 20 seconds of wall time, with one layout running beside it on two cores: lint and
-elab side by side 1 minute, the tests 5 minutes and the mutants 16 minutes, with 407 passed and
-0 failed, on the version just before the clock-change hold fix and its test. It used 80
-minutes of user and 5 of system time. Its time on two cores has not been
-measured. With 85 minutes of processor time it will exceed the 45-minute aim there. Every
+18 minutes 25 seconds of wall time, with two small layouts running beside it: lint and elab
+side by side 1 minute, the tests 4 minutes and the mutants 13 minutes, with 408 passed and 0
+failed. It used 81 minutes of user and 5 of system time. Its time on two cores has not been
+measured. With 86 minutes of processor time it will exceed the 45-minute aim there. Every
 bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, so a
 mutant rebuild compiles only the generated files that its fault changes.
 
