@@ -866,7 +866,12 @@ class tmc_tb_test;
         burst_t         error;
         line_data_t     decoded;
         tb_ecc_result_e result;
+        int             draws = 0;
         do begin
+          draws++;
+          if (draws > 100)
+            tmc_tb_log::fail($sformatf("no error pattern of the wanted class in 100 draws at line %0h",
+                                       lines[i]));
           if (uncorrectable) error = env.ecc.double_error(env.cfg.dev_x8);
           else
             error = env.ecc.device_error(
