@@ -1531,7 +1531,17 @@ module tb_init_seq;
       end
       if (first_done) begin
         seq_cfg.pd_en = pd_on;
-        if (sr_toggle && cycle % 400 == 0) seq_cfg.sr_req = MAX_RANKS'(rnd_below(4));
+        // Draws alternate between asking at least one present rank to enter and at least one
+        // to leave, because free draws left some one-rank runs without an SRE or an SRX.
+        if (sr_toggle && cycle % 400 == 0) begin
+          seq_cfg.sr_req = MAX_RANKS'(rnd_below(4));
+          if (cycle % 800 == 0 && (seq_cfg.sr_req & present_ranks()) == '0) begin
+            seq_cfg.sr_req[rnd_below(num_ranks)] = 1'b1;
+          end
+          if (cycle % 800 == 400 && (seq_cfg.sr_req & present_ranks()) == present_ranks()) begin
+            seq_cfg.sr_req[rnd_below(num_ranks)] = 1'b0;
+          end
+        end
         if (pulse_cycle.size() != 0 && cycle >= pulse_cycle[0] && !host_hold
             && seq_kind == SEQ_NONE) begin
           void'(pulse_cycle.pop_front());
