@@ -316,6 +316,12 @@ cycle c - 2, and ``o_phy_clk_chg_req`` of the subchannel does not rise in a cycl
 a cycle with ``i_phy_alert`` high. Once it has risen, it stays high until
 ``i_phy_clk_chg_ack``, whatever Alert does, because every rank is then in self-refresh.
 
+``PRAC_CTRL.prac_en`` is read in cycle A + 1, the cycle that sees the edge. A write in cycle w
+(its access phase) applies from cycle w + 1, so with a write that sets ``prac_en`` an Alert opens
+obligations only if its edge is in cycle w or later. An edge in cycle w - 1 has R = w + 1 and
+still opens nothing. A write that clears ``prac_en`` stops new obligations from edges in cycle w
+on, and the obligations already open are served as usual.
+
 A device in DRAM reset loses its row counts, so the controller keeps no obligation for a
 subchannel while its ``o_dram_reset_n`` is low, whether the DRAM_RESET register or a RESET
 instruction holds it. In the first cycle with the pin low every open obligation of the
