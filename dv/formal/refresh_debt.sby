@@ -1,21 +1,24 @@
-# Refresh debt of tmc_refresh, unbounded (PDR). Environment rules, all in refresh_debt_env.sv:
-# one or two ranks, 16 or 32 banks, postpone_max 1 or 2, pullin_max 0 or 1 and tREFI 320 to 400
-# CK, chosen at reset; the temperature flag is free in every cycle; the engine sees the slots and
-# the power state a cycle late; the issue stage grants the same request to the same rank at most
-# once in three cycles, takes a request only to an awake rank, and takes a request or a power
-# change only if its rank had no command in the previous cycle; a request offered unchanged is
-# issued by its second cycle unless a due PDX takes the slot or it may not be taken; ABO-class
-# PRAC requests last at most two cycles with three free cycles after each burst, and PRAC
-# requests of lower classes are free; a rank stays at least four cycles in a power state, enters
+# Refresh debt of tmc_refresh, unbounded (k-induction at depth 48, which is also the depth of
+# the base case). Environment rules, all in refresh_debt_env.sv: one or two ranks, 16 or 32
+# banks, any postpone_max and pullin_max of the field and tREFI 320 CK or more, chosen at
+# reset; the temperature flag is free in every cycle; the engine sees the slots and the power
+# state a cycle late; the issue stage grants the same request to the same rank at most once in
+# three cycles, takes a request only to an awake rank, and takes a request or a power change
+# only if its rank had no command in the previous cycle; a request offered unchanged is issued
+# by its second cycle unless a due PDX takes the slot or it may not be taken; ABO-class PRAC
+# requests last at most two cycles with three free cycles after each burst, and PRAC requests
+# of lower classes are free; a rank stays at least four cycles in a power state, enters
 # power-down only at a debt of zero or less, and gets PDX within two cycles of asking to wake;
 # REFab from other units may come to an awake rank that had no command in the previous cycle,
 # unless its debt is at the pull-in limit. The strengthening invariants (urgent REF within 18
-# cycles, tREFI phase since the limit) are asserted and proved with the rest.
+# cycles, tREFI phase since the limit, bounds of the environment's own counters) are asserted
+# and proved with the rest.
 [options]
 mode prove
+depth 48
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --no-synthesis-define tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env

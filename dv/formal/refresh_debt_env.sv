@@ -9,7 +9,6 @@ module refresh_debt_env
   parameter int PWR_HOLD    = 4,
   parameter int WAKE_BOUND  = 2,
   parameter int REFI_MIN    = 320,
-  parameter int REFI_MAX    = 400,
   parameter int URGENT_MAX  = 18
 ) (
   input logic                           clk,
@@ -38,10 +37,16 @@ module refresh_debt_env
 
   logic                                      started_r = 1'b0;
   logic                                      rst_n;
-  tmc_cfg_t                                  cfg_r;
-  tmc_timing_t                               tim_r;
+  logic                                      two_ranks_r;
+  logic                                      banks32_r;
+  logic                                      prac_en_r;
+  logic           [   REFI_W-1:0]            refi_r;
+  logic           [    TIM_W-1:0]            rfcsb_r;
+  logic           [    TIM_W-1:0]            abo_r;
   tmc_ref_cfg_t                              ref_cfg_r;
-  tmc_prac_cfg_t                             prac_cfg_r;
+  tmc_cfg_t                                  cfg;
+  tmc_timing_t                               tim;
+  tmc_prac_cfg_t                             prac_cfg;
   tmc_issue_t     [NUM_SLOTS-1:0]            issue;
   tmc_pwr_e       [MAX_RANKS-1:0]            pwr_r;
   tmc_maint_req_t                            maint;
@@ -71,34 +76,43 @@ module refresh_debt_env
   logic                                      offered;
   logic                                      take_legal;
   logic                                      foreign_floor;
+  logic signed    [          4:0]            pullin_floor;
 
   always_ff @(posedge clk) started_r <= 1'b1;
   assign rst_n = started_r;
 
-  // settings held from the reset cycle
+  // Settings held from the reset cycle. Only the free ones are registers, so no other field
+  // can hold a stray value in an induction step.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_r              <= '0;
-      cfg_r.two_ranks    <= i_two_ranks;
-      cfg_r.banks32      <= i_banks32;
-      tim_r              <= '0;
-      tim_r.t_refi       <= i_refi;
-      tim_r.t_rfcsb      <= i_rfcsb;
-      tim_r.t_abo        <= i_abo;
-      tim_r.t_ras        <= TIM_W'(61);
-      tim_r.t_rp         <= TIM_W'(137);
-      tim_r.cwl          <= TIM_W'(60);
-      tim_r.t_wr         <= TIM_W'(114);
-      ref_cfg_r          <= i_ref_cfg;
-      prac_cfg_r         <= '0;
-      prac_cfg_r.prac_en <= i_prac_en;
+      two_ranks_r <= i_two_ranks;
+      banks32_r   <= i_banks32;
+      prac_en_r   <= i_prac_en;
+      refi_r      <= i_refi;
+      rfcsb_r     <= i_rfcsb;
+      abo_r       <= i_abo;
+      ref_cfg_r   <= i_ref_cfg;
     end
   end
 
   always_comb begin
-    assume (int'(tim_r.t_refi) >= REFI_MIN && int'(tim_r.t_refi) <= REFI_MAX);
-    assume (ref_cfg_r.postpone_max inside {4'd1, 4'd2});
-    assume (ref_cfg_r.pullin_max inside {4'd0, 4'd1});
+    cfg              = '0;
+    cfg.two_ranks    = two_ranks_r;
+    cfg.banks32      = banks32_r;
+    tim              = '0;
+    tim.t_refi       = refi_r;
+    tim.t_rfcsb      = rfcsb_r;
+    tim.t_abo        = abo_r;
+    tim.t_ras        = TIM_W'(61);
+    tim.t_rp         = TIM_W'(137);
+    tim.cwl          = TIM_W'(60);
+    tim.t_wr         = TIM_W'(114);
+    prac_cfg         = '0;
+    prac_cfg.prac_en = prac_en_r;
+  end
+
+  always_comb begin
+    assume (int'(refi_r) >= REFI_MIN);
   end
 
   // PRAC side: RFMab of its three classes, Alert obligations in bounded bursts
@@ -107,7 +121,6 @@ module refresh_debt_env
   always_comb begin
     assume (!i_prac_req.req.valid || (i_prac_req.req.cmd == CMD_RFMAB &&
       i_prac_req.pri inside {MPRI_RAA, MPRI_CADENCE, MPRI_ABO}));
-    assume (!i_prac_req.req.valid || i_two_ranks || i_prac_req.req.rank == '0);
     assume (!abo_now || (abo_run_r < AGE_W'(ABO_BURST) && abo_gap_r == '0));
   end
 
@@ -190,15 +203,15 @@ module refresh_debt_env
     end
     // Power-down is entered only at a debt of zero or less, as the power sequencer does.
     pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
-      (i_pwr_rank == '0 || cfg_r.two_ranks) && !rank_used_r[i_pwr_rank] &&
+      (i_pwr_rank == '0 || cfg.two_ranks) && !rank_used_r[i_pwr_rank] &&
       !(pwr_cmd == CMD_PDE && $signed(debt[i_pwr_rank]) > 0);
     pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
 
   // Another unit's REFab passes the subchannel's gate, which holds it while the debt is at the
   // pull-in limit.
-  assign foreign_floor = ref_cfg_r.enable &&
-    $signed(debt[i_foreign_rank]) <= -$signed({1'b0, ref_pullin_limit(ref_cfg_r.pullin_max)});
+  assign pullin_floor  = -$signed({1'b0, ref_pullin_limit(ref_cfg_r.pullin_max)});
+  assign foreign_floor = ref_cfg_r.enable && $signed(debt[i_foreign_rank]) <= pullin_floor;
 
   always_comb begin
     issue = '0;
@@ -212,7 +225,7 @@ module refresh_debt_env
       issue[SLOT_ROW].cmd.cmd   = pwr_cmd;
       issue[SLOT_ROW].cmd.rank  = i_pwr_rank;
     end else if (i_foreign && pwr_r[i_foreign_rank] == PWR_AWAKE &&
-                 (i_foreign_rank == '0 || cfg_r.two_ranks) && !rank_used_r[i_foreign_rank] &&
+                 (i_foreign_rank == '0 || cfg.two_ranks) && !rank_used_r[i_foreign_rank] &&
                  !foreign_floor) begin
       issue[SLOT_ROW].cmd.valid = 1'b1;
       issue[SLOT_ROW].cmd.cmd   = CMD_REFAB;
@@ -250,10 +263,10 @@ module refresh_debt_env
   tmc_refresh dut (
     .clk             (clk),
     .rst_n           (rst_n),
-    .i_cfg           (cfg_r),
-    .i_tim           (tim_r),
+    .i_cfg           (cfg),
+    .i_tim           (tim),
     .i_ref_cfg       (ref_cfg_r),
-    .i_prac_cfg      (prac_cfg_r),
+    .i_prac_cfg      (prac_cfg),
     .i_temp_high     (i_temp_high),
     .i_issue         (issue_r),
     .i_pwr           (pwr_seen_r),
@@ -282,11 +295,23 @@ module refresh_debt_env
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_phase_below_refi : assert (dut.acc_r[r] < {1'b0, tim_r.t_refi});
+        a_phase_below_refi : assert (dut.acc_r[r] < {1'b0, refi_r});
+        a_power_state_known : assert (pwr_r[r] inside {PWR_AWAKE, PWR_PD, PWR_SR});
+        a_power_hold_bound : assert (hold_r[r] <= AGE_W'(PWR_HOLD));
         a_urgent_served : assert (urgent_age_r <= 5'(URGENT_MAX));
         a_phase_since_urgent :
         assert (dut.debt_r[r] != dut.limit_hi || dut.acc_r[r] <= 17'(urgent_age_r) * 17'd16 + 17'd15);
       end
+    end
+  end
+
+  // environment state within its own bounds
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_abo_run_bound : assert (abo_run_r <= AGE_W'(ABO_BURST));
+      a_abo_gap_bound :
+      assert (abo_gap_r <= AGE_W'(ABO_GAP) && (abo_gap_r == '0 || abo_run_r == '0));
+      a_grant_hold_bound : assert (grant_hold_r <= 2'd2);
     end
   end
 
