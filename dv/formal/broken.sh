@@ -1,7 +1,13 @@
 #!/usr/bin/env bash
 # Applies each planted bug to a copy of the RTL and requires its proof to fail:
-# broken.sh [OUT [BUG ...]], where BUG is a row number and no BUG means every row
+# broken.sh [--bounded] [OUT [BUG ...]], where BUG is a row number and no BUG means every row.
+# With --bounded the bounded run of the proof (*_bmc.sby) must fail instead.
 set -u
+suffix=
+if [ "${1:-}" = --bounded ]; then
+  suffix=_bmc
+  shift
+fi
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/formal_broken}
 mkdir -p "$out"
@@ -24,6 +30,7 @@ for i in "${!bugs[@]}"; do
     continue
   fi
   IFS='@' read -r proof file old new <<< "${bugs[$i]}"
+  proof=$proof$suffix
   name=bug$((i + 1))_$proof
   work=$out/$name
   rm -rf "$work"
