@@ -1,6 +1,7 @@
 # Bounded run of the refresh debt proof for CI: the environment and assertions of
-# refresh_debt.sby, checked from reset to the depth below. The depth and its reason are in the
-# Verification document.
+# refresh_debt.sby with tREFI up to 400 CK, postpone_max up to 2 and pullin_max up to 1,
+# checked from reset to the depth below. The depth and its reason are in the Verification
+# document.
 [options]
 mode bmc
 depth 80
@@ -9,7 +10,7 @@ depth 80
 abc bmc3
 
 [script]
-read_slang --no-synthesis-define tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env
+read_slang --no-synthesis-define -G REFI_MAX=400 -G POSTPONE_FIELD_MAX=2 -G PULLIN_FIELD_MAX=1 tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env
 prep -top refresh_debt_env
 
 [files]

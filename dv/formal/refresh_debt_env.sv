@@ -3,13 +3,16 @@
 module refresh_debt_env
   import tmc_pkg::*;
 #(
-  parameter int ISSUE_BOUND = 2,
-  parameter int ABO_BURST   = 2,
-  parameter int ABO_GAP     = 3,
-  parameter int PWR_HOLD    = 4,
-  parameter int WAKE_BOUND  = 2,
-  parameter int REFI_MIN    = 320,
-  parameter int URGENT_MAX  = 18
+  parameter int ISSUE_BOUND        = 2,
+  parameter int ABO_BURST          = 2,
+  parameter int ABO_GAP            = 3,
+  parameter int PWR_HOLD           = 4,
+  parameter int WAKE_BOUND         = 2,
+  parameter int REFI_MIN           = 320,
+  parameter int REFI_MAX           = 65535,
+  parameter int POSTPONE_FIELD_MAX = 15,
+  parameter int PULLIN_FIELD_MAX   = 15,
+  parameter int URGENT_MAX         = 18
 ) (
   input logic                           clk,
   // settings, taken in the reset cycle
@@ -111,8 +114,11 @@ module refresh_debt_env
     prac_cfg.prac_en = prac_en_r;
   end
 
+  // The bounded run narrows these ranges to keep its time.
   always_comb begin
-    assume (int'(refi_r) >= REFI_MIN);
+    assume (int'(refi_r) >= REFI_MIN && int'(refi_r) <= REFI_MAX);
+    assume (int'(ref_cfg_r.postpone_max) <= POSTPONE_FIELD_MAX);
+    assume (int'(ref_cfg_r.pullin_max) <= PULLIN_FIELD_MAX);
   end
 
   // PRAC side: RFMab of its three classes, Alert obligations in bounded bursts
