@@ -62,7 +62,8 @@ regs:
 model:
 	$(MAKE) -C dv/model BUILD=$(BUILD)/model
 
-# Unbounded proofs (PDR), which take half an hour on two cores, and the cover runs
+# Unbounded proofs (PDR for the ABO window, k-induction for the refresh debt) and the cover runs,
+# about an hour on two cores
 formal:
 	@ls dv/formal/*.sby > /dev/null 2>&1 || { echo "formal: no proof is written yet"; exit 1; }
 	JOBS=$(JOBS) dv/formal/run.sh $(BUILD)/formal

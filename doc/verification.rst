@@ -1022,12 +1022,18 @@ Formal
 
 ``make formal`` runs the SymbiYosys tasks in ``dv/formal`` (two proofs and two cover runs)
 side by side and passes only if every one reports PASS. Any other status (FAIL, UNKNOWN,
-ERROR, or none because a tool crashed) fails the target. Both proofs are unbounded. The engine is ABC's property-directed
-reachability (``abc pdr``), which ends either with a counterexample from reset or with an
-inductive invariant, so a pass covers every reachable state and not only a fixed number of
-cycles. Each harness also asserts a few strengthening invariants over the design's own state.
-They are proved like every other assertion. Without them the ABO proof did not finish within
-14 minutes.
+ERROR, or none because a tool crashed) fails the target. Both proofs are unbounded, so a pass
+covers every reachable state and not only a fixed number of cycles. The ABO proof uses ABC's
+property-directed reachability (``abc pdr``), which ends either with a counterexample from
+reset or with an inductive invariant. The refresh proof uses k-induction with Yices
+(``smtbmc yices``) at depth 48. Its base case checks every assertion in the first 48 cycles
+from reset. Its induction step shows that from any state, 48 consecutive cycles in which every
+assertion holds are followed by a cycle in which they all hold again. An induction step that
+fails gives UNKNOWN, which fails the target like a counterexample does.
+
+Each harness also asserts strengthening invariants over the design's and its own state. They
+are proved like every other assertion and are never assumed. Without them the ABO proof did
+not finish within 14 minutes and the refresh proof's induction step fails.
 
 ABO window
 ~~~~~~~~~~
@@ -1091,9 +1097,11 @@ Refresh debt
 ``refresh_debt.sby`` checks ``tmc_refresh`` inside ``refresh_debt_env.sv``. Every input is free
 within these rules:
 
-* One or two ranks, 16 or 32 banks, ``postpone_max`` 1 or 2, ``pullin_max`` 0 or 1 and tREFI
-  from 320 to 400 CK are chosen at reset and then held. The temperature flag is free in every
-  cycle, so the doubled rate comes and goes at any time.
+* One or two ranks, 16 or 32 banks, any ``postpone_max`` and ``pullin_max`` of their 4-bit
+  fields (limits of 1 to 8 and 0 to 8 as read) and any tREFI from 320 CK to the largest value
+  of the register are chosen at reset and then held. The temperature flag is free in every
+  cycle, so the doubled rate comes and goes at any time. The lower bound of tREFI is the
+  smallest value for which the argument for a_no_lost_tick below holds.
 * The engine takes the slots and the power state from registers, so it sees each command and
   each power change a cycle late.
 * The issue stage does not grant the same request to the same rank again in the two cycles
@@ -1112,7 +1120,12 @@ within these rules:
 
 The PRAC requests are free inputs here, with no Alert behind them, so the environment does not
 hold a REFab in the two cycles in which a new ABO window opens, as the subchannel does. That
-hold can delay an urgent REFab by two more cycles, which this proof does not cover.
+hold can delay an urgent REFab by two more cycles, which this proof does not cover. PRAC
+requests may name either rank, also rank 1 of a one-rank configuration, which only widens the
+environment. Timing-safe mode is off, because the REF schedule is then the software's, and a
+lost tick or a REF past the pull-in limit is no failure there. The settings never change after
+reset, so a shadow apply of tREFI, a change of the limits and refresh turned off and on again
+are left to the unit testbench (refi_change, enable_toggle).
 
 The lower-class PRAC stream can take the debt to ``postpone_max`` and hold it there until the
 urgent REFab wins, and an ABO burst can then delay that REFab on the urgent rank. Opportunistic
@@ -1147,10 +1160,10 @@ same assertions run in every Verilator test:
 
 The first four are what the proof is about. The clamps in the debt update would hide a lost
 tick or a REF past the pull-in limit, so a_no_lost_tick and a_no_ref_past_floor are the
-properties that show the debt stays in range by itself. The
-environment asserts three strengthening invariants per rank:
+properties that show the debt stays in range by itself. The environment asserts these
+strengthening invariants:
 
-.. list-table:: Refresh strengthening invariants (per rank)
+.. list-table:: Refresh strengthening invariants (per rank unless marked)
    :header-rows: 1
    :widths: 30 70
 
@@ -1163,10 +1176,27 @@ environment asserts three strengthening invariants per rank:
    * - a_phase_since_urgent
      - While the debt is at the limit, the phase is at most 16 CK per cycle since it got
        there, plus 15
+   * - a_power_state_known, a_power_hold_bound
+     - The environment's power state of the rank is one of its three values, and its hold count
+       is at most four
+   * - a_abo_run_bound, a_abo_gap_bound
+     - The ABO burst count is at most two and the gap count at most three, and only one of them
+       is nonzero (once per subchannel)
+   * - a_grant_hold_bound
+     - The grant hold count is at most two (once per subchannel)
 
-Together they give the argument for a_no_lost_tick. While the debt is at the limit the phase
+The first three give the argument for a_no_lost_tick. While the debt is at the limit the phase
 is at most ``16 * 18 + 15 = 303`` CK, and with a step of at most 16 CK it cannot reach tREFI
 (at least 320 CK) before the REF.
+
+The induction step starts from any state in which the assertions hold, also from states that
+the environment never reaches, such as a power state with the unused encoding, which would
+keep a rank running but never awake. The bounds on the environment's own counters rule such
+states out, and the settings are registers only where they are free, so every other field of
+the timing set and the PRAC settings is a constant. With these invariants induction closes
+from depth 21 on. At depth 20 the step still fails on a_urgent_served, whose count needs that
+much history. The run uses depth 48 so that its base case also reaches the counterexamples of
+the planted bugs below, the longest of which ends at step 41.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1218,8 +1248,10 @@ Planted bugs
 ``dv/formal/broken.sh`` applies each bug below to a copy of the RTL in a scratch folder, runs
 the proof on the copy and requires it to fail. The product RTL has no switch for any of them.
 The length is the counterexample's last step from the first reset cycle (step 0), as
-SymbiYosys reports it, in two runs of the script. PDR does not look for the shortest
-counterexample, so the length can change from run to run.
+SymbiYosys reports it. The ABO rows come from two runs of the script on the previous version.
+PDR does not look for the shortest counterexample, so their length can change from run to
+run. The refresh rows come from one run on this version, in which the base case of the
+k-induction finds the shortest counterexample.
 
 .. list-table:: Planted bugs
    :header-rows: 1
@@ -1255,17 +1287,17 @@ counterexample, so the length can change from run to run.
      - tmc_refresh.sv 219
      - urgent class only above the limit (``>`` for ``>=``), so it is never reached
      - a_urgent_served
-     - step 64, 55
+     - step 41
    * - refresh_debt
      - tmc_refresh.sv 216
      - the engine may ask for a REF at the pull-in limit (``>=`` for ``>``)
      - a_own_ref_above_floor
-     - step 6, 6
+     - step 3
    * - refresh_debt
      - tmc_maint_arb.sv 14
      - a valid PRAC request always wins, so a cadence or RAA stream holds the urgent REFab off
      - a_urgent_served
-     - step 46, 43
+     - step 41
 
 Rows 3, 4, 5 and 7 are caught first by a strengthening invariant, which is as much part of the
 proof as the other assertions. A copy in which ``tmc_prac`` always serves rank 0 first, instead
@@ -1275,13 +1307,13 @@ it is not in the table. It has not been run against the current harness.
 Bounded runs in CI
 ~~~~~~~~~~~~~~~~~~
 
-PDR takes half an hour on two cores, which CI cannot spend, so ``make formal-bmc`` checks the
-same harnesses and assertions from reset to a fixed depth with ABC's ``bmc3``
-(``prac_abo_bmc.sby`` and ``refresh_debt_bmc.sby``) and runs the two cover tasks with them. A
-bounded pass only says that no assertion fails within that many cycles of reset. ``make
-formal`` keeps the unbounded proofs and is run before a release. Each task of either target
-stops after ``FORMAL_TIMEOUT`` seconds (1,800 for the bounded runs, none for the proofs), and
-a time-out, an undecided run or any status other than PASS fails the target.
+The ABO proof takes an hour or more of wall time on a shared machine, which CI cannot spend, so
+``make formal-bmc`` checks the same harnesses and assertions from reset to a fixed depth with
+ABC's ``bmc3`` (``prac_abo_bmc.sby`` and ``refresh_debt_bmc.sby``) and runs the two cover
+tasks with them. A bounded pass only says that no assertion fails within that many cycles of
+reset. ``make formal`` keeps the unbounded proofs and is run before a release. Each task of
+either target stops after ``FORMAL_TIMEOUT`` seconds (1,800 for the bounded runs, none for the
+proofs), and a time-out, an undecided run or any status other than PASS fails the target.
 
 The ABO depth covers the longest window of the harness with the drain in front of its first
 RFMab, and the rest of a PRAC-4 sequence after it. The harness counts 8 CK per cycle:
@@ -1319,16 +1351,20 @@ RFMab, and the rest of a PRAC-4 sequence after it. The harness counts 8 CK per c
 The run goes to depth 32, which leaves room for an ACT and a WR ahead of the Alert and covers
 every counterexample of the planted bugs above (the longest ends at step 23).
 
-The refresh depth covers three ticks at the doubled rate with the longest tREFI of the
-environment (400 CK, 16 CK of phase per cycle, so 25 cycles a tick and 75 for three), after
-the one reset cycle. Three ticks take the debt from zero to ``postpone_max`` 2 and bring the
-tick that would be lost at the limit, and the urgent REFab must come within 18 cycles of
-reaching it. The run goes to depth 80. At the normal rate the same sequence takes up to 150
-cycles, which only the unbounded proof covers.
+The bounded refresh run sets parameters of the environment that narrow tREFI to 320 to 400
+CK, ``postpone_max`` to 0 to 2 and ``pullin_max`` to 0 or 1, because with the whole ranges of
+the proof ``bmc3`` had only reached cycle 51 after 9 minutes on the shared machine. Its
+depth covers three ticks at the doubled rate with the longest tREFI of that range (400 CK, 16
+CK of phase per cycle, so 25 cycles a tick and 75 for three), after the one reset cycle. Three
+ticks take the debt from zero to ``postpone_max`` 2 and bring the tick that would be lost at
+the limit, and the urgent REFab must come within 18 cycles of reaching it. The run goes to
+depth 80. The normal rate, longer tREFI values and larger limits need more cycles, which only
+the unbounded proof covers.
 
-Each planted bug of the table above was also applied to a copy of the RTL, as
-``dv/formal/broken.sh`` does, and run against the bounded task of its proof. Every one failed
-within 25 seconds of wall time, because ``bmc3`` stops at the shortest counterexample:
+``dv/formal/broken.sh --bounded`` runs each planted bug of the table above against the
+bounded task of its proof instead. ``bmc3`` stops at the shortest counterexample. The ABO rows
+come from the previous version, where every row failed within 25 seconds of wall time, and the
+refresh rows from a run on this version:
 
 .. list-table:: Planted bugs against the bounded runs
    :header-rows: 1
@@ -1370,10 +1406,12 @@ within 25 seconds of wall time, because ``bmc3`` stops at the shortest counterex
 Run time
 ~~~~~~~~
 
-One run of ``make formal`` on two cores (``taskset -c 0,1``), while the machine was shared with
-other jobs (load average 20 to 27 on eight cores), gave these times:
+One run of ``make formal`` with ``JOBS=2`` on cores 2 to 7, which other jobs shared (load
+average 24 to 34 on eight cores), gave the first five rows below. The last row is a second run
+of the refresh proof alone, after the bounded run's parameters were added to its environment
+(their defaults keep the proof's ranges):
 
-.. list-table:: Proof run times on two cores
+.. list-table:: Proof run times
    :header-rows: 1
    :widths: 28 24 24 24
 
@@ -1383,30 +1421,35 @@ other jobs (load average 20 to 27 on eight cores), gave these times:
      - Processor time
    * - prac_abo
      - PASS
-     - 33:37
-     - 20:33
+     - 1:13:22
+     - 29:48
    * - refresh_debt
      - PASS
-     - 27:56
-     - 14:55
+     - 8:55
+     - 2:53
    * - prac_abo_cover
      - PASS
+     - 0:25
      - 0:09
-     - 0:04
    * - refresh_debt_cover
      - PASS
-     - 0:47
-     - 0:16
+     - 1:09
+     - 0:22
+   * - refresh_debt, second run
+     - PASS
+     - 8:35
+     - 3:16
 
-The whole target took 33:38 of wall time. Each proof runs on one core, and the other jobs on
-the same cores took part of them. PDR's time varies from run to run. The ABO proof took about
-four times the processor time of the version before the slots were registered (4 to 5
-minutes), and the refresh proof about as much as its slower run then (7 to 14 minutes). Even
-two idle cores would need more than 5 minutes, so ``make formal`` stays outside CI, and CI
-runs ``make formal-bmc`` instead.
+The whole target took 1:13:23 of wall time and 33:13 of processor time, nearly all of it in
+the ABO proof, which ran on one core that it shared with the other jobs. The refresh proof
+runs its base case and its induction step as two processes side by side, and its processor
+time is their sum. With PDR, and before the bounds of the environment's counters were
+asserted, the same proof had no verdict after 86 minutes. PDR's time varies from run to run,
+and the ABO proof needs far more than CI can spend, so ``make formal`` stays outside CI, and
+CI runs ``make formal-bmc`` instead.
 
-Each bounded run was measured alone on the same shared machine (load average 35 to 45 on
-eight cores), so the wall times are four to five times the processor times:
+One run of ``make formal-bmc`` with ``JOBS=2`` on the same shared machine took 10:28 of wall
+time and 4:28 of processor time:
 
 .. list-table:: Bounded run times
    :header-rows: 1
@@ -1418,19 +1461,27 @@ eight cores), so the wall times are four to five times the processor times:
      - Processor time
    * - prac_abo_bmc (depth 32)
      - PASS
-     - 2:12
-     - 0:24
+     - 1:07
+     - 0:20
    * - refresh_debt_bmc (depth 80)
      - PASS
-     - 22:15
-     - 4:56
+     - 10:07
+     - 3:31
+   * - prac_abo_cover
+     - PASS
+     - 0:19
+     - 0:09
+   * - refresh_debt_cover
+     - PASS
+     - 1:28
+     - 0:25
 
-With the two cover runs (20 seconds of processor time in the run above), ``make formal-bmc``
-needs about 6 minutes of one core.
-
-``dv/formal/broken.sh`` takes an output folder and, optionally, the row numbers to run. It ran
-twice on one core of the shared machine, in 8:28 and 9:51 of wall time, and every row failed
-as planted both times. A row took between 1 second and 5 minutes.
+``dv/formal/broken.sh`` takes ``--bounded``, an output folder and, optionally, the row
+numbers to run. On this version rows 5 to 7 ran on one core of the shared machine in 7:37 of
+wall time (2:58 of processor time) against the proof, and every one failed as planted. They
+failed as planted against the bounded run as well. Rows 1 to 4 were last run on the previous
+version, in two runs of 8:28 and 9:51 of wall time for all seven rows, where a row took
+between 1 second and 5 minutes.
 
 Coverage
 --------
