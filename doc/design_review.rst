@@ -380,8 +380,9 @@ here.
      - The ABO and refresh-debt proofs were bounded (depth 36 and 96), so they proved nothing
        about longer traces.
      - Medium
-     - Both proofs run with PDR, which decides every reachable state, at two ranks of two
-       banks, with the invariants they need proved alongside.
+     - The ABO proof runs with PDR and the refresh proof with k-induction at depth 48, each of
+       which decides every reachable state, at two ranks of two banks for the ABO window, with
+       the invariants they need proved alongside.
      - make formal, and the planted bugs of dv/formal/broken.sh, each of which makes its proof
        fail (outside CI, see the Verification document)
    * - 22

@@ -181,21 +181,20 @@ run saw 20 to 73 Alerts. The `alert_sweep_*` tests place an Alert at every instr
 speed-change and cold-restart programs, around the drain, the SRE, the clock change, each SRX,
 the hand-back and a shadow apply under traffic, at ACT limits 0 and 3: all 83 pass.
 
-`make formal` proves with property-directed reachability (PDR), for every reachable state and
-not only to a depth, that the ABO window and the ACT limit hold at two ranks of two banks with a
-100 CK window and ACT limits 0 to 3, and that the refresh debt stays within its limits and loses
-no tick (Verification document, Formal). The harnesses model the issue stage as it is now: the
-units see the slots a cycle late, the ACT gate uses the manager's gate after one more ACT, a
-maintenance grant is held for two cycles, and other units' REFab is gated at the pull-in limit.
-Both proofs passed on the RTL of the previous version, and each fails on the planted bugs of
-`dv/formal/broken.sh` (applied to a copy of the RTL). On this version the ABO proof passed
-with PDR on the final RTL of the PRAC manager (33 minutes of processor time, 59 minutes of wall
-time on a loaded machine), once the harness held the manager's new DRAM reset input inactive.
-The refresh proof, on the final refresh engine with its environment gating other units' REFab
-at the pull-in limit, had no verdict after 86 minutes of wall time when this version
-was handed over, which is not a pass. `make formal-bmc` passes on this version (ABO to 32
-cycles, refresh to 80) with both cover runs. The planted bugs were not rerun against the
-unbounded proofs on this version.
+`make formal` proves, for every reachable state and not only to a depth, that the ABO window
+and the ACT limit hold at two ranks of two banks with a 100 CK window and ACT limits 0 to 3,
+and that the refresh debt stays within its limits and loses no tick at every `postpone_max` and
+`pullin_max` of the register fields and every tREFI from 320 CK up (Verification document,
+Formal). The ABO proof uses property-directed reachability (PDR), and the refresh proof uses
+k-induction with Yices at depth 48, which closes once the environment's own counters are
+asserted to stay in range. The harnesses model the issue stage as it is now: the units see the
+slots a cycle late, the ACT gate uses the manager's gate after one more ACT, a maintenance grant
+is held for two cycles, and other units' REFab is gated at the pull-in limit. On this version's
+RTL one run of `make formal` (JOBS=2, shared machine) passed all four tasks in 1 hour 13
+minutes of wall time. The ABO proof took 29 minutes 48 seconds of processor time and the
+refresh proof 2 minutes 53 seconds (3 minutes 16 seconds in a second run on the final
+environment). The three refresh rows of `dv/formal/broken.sh` fail both the proof and the
+bounded run on this version. The ABO rows were not rerun.
 
 ### Synthesis
 
@@ -337,10 +336,11 @@ test of the bench in list order).
 depth with abc bmc3: the ABO harness to 32 cycles, which covers reset, a REFab one cycle before
 the Alert, the 100 CK window with the harness's longest busy time and drain (18 cycles) and the
 other three RFMab of PRAC-4, and the refresh harness to 80 cycles, three ticks at the doubled
-rate with the longest tREFI of the harness (Verification document, Formal). Each of the seven
-planted bugs of `dv/formal/broken.sh` failed the bounded runs within 25 seconds, on the RTL and
-harnesses before this version's drain, refresh and sequencer changes, and that has not been
-repeated since.
+rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc` passed on this version in
+10 minutes 28 seconds of wall time (4 minutes 28 seconds of processor time, JOBS=2). The refresh
+bounded run keeps tREFI at 320 to 400 CK, `postpone_max` up to 2 and `pullin_max` up to 1. The
+three refresh planted bugs failed it again on this version (`dv/formal/broken.sh --bounded`, at
+steps 41, 3 and 41), and the four ABO rows have not been repeated since.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
@@ -490,8 +490,6 @@ Missed targets and open weaknesses:
   were stopped in detailed routing (see Layout). The sign-off after layout uses the one typical
   RC extraction for both corners, and the SDC sections of the reorder buffer's and PHY
   interface's parts in `syn/ports/` are copies that nothing checks against a new synthesis.
-- The unbounded refresh proof of `make formal` had no verdict on this version after
-  86 minutes (see PRAC and refresh), so only its bounded run to 80 cycles passes here.
 - `make coverage` has not been run on this version. The coverage builds now give toggle points
   to signals up to 1,280 bits wide, so every `tmc_top` port gets them, and
   init_seq/cold_rerun_refresh now runs the same stimulus in both builds (the bench drew random
@@ -525,7 +523,9 @@ Missed targets and open weaknesses:
   level have not been run. The ABO proof covers awake ranks only (no power-down or
   self-refresh), no REFsb and no SRX, and ignores the precharge gate (which only widens its
   environment). The refresh proof assumes the environment bounds listed in the Verification
-  document (Formal). The timing engine's registered timer reloads were proved equivalent to the
+  document (Formal), holds its settings from reset, runs with timing-safe mode off, and shows
+  no lost tick only at the harness's scaled waits (its issue bound leaves out drain, tRP and
+  tRFC waits). The timing engine's registered timer reloads were proved equivalent to the
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
