@@ -705,11 +705,15 @@ Test plan
        batch of ``BATCH.max`` WR at the tFAW rate plus 16 cycles with nothing offered, the
        turnaround, twelve reads ahead, one REFab with its drain and the read latency), with
        the age cap set far above it
-   * - batch_refresh
+   * - batch_refresh, batch_refresh_s593120927
      - Design review of the write-batch end rule, a batch ended for reads that cannot issue:
-       two ranks, reads to rank 1 and writes to rank 0, RAA mode. Whenever rank 1 is inside
-       tRFC or tRFM while more than the low watermark of writes to rank 0 are queued and rank
-       0 is not busy, a WR to rank 0 must be on the PHY before rank 1's busy time ends
+       two ranks, reads to rank 1 over random rows and writes to row 0 of bank group 0 of
+       rank 0, RAA mode. The writes are sent so that each subchannel holds halfway between the
+       watermarks of them, unissued, for as long as reads are outstanding, because writes
+       spread over every bank group drained as fast as they came and at some seeds never stood
+       above the low watermark when rank 1 went busy. Whenever rank 1 is inside tRFC or tRFM
+       while more than the low watermark of writes to rank 0 are queued and rank 0 is not
+       busy, a WR to rank 0 must be on the PHY before rank 1's busy time ends
    * - ras_log_x4, ras_log_x8
      - CE and UE reads one at a time. Exact counts per subchannel, first and last records,
        the CE-over and UE interrupts

@@ -947,6 +947,14 @@ class tmc_tb_maint_test extends tmc_tb_test;
     return result;
   endfunction
 
+  // WR and WRA on one subchannel so far
+  function longint write_commands(int sc);
+    longint result = 0;
+    if (env.phys[sc].command_count.exists(CMD_WR)) result += env.phys[sc].command_count[CMD_WR];
+    if (env.phys[sc].command_count.exists(CMD_WRA)) result += env.phys[sc].command_count[CMD_WRA];
+    return result;
+  endfunction
+
   function int max4(int a, int b, int c, int d);
     int result = a;
     if (b > result) result = b;
@@ -955,14 +963,24 @@ class tmc_tb_maint_test extends tmc_tb_test;
     return result;
   endfunction
 
-  // Reads to rank 1 over random rows and writes to row 0 of rank 0, each line once so that the
-  // WR count follows the queue, with RAA mode, so that RFMab come mostly to rank 1. Whenever rank 1 is inside tRFC or tRFM while more than the low watermark of
-  // writes to rank 0 are queued on that subchannel and rank 0 is not busy itself, a WR to
-  // rank 0 must issue before rank 1's busy time ends.
+  // Reads to rank 1 over random rows and writes to row 0 of rank 0, with RAA mode, so that RFMab
+  // come mostly to rank 1. Whenever rank 1 is inside tRFC or tRFM while more than the low
+  // watermark of writes to rank 0 are queued on that subchannel and rank 0 is not busy itself, a
+  // WR to rank 0 must issue before rank 1's busy time ends.
+  //
+  // Writes spread over every bank group drain as fast as port 3 sends them, so the queue would
+  // seldom stand above the low watermark when rank 1 goes busy. The writes therefore go to bank
+  // group 0 only, which tCCD_L_WR holds below port 3's rate, and each subchannel is topped up
+  // to halfway between the watermarks while reads are outstanding. A line is written again only
+  // after every other line of its subchannel, so no write merges and the WR count follows the
+  // queue.
   task test_batch_refresh();
     tmc_tb_config  cfg = env.cfg;
     tmc_tb_axi_txn writes   [$];
-    bit            used     [longint];
+    longint        lines    [NUM_SC][$];
+    longint        sent     [NUM_SC];
+    int            next     [NUM_SC];
+    int            target;
     int            windows = 0;
     int            seen = 0;
     longint        slowest = 0;
@@ -972,24 +990,58 @@ class tmc_tb_maint_test extends tmc_tb_test;
     cfg.prac_cfg.raa_mmt     = 11'd48;
     cfg.prac_cfg.raa_rfm_dec = 11'd24;
     cfg.prac_cfg.raa_ref_dec = 11'd8;
+    target = (cfg.wq_lwm + cfg.wq_hwm) / 2;
+    if (target <= cfg.wq_lwm) tmc_tb_log::fail("batch_refresh needs the watermarks apart");
+
+    // write lines per subchannel, in a random order
+    for (longint line = 0; line < 8192; line++) begin
+      dram_loc_t loc = cfg.decode(line);
+      if (loc.addr.rank == 0 && loc.addr.bg == 0 && loc.addr.row == 0)
+        lines[int'(loc.sc)].push_back(line);
+    end
+    foreach (lines[sc]) begin
+      if (lines[sc].size() < 4 * target)
+        tmc_tb_log::fail($sformatf("subchannel %0d: %0d lines in row 0 of bank group 0", sc,
+                                   lines[sc].size()));
+      lines[sc].shuffle();
+      sent[sc] = 0;
+      next[sc] = 0;
+    end
+
     wait_reset_release();
     program_registers();
     backpressure(100, 100);
     foreach (env.phys[sc]) env.phys[sc].command_log_on = 1;
-    for (int i = 0; i < 2400; i++) begin
+    for (int i = 0; i < 2400; i++)
       for (int p = 0; p < 3; p++)
         send(p, make(0, p, line_in(1, 0, 7, 0) << 6, 1, 5, AXI_BURST_INCR));
-      begin
-        longint        line;
-        tmc_tb_axi_txn txn;
-        do line = line_in(0, 0, 7, 1); while (used.exists(line));
-        used[line] = 1;
-        txn = make(1, 3, line << 6, 1, 5, AXI_BURST_INCR);
-        writes.push_back(txn);
-        send(3, txn);
+
+    // writes topped up while the reads run
+    while (env.masters[0].pending() + env.masters[1].pending() + env.masters[2].pending() > 0) begin
+      foreach (lines[sc]) begin
+        if (sent[sc] - write_commands(sc) < target) begin
+          tmc_tb_axi_txn txn = make(1, 3, lines[sc][next[sc]] << 6, 1, 5, AXI_BURST_INCR);
+          writes.push_back(txn);
+          send(3, txn);
+          sent[sc]++;
+          next[sc] = (next[sc] + 1) % lines[sc].size();
+        end
       end
+      wait_cycles(1);
     end
     wait_idle();
+
+    // Posted writes can still be queued once the ports are idle. The log stays open until
+    // every write is on the PHY, so that no window runs past its end.
+    foreach (sent[sc]) begin
+      longint start = env.cycle;
+      while (write_commands(sc) < sent[sc]) begin
+        wait_cycles(1);
+        if (env.cycle - start > 20000)
+          tmc_tb_log::fail($sformatf("subchannel %0d: %0d of %0d writes on the PHY, waited %0d",
+                                     sc, write_commands(sc), sent[sc], env.cycle - start));
+      end
+    end
     foreach (env.phys[sc]) env.phys[sc].command_log_on = 0;
 
     foreach (env.phys[sc]) begin
