@@ -508,3 +508,14 @@ here.
      - Top-level seq_refresh_s865118656 and seq_refresh at the drawn seeds that failed. Init
        sequencer unit preempt_* and prog_*. Top-level alert_sweep_cold_* and
        alert_sweep_speed_*
+   * - 38
+     - alert_postponed at a drawn seed: the Alert pin rises in cycle 1022 and the write that
+       sets ``prac_en`` has its access phase in cycle 1023, so R = 1024 is the first cycle of
+       the new setting. The specification did not say which cycle's ``prac_en`` decides
+       whether the Alert obliges, and the testbench expected an obligation that the controller
+       does not open.
+     - Low
+     - The specification states the rule that the PRAC manager keeps: ``prac_en`` is read in
+       cycle A + 1, so an Alert obliges only if its edge is in the cycle of the enabling write
+       or later. The testbench's model reads ``prac_en`` in R - 1 from the write's access phase.
+     - Top-level alert_postponed_s866162604 and alert_postponed at the drawn seeds

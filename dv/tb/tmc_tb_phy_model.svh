@@ -68,6 +68,8 @@ class tmc_tb_phy_model;
   obligation_t       obligation             [MAX_RANKS];
   bit                random_alert_on;
   bit                prac_armed;
+  bit                prac_before;
+  longint            prac_since;
   longint            random_alert_until;
 
   // one Alert edge placed after a command seen on the slots
@@ -184,6 +186,8 @@ class tmc_tb_phy_model;
     edge_cycle             = NEVER;
     edge_driven            = NEVER;
     prac_armed             = 0;
+    prac_before            = 0;
+    prac_since             = 0;
     random_alert_on        = 0;
     random_alert_until     = 0;
     clk_req                = 0;
@@ -880,6 +884,18 @@ class tmc_tb_phy_model;
     end
   endfunction
 
+  // PRAC_CTRL.prac_en as the manager sees it: a write applies from the cycle after its access
+  // phase, and an Alert obliges only if prac_en is set in the cycle after its edge (R - 1).
+  function void set_prac(bit on, longint from);
+    prac_before = prac_armed;
+    prac_armed  = on;
+    prac_since  = from;
+  endfunction
+
+  function bit prac_on(longint cycle);
+    return cycle >= prac_since ? prac_armed : prac_before;
+  endfunction
+
   // ABO window per rank, with the busy-time rule. An Alert during an open obligation reloads
   // it in full.
   function void open_obligations(longint reference_cycle);
@@ -920,7 +936,8 @@ class tmc_tb_phy_model;
            ));
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
-      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_armed) continue;
+      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_on(reference_cycle - 1))
+        continue;
       obligation[r].sequence_started = obligation[r].open && obligation[r].first_done;
       obligation[r].open       = 1;
       obligation[r].reference  = 8 * reference_cycle;

@@ -291,9 +291,13 @@ class tmc_tb_test;
     word[PRAC_CTRL_THR_EN_LSB]                           = prac.thr_en;
     word[PRAC_CTRL_RFM_COUNT_LSB+:PRAC_CTRL_RFM_COUNT_W] = prac.rfm_count;
     word[PRAC_CTRL_ACT_LIMIT_LSB+:PRAC_CTRL_ACT_LIMIT_W] = prac.act_limit;
-    apb_write(PRAC_CTRL_OFFSET, word);
+    begin
+      tmc_tb_apb_op op = new(1, PRAC_CTRL_OFFSET, word);
+      apb(op);
+      if (op.slverr) tmc_tb_log::fail("APB write of PRAC_CTRL: PSLVERR");
+      foreach (env.phys[sc]) env.phys[sc].set_prac(prac.prac_en, op.t_done + 1);
+    end
     prac_written = env.cycle;
-    foreach (env.phys[sc]) env.phys[sc].prac_armed = prac.prac_en;
   endtask
 
   task write_power();

@@ -435,30 +435,41 @@ Both are fixed in the testbench since, and neither fix has been measured yet.
 
 ### Regression at drawn seeds
 
-On this version, `make regress SEEDS=20` with `FILTER` over the 115 random top-level tests that
-raise Alerts or exercise refresh, power states and the sequencer (prac_random_*, alert_*,
-second_alert, throttle*, timing_safe, raa_mode, temp_double, pullin_idle, power_down,
-self_refresh, speed_change*, shadow_apply, reset_sequencer, seq_*, batch_refresh, quiet_ref)
-ran 2,300 runs at the seeds 264752937, 865118656, 783962543, 838905750, 718401672, 237289438,
-282534246, 114148751, 421203661, 462343650, 968395614, 414450008, 562110040, 593120927,
-249969129, 967136252, 320398124, 431690119, 670360322 and 288722659: 2,293 passed and
-7 failed.
+`make regress SEEDS=20` ran every one of the 154 random top-level tests at the seeds 741496862,
+304945099, 838255278, 457960295, 224214720, 357383325, 356818224, 731234144, 546674165,
+68167362, 866162604, 859078125, 945368893, 677071817, 148986655, 509851312, 731337856,
+335974311, 550591132 and 361875851 (3,080 runs) on this version's RTL: 3,035 passed and 45
+failed. No failure broke a timing, ABO window, RFM count, refresh limit, data or ordering rule.
 
-| test | failed runs | what failed | now |
+| test | failed runs | cause | now |
 |---|---|---|---|
-| seq_refresh | seeds 865118656, 237289438, 114148751, 414450008, 431690119 | the first RFMab after the ABO deadline: a command instruction that started right after a pre-emption waited out its tRFM on the slot | fixed (design review, row 37); seq_refresh, seq_dram_reset and seq_reject pass at all 20 seeds on the fixed RTL, and `seq_refresh_s865118656` is in the suite |
-| batch_refresh | seeds 562110040, 593120927 | the testbench's corner case (rank 1 busy with writes to rank 0 queued above the low watermark) never happened, so the test fails without checking | known issue, testbench stimulus |
-The run was made on the RTL before the fix of row 37. After it, the seq_* tests were run again
-at the same 20 seeds (80 runs, all passed), and the whole top-level list and the init
-sequencer's unit bench at their fixed seeds, but not the other 112 tests at the 20 seeds. Over
-the 20 seeds the `prac_random_*` runs never exceeded their ACT limit, and their first RFMab
-came at most 640 CK after the window start against 684 at DDR5-7600 and 248 against 288 at
-DDR5-3200. The refresh debt reached at most 4 against a postponement limit of 4.
+| perf_mix_7600, perf_mix_3200 | all 20 seeds | the missed utilization target (see Performance) | known issue |
+| batch_refresh | 4 seeds | the testbench's corner case (rank 1 busy with writes to rank 0 queued between the watermarks) never happened, so the test failed without checking | the stimulus keeps the writes of rank 0 between the watermarks while reads run; passes at the 4 seeds, at the two listed before and at 20 other drawn seeds, with 17 to 24 windows checked per run |
+| alert_postponed | seed 866162604 | an Alert edge one cycle before the write that sets `prac_en` took effect; the specification did not say which cycle's `prac_en` decides, and the testbench expected an obligation | the specification states the manager's rule (design review, row 38), and the testbench follows it; `alert_postponed_s866162604` is in the suite |
 
-Before these fixes, the Alert tests and a sample of every sweep family passed at 9 other drawn
-seeds (332 runs), and the refresh, power and speed-change tests at 10 (36 runs) under the exact
-refresh checks. scrub_race passed at 20 drawn seeds with the error patterns placed by
-construction.
+Spread over the 20 seeds (minimum, median, maximum), from the `METRIC` lines:
+
+| figure | minimum | median | maximum | limit |
+|---|---|---|---|---|
+| ACTs after an Alert, `prac_random_*` at ACT limit 0, 1, 2, 3 | 0, 1, 2, 3 | 0, 1, 2, 3 | 0, 1, 2, 3 | the limit |
+| first RFMab after the window start, DDR5-7600 (`prac_random_7600_*`, second_alert) | 569 CK | 595 to 624 CK | 640 CK | 684 CK |
+| first RFMab after the window start, DDR5-3200 (`prac_random_3200_*`, alert_postponed, power_down, refab) | 202 CK | 224 to 240 CK | 248 CK | 288 CK |
+| first RFMab after the window start, alert_refsb (tABO 600 CK) | 506 CK | 514 CK | 538 CK | 600 CK |
+| first RFMab after the window start, seq_refresh | 64 CK | 216 CK | 240 CK | 288 CK |
+| refresh debt, `prac_random_*` | 0 | 1 | 3 | 4 |
+| refresh debt, alert_postponed and seq_refresh | 1 | 1 | 1 | 1 |
+| hot over cold refresh rate, temp_double | 2.00 | 2.00 | 2.00 | 2.00 |
+| RAA count, raa_mode_3200 | 16 | 16 | 17 | 24 |
+| ACTs per interval of the hammering port, throttle | 8 | 8 | 8 | 8 |
+| data-bus utilization, perf_mix_7600 | 0.351 (68.4%) | 0.416 (80.9%) | 0.430 (84.0%) | 85% of the bound |
+| data-bus utilization, perf_mix_3200 | 0.666 (78.2%) | 0.676 (79.4%) | 0.706 (82.9%) | 85% of the bound |
+| ACTs per column command, perf_mix_7600 and perf_mix_3200 | 1.003, 1.007 | 1.004, 1.010 | 1.007, 1.011 | |
+| read latency under a throttled batch, batch_throttled_7600 | 48 | 50 | 61 | 343 cycles |
+
+The perf_mix_3200 figure of the Performance table (0.704 at its CI seed) lies at the top of its
+spread, and perf_mix_7600 fell to 0.351 to 0.372 at four seeds with about twice the turnaround
+cycles, which has not been analysed. `make regress` counts the `METRIC` lines of failed runs in
+its spread too.
 
 ## Known issues
 
@@ -468,13 +479,6 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
   82.7% (see Performance). The command path and the pick have been reworked four times against
   this target, the last time with the write-batch rule that gives way when no entry is ready
   soon.
-
-Failures at drawn seeds, listed in `dv/known_issues.txt` as `test@seed` (each reruns with
-`make regress SEED_LIST=<seed> FILTER=<test>`):
-
-- batch_refresh at seeds 562110040 and 593120927: the testbench's corner case (rank 1 busy
-  while writes to rank 0 are queued above the low watermark) never happened at these seeds, so
-  the test fails without checking. Its stimulus does not force the case.
 
 Missed targets and open weaknesses:
 
@@ -529,9 +533,6 @@ Missed targets and open weaknesses:
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
-- The init sequencer's unit test cold_rerun_refresh ran out of its 4,000 cycles at one of 40
-  drawn seeds (117) on this version, because the bench's host traffic and the sequence share
-  that budget. The listed seed passes.
 - CI on two cores took 59 minutes 46 seconds, over the 45-minute aim (see CI time). The
   mutant stage and the build of the benches take most of it.
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
