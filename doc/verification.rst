@@ -603,7 +603,8 @@ Test plan
        there then complete with SLVERR, the other subchannel is unaffected, the fence status
        and the timeout interrupt are set
    * - ecc_x4_chipkill, ecc_x8_symbol
-     - One failed device (x4) or symbol (x8) injected into stored lines, read back corrected
+     - One failed device (x4) or one symbol (x8, any of the ten, so every device and both
+       check symbols) injected into stored lines, read back corrected
    * - ecc_uncorrectable_x4, ecc_uncorrectable_x8
      - Two symbols per codeword, read back with SLVERR; a partial write over a bad line is
        written poisoned, and a full write makes it good again
@@ -661,9 +662,11 @@ Test plan
    * - raa_mode
      - RAA mode with PRAC off on a hot set. Requires RAA RFMab, and no bank above the maximum
        threshold
-   * - temp_double
+   * - temp_double, temp_double_sb
      - REF count over 16 tREFI with the temperature flag low and then high, the second about
-       twice the first
+       twice the first, with all-bank and with same-bank refresh. The counts may differ from
+       exactly twice by the postponement limit plus two on each subchannel, counted in whole
+       rounds of REFsb in the same-bank run
    * - pullin_idle
      - With no traffic every rank is refreshed ahead down to the pull-in limit
    * - mrr_capture
@@ -691,6 +694,11 @@ Test plan
    * - scrub_ue_pending
      - An uncorrectable line is scrubbed every 40 cycles while demand reads of it are pending.
        Reads return SLVERR, UEs are logged with their interrupt, and nothing is written back
+   * - scrub_poison, scrub_poison_x8
+     - A partial write over an uncorrectable line writes it poisoned, and the scrubber then
+       reads it. Both records must be POISON from a scrub read with codeword 0, syndrome
+       0xF40D and device 0xF, counted as UE with no CE, the line must stay poisoned, a host
+       read must return SLVERR, and a full write must make the line good again
    * - scrub_race, scrub_race_s140266603
      - Design review case 8: correctable lines scrubbed every 8 cycles while hosts write and
        read them. The host data must survive every write-back. Each injected error goes onto

@@ -174,16 +174,14 @@ class tmc_tb_ecc;
   endfunction
 
   // Errors for injection: flip one device in every beat (x4 chipkill), one symbol (x8) or two
-  // devices, which no mode can correct.
-  function burst_t device_error(bit x8, int device, int seed_codeword);
+  // devices, which no mode can correct. In x8 mode the position is the symbol (0 to 9), so
+  // device d is hit through symbols 2d and 2d+1.
+  function burst_t device_error(bit x8, int position, int seed_codeword);
     burst_t error = '0;
     if (!x8) begin
       for (int beat = 0; beat < NUM_UI; beat++)
-      error[beat][4*device+:4] = 4'($urandom_range(1, 15));
-    end else begin
-      int k = seed_codeword % NUM_CW;
-      error[2*k+(device&1)][8*(device>>1)+:8] = 8'($urandom_range(1, 255));
-    end
+      error[beat][4*position+:4] = 4'($urandom_range(1, 15));
+    end else set_symbol(error, 1, seed_codeword % NUM_CW, position, 8'($urandom_range(1, 255)));
     return error;
   endfunction
 

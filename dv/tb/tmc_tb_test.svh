@@ -452,7 +452,8 @@ class tmc_tb_test;
     end
     if (env.scoreboard.reads_done + env.scoreboard.writes_done == 0)
       tmc_tb_log::fail("no AXI transaction was completed");
-    if (name inside {"ecc_correct", "ecc_uncorrectable", "scrub_ue_pending", "scrub_race", "ras_log"})
+    if (name inside {"ecc_correct", "ecc_uncorrectable", "scrub_ue_pending", "scrub_race", "ras_log",
+                     "scrub_poison"})
       sample_ras_records();
     tmc_tb_log::info($sformatf(
                      {
@@ -869,9 +870,7 @@ class tmc_tb_test;
         do begin
           if (uncorrectable) error = env.ecc.double_error(env.cfg.dev_x8);
           else
-            error = env.ecc.device_error(
-              env.cfg.dev_x8, $urandom_range(0, env.cfg.dev_x8 ? 4 : 9), i
-            );
+            error = env.ecc.device_error(env.cfg.dev_x8, $urandom_range(0, 9), i);
           result = env.ecc.decode(clean ^ error, env.cfg.dev_x8, decoded);
         end while (uncorrectable ? result != ECC_RESULT_UNCORRECTABLE :
                    result != ECC_RESULT_CORRECTED);

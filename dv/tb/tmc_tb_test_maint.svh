@@ -784,6 +784,8 @@ class tmc_tb_maint_test extends tmc_tb_test;
   task test_temp_double();
     longint refs                                           [2];
     longint window = 16 * longint'(env.cfg.tim.t_refi) / 8;
+    int     per_round;
+    longint slack;
     env.cfg.ref_cfg.pullin_max = 0;
     wait_reset_release();
     program_registers();
@@ -804,8 +806,11 @@ class tmc_tb_maint_test extends tmc_tb_test;
     foreach (env.cfg.temp_high[sc]) env.cfg.temp_high[sc] = 0;
     $display("METRIC refresh_rate_hot_over_cold %0.2f refs_cold %0d refs_hot %0d",
              real'(refs[1]) / (refs[0] > 0 ? refs[0] : 1), refs[0], refs[1]);
-    if (refs[1] - 2 * refs[0] > 2 * (env.cfg.ref_cfg.postpone_max + 2) ||
-        2 * refs[0] - refs[1] > 2 * (env.cfg.ref_cfg.postpone_max + 2))
+    // A same-bank round takes one REFsb per bank index. The slack is a signed int, because an
+    // unsigned field in the comparison would turn any shortfall into a failure.
+    per_round = !env.cfg.ref_cfg.same_bank ? 1 : env.cfg.banks == 32 ? 4 : 2;
+    slack = 2 * (int'(env.cfg.ref_cfg.postpone_max) + 2) * per_round;
+    if (refs[1] - 2 * refs[0] > slack || 2 * refs[0] - refs[1] > slack)
       tmc_tb_log::fail($sformatf("%0d REF with the flag low and %0d with it high", refs[0], refs[1]
                        ));
     report_refresh({"temp_", speed()});

@@ -17,6 +17,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
       "alert_power_down":  test_alert_power_down();
       "scrub_ue_pending":  test_scrub_ue_pending();
       "scrub_race":        test_scrub_race();
+      "scrub_poison":      test_scrub_poison();
       "ras_log":           test_ras_log();
       "ras_clear":         test_ras_clear();
       "reset_sequencer":   test_reset_sequencer();
@@ -249,7 +250,7 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     if (uncorrectable) data = env.ecc.data_of(stored, env.cfg.dev_x8);
     clean = env.ecc.encode_line(data, env.cfg.dev_x8, 1);
     if (uncorrectable) error = env.ecc.pair_error(env.cfg.dev_x8);
-    else error = env.ecc.device_error(env.cfg.dev_x8, seed % (env.cfg.dev_x8 ? 5 : 10), seed);
+    else error = env.ecc.device_error(env.cfg.dev_x8, seed % 10, seed);
 
     // the testbench decoder must agree with the construction
     result = env.ecc.decode(clean ^ error, env.cfg.dev_x8, decoded);
@@ -333,6 +334,71 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     foreach (lines[i]) send(i % NUM_PORTS, make(0, i % NUM_PORTS, lines[i] << 6, 1, 5,
                                                  AXI_BURST_INCR));
   endtask
+
+  // A partial write over an uncorrectable line writes it poisoned, and the scrubber then finds
+  // the poison: POISON records from scrub reads, counted as UE, and no write-back.
+  task test_scrub_poison();
+    longint         bad[$];
+    bit     [31:0]  info;
+    int             ce;
+    int             ue;
+    int             device;
+    longint         start;
+    dram_loc_t      loc;
+    dram_key_t      key;
+    wait_reset_release();
+    program_registers();
+    damaged_lines(1, 1, bad);
+    loc = env.cfg.decode(bad[0]);
+    key = tmc_tb_config::key_of(loc.addr);
+    send(0, make(1, 0, (bad[0] << 6) + 8, 0, 3, AXI_BURST_INCR));
+    wait_idle();
+
+    // the merged line reaches the DRAM with the poison pair
+    start = env.cycle;
+    while (env.ecc.classify(env.phys[loc.sc].stored(key), env.cfg.dev_x8, device) !=
+           ECC_RESULT_POISON) begin
+      @(env.tick);
+      if (env.cycle - start > 20000)
+        tmc_tb_log::fail($sformatf("line %0h was never written poisoned", bad[0]));
+    end
+
+    // the fill read of the partial write was logged, so the log starts again here
+    apb_write(RAS_CLEAR_OFFSET, 32'h3);
+    scrub_range(bad[0], bad[0], 40);
+    write_ras();
+    wait_cycles(600);
+    env.cfg.ras_cfg.scrub_en = 0;
+    write_ras();
+    wait_idle();
+    ras_counts(loc.sc, ce, ue);
+    if (ce != 0 || ue == 0)
+      tmc_tb_log::fail($sformatf("scrubbing a poisoned line logged %0d CE and %0d UE", ce, ue));
+    apb_read(RAS_FIRST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * loc.sc), info);
+    expect_poison_record(info, "first");
+    apb_read(RAS_LAST_INFO_OFFSET + 12'(RAS_FIRST_INFO_STRIDE * loc.sc), info);
+    expect_poison_record(info, "last");
+    if (env.ecc.classify(env.phys[loc.sc].stored(key), env.cfg.dev_x8, device) != ECC_RESULT_POISON)
+      tmc_tb_log::fail($sformatf("line %0h is no longer poisoned after the scrub", bad[0]));
+
+    // a host read still fails, and a full write makes the line good again
+    send(1, make(0, 1, bad[0] << 6, 1, 5, AXI_BURST_INCR));
+    wait_idle();
+    send(2, make(1, 2, bad[0] << 6, 1, 5, AXI_BURST_INCR));
+    wait_idle();
+    send(3, make(0, 3, bad[0] << 6, 1, 5, AXI_BURST_INCR));
+  endtask
+
+  // a poisoned line is logged with codeword 0, syndrome 0xF40D and no device
+  function void expect_poison_record(bit [31:0] info, string which);
+    if (!info[RAS_FIRST_INFO_VALID_LSB] || !info[RAS_FIRST_INFO_SCRUB_LSB] ||
+        info[RAS_FIRST_INFO_KIND_LSB+:RAS_FIRST_INFO_KIND_W] != 3'd3 ||
+        info[RAS_FIRST_INFO_CODEWORD_LSB+:RAS_FIRST_INFO_CODEWORD_W] != 3'd0 ||
+        info[RAS_FIRST_INFO_DEVICE_LSB+:RAS_FIRST_INFO_DEVICE_W] != 4'hF ||
+        info[RAS_FIRST_INFO_SYNDROME_LSB+:RAS_FIRST_INFO_SYNDROME_W] != 16'hF40D)
+      tmc_tb_log::fail($sformatf("%s record after scrubbing a poisoned line reads %08h", which,
+                                 info));
+  endfunction
 
   // Only lines already in the DRAM can be damaged, the others are left alone.
   task damage_later(longint line, int seed);
