@@ -10,7 +10,7 @@ JOBS         ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 .PHONY: all lint lint-verible lint-format lint-verilator lint-slang elab test regs model formal \
-        formal-bmc synth pnr gls mutants mutants-draw coverage regress clean
+        formal-bmc synth pnr gls mutants mutants-draw coverage coverage-check regress clean
 
 all: lint elab test
 
@@ -41,14 +41,21 @@ elab:
 test:
 	JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/test $(FILTER)
 
-# Outside CI: every bench built with coverage, the suite run, the data merged and reported per
-# unit, per file, per top-level port and per covergroup
+# Every bench built with coverage, the suite run, and the verdict of coverage-check on its data.
+# The exit status is the whole verdict: a failed test, missing data, a unit below 90% line or
+# branch, an empty required bin, a stale waiver or an unparsed report all fail it.
+COVERAGE_DATA ?= $(BUILD)/coverage
+
 coverage:
-	@status=0; COVERAGE=1 JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/coverage $(FILTER) || status=1; \
-	  verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat || exit 1; \
-	  $(PYTHON) dv/coverage/report.py $(BUILD)/coverage/merged.dat --build $(BUILD)/coverage \
-	    | tee $(BUILD)/coverage/report.txt; \
-	  [ $${PIPESTATUS[0]} -eq 0 ] && [ $$status -eq 0 ]
+	@tests=0; check=0; COVERAGE=1 JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/coverage $(FILTER) || tests=1; \
+	  $(MAKE) --no-print-directory coverage-check COVERAGE_DATA=$(BUILD)/coverage || check=1; \
+	  [ $$tests -eq 0 ] || echo "coverage: FAIL, a test failed or did not build in the coverage build"; \
+	  [ $$tests -eq 0 ] && [ $$check -eq 0 ]
+
+# Report and verdict on the data of an earlier coverage run, without running the suite again
+coverage-check:
+	@test -d '$(COVERAGE_DATA)/dat' || { echo "coverage: FAIL, no data folder $(COVERAGE_DATA)/dat"; exit 1; }
+	@set -o pipefail; $(PYTHON) dv/coverage/report.py '$(COVERAGE_DATA)' | tee '$(COVERAGE_DATA)/report.txt'
 
 # Outside CI: every random top-level test at SEEDS drawn seeds (or at the seeds listed in SEED_LIST),
 # or only those whose names match the regular expression FILTER

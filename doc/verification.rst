@@ -1448,22 +1448,39 @@ Code coverage
 
 ``make coverage`` builds every bench a second time with Verilator's line, expression, toggle
 and covergroup points (``dv/build_bench.sh --coverage``, in ``BUILD/coverage``), runs the whole
-suite there, merges the data files of all tests with ``verilator_coverage --write`` and reads
-the merged file with ``dv/coverage/report.py``. The normal ``make test`` builds are not
-touched. Verilator's line coverage counts blocks of statements and places a branch point on
-each arm of every ``if``, ``case`` and ``?:``, so the report gives line and branch figures
-separately. A point counts as hit when any instance of its module, in any bench, hit it.
+suite there and then makes ``coverage-check`` on the data. ``make coverage-check
+COVERAGE_DATA=<folder>`` does the second half alone, on the folder of an earlier run. It merges
+the data file of every test of the test lists (``<folder>/dat/<bench>.<test>.dat``) with
+``verilator_coverage --write`` and reads the merged file with ``dv/coverage/report.py``, which
+writes ``<folder>/report.txt``. The normal ``make test`` builds are not touched. Verilator's
+line coverage counts blocks of statements and places a branch point on each arm of every
+``if``, ``case`` and ``?:``, so the report gives line and branch figures separately. A point
+counts as hit when any instance of its module, in any bench, hit it.
 
-The units are groups of RTL files, listed in ``dv/coverage/units.txt``. Every file of
-``rtl/tmc.f`` must belong to exactly one unit, and the report fails when one does not, when a
-unit has no line, branch, expression or toggle figure, when a line of the data file cannot be
-parsed, or when a unit is below 90% of its line or branch points. The report also lists the
-toggle coverage of every ``tmc_top`` port bit and writes each missed point to
-``BUILD/coverage/uncovered.txt``. A port without toggle points fails the report. The build
-gives toggle points to signals of up to 1,280 bits (``--coverage-max-width``), the width of
-``o_phy_wdata`` and ``i_phy_rdata``, so the four data ports of ``tmc_top`` have them too.
-Internal signals between 257 and 1,280 bits wide get toggle points as well, and unpacked
-arrays of more than 1,280 bits in all, such as the RAM contents, still get none.
+The exit status of either target is the whole verdict, and the last line of the report says
+``coverage: PASS`` or ``coverage: FAIL`` with every reason. ``make coverage`` fails when a test
+fails or a bench does not build in the coverage build, and both targets fail when:
+
+* a test of the lists has no data file, except a test listed in ``dv/known_issues.txt``, whose
+  failing run ends in ``$fatal`` and writes none (the report names it);
+* the merge fails, or a line of the data file or a toggle point of ``tmc_top`` cannot be
+  parsed;
+* an RTL file of ``rtl/tmc.f`` belongs to no unit or to two, or a unit has no line, branch,
+  expression or toggle figure;
+* a unit is below 90% of its line or branch points;
+* a ``tmc_top`` port has no toggle points;
+* a waiver names source text that no line of its file contains any more, or an
+  ``unreachable`` waiver names an assertion text that its file does not contain;
+* a covergroup bin fails one of the rules of `Functional coverage`_.
+
+The units are groups of RTL files, listed in ``dv/coverage/units.txt``. The report gives the
+figures per unit and per file, lists the toggle coverage of every ``tmc_top`` port bit and
+writes each missed point to ``<folder>/uncovered.txt``. The build gives toggle points to
+signals of up to 1,280 bits (``--coverage-max-width``), the width of ``o_phy_wdata`` and
+``i_phy_rdata``, so the four data ports of ``tmc_top`` have them too. Internal signals between
+257 and 1,280 bits wide get toggle points as well, and unpacked arrays of more than 1,280 bits
+in all, such as the RAM contents, still get none. A filtered run (``FILTER=<bench>``) replaces
+the data of its own benches only, and the verdict is still taken over every test.
 
 Expression coverage evaluates every term of a condition built with ``&&`` or ``||``, including
 the terms that the operator would skip, and a function call among them may run several times.
@@ -1479,7 +1496,8 @@ class ``unreachable:<text>`` is only allowed on defensive code that an assertion
 and the report checks that an ``assert`` in the same file contains the given text. Such a
 point leaves the unit's total. The class ``gap`` marks a known gap in the stimulus, which stays
 a miss. Waivers name source text rather than line numbers so that they survive edits to the
-RTL, and a waiver that no longer matches a missed point is reported.
+RTL. A waiver whose text is gone from its file fails the report, and one whose text is still
+there but matches no missed point is only listed.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1491,11 +1509,14 @@ each group and names every empty bin.
 ``dv/coverage/required_bins.txt`` lists the bins that must be hit, as patterns over
 ``group.coverpoint.bin`` in which ``*`` is the only wildcard (for example
 ``alert_cg.sequence_cp.*``). A bin that is not required has a ``bin`` line in the waiver file
-with its reason, and such a line may also end in ``*`` to cover a whole coverpoint. The report
-fails when a required bin is empty, when a bin is neither required nor given a reason, or when
-a pattern or a reason matches no bin. The refresh debt per value (``refresh_cg.debt_cp``) is
-the only coverpoint left out as a whole, because its values depend on the limits each test
-programs and the limits themselves are the bins of ``edge_cp``.
+with its reason, and such a line may also end in ``*`` to cover a whole coverpoint. A reason
+takes a bin out of a pattern with ``*``, but never out of a pattern that names it in full, so
+the bins of the test plan's corner cases are named in full and cannot be waived. The report
+fails when a required bin is empty, when a bin is neither required nor given a reason, when a
+bin named in full also has a reason, or when a pattern or a reason matches no bin. The refresh
+debt per value (``refresh_cg.debt_cp``) is the only coverpoint left out as a whole, because its
+values depend on the limits each test programs and the limits themselves are the bins of
+``edge_cp``.
 
 .. list-table:: Covergroups
    :header-rows: 1

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Code and functional coverage report from a merged Verilator coverage data file."""
+"""Code and functional coverage report and verdict from the data files of a coverage run."""
 import argparse
 import collections
 import fnmatch
 import pathlib
 import re
+import shutil
+import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -67,7 +69,7 @@ def read_units(path, rtl_files):
     return units, owner
 
 
-def read_waivers(path):
+def read_waivers(path, failures):
     """Code waivers (file, kind, text, class, reason) and bin waivers (bin, reason)."""
     code = []
     bins = {}
@@ -85,13 +87,16 @@ def read_waivers(path):
             raise ReportError(f'{path}:{number}: unknown kind {kind}')
         if waiver_class != 'gap' and not waiver_class.startswith('unreachable:'):
             raise ReportError(f'{path}:{number}: class must be gap or unreachable:<assertion text>')
+        lines = (ROOT / rtl).read_text().splitlines() if (ROOT / rtl).is_file() else []
+        if not any(source.strip() in line.strip() for line in lines):
+            failures.append(f'waiver line {number} names code that no longer exists: '
+                            f'{rtl}: {source.strip()}')
         if waiver_class.startswith('unreachable:'):
             guard = waiver_class.split(':', 1)[1].strip()
-            lines = (ROOT / rtl).read_text().splitlines() if (ROOT / rtl).exists() else []
             asserted = any(guard and guard in line and 'assert' in ' '.join(lines[max(0, i - 2):i + 1])
                            for i, line in enumerate(lines))
             if not asserted:
-                raise ReportError(f'{path}:{number}: no assertion in {rtl} contains {guard!r}')
+                failures.append(f'waiver line {number}: no assertion in {rtl} contains {guard!r}')
         code.append({'file': rtl, 'kind': kind, 'text': source.strip(), 'class': waiver_class,
                      'reason': reason, 'used': 0, 'number': number})
     return code, bins
@@ -136,11 +141,11 @@ def top_ports(path):
     return ports
 
 
-def code_report(points, args, out):
+def code_report(points, args, failures, out):
     rtl_files = [line.strip() for line in (ROOT / 'rtl/tmc.f').read_text().splitlines()
                  if line.strip() and not line.strip().startswith(('#', '//', '+', '-'))]
     units, owner = read_units(args.units, rtl_files)
-    waivers, bin_waivers = read_waivers(args.waivers)
+    waivers, bin_waivers = read_waivers(args.waivers, failures)
     cache = {}
     failed = False
 
@@ -210,12 +215,16 @@ def code_report(points, args, out):
             hit, total = sums[kind + '_hit'], sums[kind + '_total']
             if not total:
                 print(f'  FAIL {unit} {kind}: figure missing', file=out)
+                failures.append(f'unit {unit} has no {kind} figure')
                 failed = True
             elif percent(hit, total) < TARGET:
                 print(f'  BELOW {unit} {kind} {percent(hit, total):.1f}%', file=out)
+                failures.append(f'unit {unit} is below {TARGET:.0f}% {kind} coverage '
+                                f'({hit}/{total}, {percent(hit, total):.1f}%)')
                 failed = True
         if not sums['toggle_total'] or not sums['expr_total']:
             print(f'  FAIL {unit}: toggle or expression figure missing', file=out)
+            failures.append(f'unit {unit} has no toggle or expression figure')
             failed = True
     if not failed:
         print('  every unit meets the target', file=out)
@@ -251,7 +260,7 @@ def code_report(points, args, out):
     for name in ports:
         if name not in toggles:
             print(f'  {name:28} FAIL no toggle point (wider than the coverage width limit?)', file=out)
-            failed = True
+            failures.append(f'tmc_top port {name} has no toggle point')
             continue
         bits = toggles[name]
         dead = [index for index, edges in bits.items() if not (edges.get('0') and edges.get('1'))]
@@ -270,7 +279,7 @@ def code_report(points, args, out):
             note = f'{len(dead)} of {len(bits)} bits untoggled: ' + (spans or 'scalar')
         print(f'  {name:28} {note}', file=out)
     print(f'  {port_hit} of {port_bits} port bits toggled both ways', file=out)
-    return failed, bin_waivers
+    return bin_waivers
 
 
 def bin_matches(name, pattern):
@@ -290,7 +299,7 @@ def read_required(path):
     return patterns
 
 
-def functional_report(points, bin_waivers, required, out):
+def functional_report(points, bin_waivers, required, failures, out):
     """Bins hit of total per covergroup, with every empty bin named."""
     groups = collections.OrderedDict()
     for point in points:
@@ -303,11 +312,12 @@ def functional_report(points, bin_waivers, required, out):
             raise ReportError(f'covergroup point of {group} without a bin name')
         bins = groups.setdefault(group, collections.OrderedDict())
         bins[name] = bins.get(name, 0) + point['count']
-    failed = False
     print('\nFunctional coverage (bins hit of total per covergroup)', file=out)
     if not groups:
         print('  FAIL no covergroup point in the data file', file=out)
-        return True
+        failures.append('no covergroup point in the data')
+        return
+    count_before = len(failures)
     total_hit = total_bins = 0
     used = set()
     used_reasons = set()
@@ -323,49 +333,110 @@ def functional_report(points, bin_waivers, required, out):
             used_reasons.update(reasons)
             patterns = [p for p in required if bin_matches(full, p)]
             used.update(patterns)
-            listed = bool(patterns)
-            if reason:
+            if reason and full in patterns:
+                print(f'      FAIL {name} is required by name and given a reason', file=out)
+                failures.append(f'bin {full} is required by name and given a reason')
+            elif reason:
                 if not count:
                     print(f'      empty {name}  ({reason})', file=out)
-            elif not listed:
+            elif not patterns:
                 print(f'      FAIL {name} is neither required nor given a reason', file=out)
-                failed = True
+                failures.append(f'bin {full} is neither required nor given a reason')
             elif not count:
                 print(f'      FAIL empty required bin {name}', file=out)
-                failed = True
+                failures.append(f'required bin {full} is empty')
     print(f'  all groups {total_hit}/{total_bins} {percent(total_hit, total_bins):.1f}%', file=out)
     for pattern in required:
         if pattern not in used:
             print(f'  FAIL required pattern {pattern} matches no bin', file=out)
-            failed = True
+            failures.append(f'required pattern {pattern} matches no bin')
     for key in bin_waivers:
         if key not in used_reasons:
             print(f'  FAIL bin reason for {key}, which matches no bin', file=out)
-            failed = True
-    if not failed:
+            failures.append(f'bin reason for {key} matches no bin')
+    if len(failures) == count_before:
         print('  every required bin is hit, and every other bin has a reason', file=out)
-    return failed
+
+
+def test_ids():
+    """bench/test of every line of the test lists, as dv/run_tests.sh runs them."""
+    lists = [('top', ROOT / 'dv/tests/tests.txt')]
+    lists += [(path.parent.name, path) for path in sorted((ROOT / 'dv/unit').glob('*/tests.txt'))]
+    ids = []
+    for bench, path in lists:
+        for text in path.read_text().splitlines():
+            words = text.split()
+            if words and not words[0].startswith('#'):
+                ids.append(f'{bench}/{words[0]}')
+    if not ids:
+        raise ReportError('no test in the test lists')
+    return ids
+
+
+def known_issues():
+    path = ROOT / 'dv/known_issues.txt'
+    if not path.exists():
+        return set()
+    return {text.split()[0] for text in path.read_text().splitlines()
+            if text.split() and not text.lstrip().startswith('#')}
+
+
+def merge_data(folder, failures, out):
+    """Merge the data file of every listed test into folder/merged.dat."""
+    known = known_issues()
+    present = []
+    missing = []
+    for test in test_ids():
+        data = folder / 'dat' / (test.replace('/', '.') + '.dat')
+        if data.is_file() and data.stat().st_size:
+            present.append(data)
+        elif test in known:
+            print(f'no data from {test}, a known issue whose failing run writes none', file=out)
+        else:
+            missing.append(test)
+    for test in missing:
+        failures.append(f'no coverage data from {test}')
+    if not present:
+        raise ReportError(f'no coverage data in {folder / "dat"}')
+    tool = shutil.which('verilator_coverage')
+    if not tool:
+        raise ReportError('verilator_coverage not found')
+    merged = folder / 'merged.dat'
+    result = subprocess.run([tool, '--write', str(merged)] + [str(p) for p in present],
+                            capture_output=True, text=True, check=False)
+    if result.returncode or not merged.is_file():
+        raise ReportError(f'verilator_coverage --write failed: {result.stderr.strip()[-400:]}')
+    print(f'{len(present)} data files merged, {len(missing)} listed tests without data', file=out)
+    return merged
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument('data', type=pathlib.Path, help='merged coverage data file')
-    parser.add_argument('--build', type=pathlib.Path, required=True)
+    parser.add_argument('folder', type=pathlib.Path,
+                        help='coverage run folder, with one data file per test in its dat folder')
     parser.add_argument('--units', type=pathlib.Path, default=ROOT / 'dv/coverage/units.txt')
     parser.add_argument('--waivers', type=pathlib.Path, default=ROOT / 'dv/coverage/waivers.txt')
     parser.add_argument('--required', type=pathlib.Path,
                         default=ROOT / 'dv/coverage/required_bins.txt')
     args = parser.parse_args()
+    args.build = args.folder
     out = sys.stdout
+    failures = []
     try:
-        points = parse_data(args.data)
+        points = parse_data(merge_data(args.folder, failures, out))
         required = read_required(args.required)
-        failed, bin_waivers = code_report(points, args, out)
-        failed |= functional_report(points, bin_waivers, required, out)
+        bin_waivers = code_report(points, args, failures, out)
+        functional_report(points, bin_waivers, required, failures, out)
     except (ReportError, OSError, UnicodeDecodeError, ValueError) as error:
-        print(f'coverage report: {error}', file=out)
+        print(f'coverage: FAIL, the report could not be made: {error}', file=out)
         return 1
-    return 1 if failed else 0
+    if failures:
+        print(f'\ncoverage: FAIL, {len(failures)} reasons', file=out)
+        for reason in failures:
+            print(f'  {reason}', file=out)
+        return 1
+    print('\ncoverage: PASS', file=out)
+    return 0
 
 
 if __name__ == '__main__':
