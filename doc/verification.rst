@@ -1513,7 +1513,12 @@ with its reason, and such a line may also end in ``*`` to cover a whole coverpoi
 takes a bin out of a pattern with ``*``, but never out of a pattern that names it in full, so
 the bins of the test plan's corner cases are named in full and cannot be waived. The report
 fails when a required bin is empty, when a bin is neither required nor given a reason, when a
-bin named in full also has a reason, or when a pattern or a reason matches no bin. The refresh
+bin named in full also has a reason, or when a pattern or a reason matches no bin. The bins
+named in full are the corner cases of the requirements and the test plan: an Alert at the
+postponement limit, inside an RFMab sequence, inside tRFC and tRFCsb, in power-down, in
+self-refresh and during a clock change, a REF at each refresh limit, REFab and REFsb at the
+doubled rate, the clock change itself, poisoned reads in x4 and x8, and UE and POISON records
+found by the scrubber and by a demand read. The refresh
 debt per value (``refresh_cg.debt_cp``) is the only coverpoint left out as a whole, because its
 values depend on the limits each test programs and the limits themselves are the bins of
 ``edge_cp``.
@@ -1548,8 +1553,9 @@ values depend on the limits each test programs and the limits themselves are the
        ACT limit, and whether the rank was inside an RFMab sequence, tRFC, tRFCsb, at its
        postponement limit, asleep or inside a clock change
    * - refresh_cg
-     - The debt left after every REFab and REFsb, by value and against the pull-in and
-       postponement limits, and whether the rate was doubled
+     - The debt of the rank at every REFab and REFsb, before the REF counts, by value and
+       against the limits (a REF at the postponement limit, and one at one above the pull-in
+       limit, which is the last that pull-in allows), and whether the rate was doubled
    * - power_cg
      - PDE, PDX, SRE and SRX per rank, and the clock change in self-refresh
    * - ecc_cg

@@ -130,7 +130,9 @@ class tmc_tb_coverage;
     power_cp: coverpoint power {bins awake = {0}; bins power_down = {1}; bins self_refresh = {2};}
   endgroup
 
-  // debt left after each REF, per value and against the programmed limits
+  // Debt of the rank at each REF, taken before the REF and any tick of its cycle count. A REF at
+  // the postponement limit is the urgent one, and a REF at one above the pull-in limit is the
+  // last one that pull-in allows.
   covergroup refresh_cg with function sample (int debt, bit same_bank, bit hot, int pullin,
                                               int postpone);
     // offset by 8 because Verilator makes no bins of a negative range
@@ -152,7 +154,7 @@ class tmc_tb_coverage;
       bins plus6 = {14};
       bins plus7 = {15};
     }
-    edge_cp: coverpoint (debt <= -pullin) ? 0 : (debt >= postpone - 1) ? 2 : 1 {
+    edge_cp: coverpoint (debt >= postpone) ? 2 : (debt <= 1 - pullin) ? 0 : 1 {
       bins pullin_limit = {0}; bins between = {1}; bins postpone_limit = {2};
     }
     mode_cp: coverpoint same_bank {bins refab = {0}; bins refsb = {1};}
