@@ -997,8 +997,12 @@ limit. A tick lost at the limit fails the test.
      - The temperature flag toggled every 700 cycles
    * - postpone_limit, postpone_max8, postpone_one_rank
      - Only urgent REFs are served, so the debt rides at the limit; ACTs held back while urgent
+   * - postpone_max15
+     - As postpone_max8 with the field at 15, which the engine reads as 8
    * - pullin_idle, pullin_busy
      - Opportunistic REFs down to the pull-in limit, never past it
+   * - pullin_max12
+     - As pullin_idle with the field at 12, which the engine reads as 8
    * - refsb_rounds_b32, refsb_rounds_b16, refsb_postpone
      - REFsb rounds in bank-address order, a REFab only when urgent
    * - prac_fallback
