@@ -1465,8 +1465,9 @@ The exit status of either target is the whole verdict, and the last line of the 
 ``coverage: PASS`` or ``coverage: FAIL`` with every reason. ``make coverage`` fails when a test
 fails or a bench does not build in the coverage build, and both targets fail when:
 
-* a test of the lists has no data file, except a test listed in ``dv/known_issues.txt``, whose
-  failing run ends in ``$fatal`` and writes none (the report names it);
+* a test of the lists has no data file, or one that does not end with a whole line, except
+  that a test listed in ``dv/known_issues.txt`` may have none, because its failing run ends in
+  ``$fatal`` and writes none (the report names it);
 * the merge fails, or a line of the data file or a toggle point of ``tmc_top`` cannot be
   parsed;
 * an RTL file of ``rtl/tmc.f`` belongs to no unit or to two, or a unit has no line, branch,

@@ -389,6 +389,12 @@ def merge_data(folder, failures, out):
     for test in test_ids():
         data = folder / 'dat' / (test.replace('/', '.') + '.dat')
         if data.is_file() and data.stat().st_size:
+            # a run killed while writing leaves a file cut in the middle of a line
+            with open(data, 'rb') as handle:
+                handle.seek(-1, 2)
+                if handle.read(1) != b'\n':
+                    failures.append(f'coverage data of {test} is cut short')
+                    continue
             present.append(data)
         elif test in known:
             print(f'no data from {test}, a known issue whose failing run writes none', file=out)
