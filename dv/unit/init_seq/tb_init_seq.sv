@@ -658,7 +658,8 @@ module tb_init_seq;
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
-        floor_m[sc][r] = kind == SEQ_SPEED && floor_pct > 0 && rnd_below(100) < floor_pct;
+        floor_m[sc][r] = 1'b0;
+        if (kind == SEQ_SPEED && floor_pct > 0) floor_m[sc][r] = rnd_below(100) < floor_pct;
       end
     end
     if (kind == SEQ_SPEED) begin
@@ -1065,14 +1066,16 @@ module tb_init_seq;
 
     // A REF reaches the postponement limit at any time after the first cold start, also while
     // a program runs.
-    if (first_done && rnd_below(1000) < urgent_permil) begin
-      int sc;
-      int r;
-      sc = rnd_below(NUM_SC);
-      r  = rnd_below(num_ranks);
-      if (pwr_m[sc][r] == PWR_AWAKE && urgent_at[sc][r] == NEVER) begin
-        urgent_at[sc][r] = cycle;
-        urgents++;
+    if (first_done) begin
+      if (rnd_below(1000) < urgent_permil) begin
+        int sc;
+        int r;
+        sc = rnd_below(NUM_SC);
+        r  = rnd_below(num_ranks);
+        if (pwr_m[sc][r] == PWR_AWAKE && urgent_at[sc][r] == NEVER) begin
+          urgent_at[sc][r] = cycle;
+          urgents++;
+        end
       end
     end
 
@@ -1082,11 +1085,13 @@ module tb_init_seq;
       if (!dram_reset_n_hold[sc]) begin
         if (rnd_below(1000) < reset_alert_permil) reset_drops++;
         for (int r = 0; r < MAX_RANKS; r++) obligation_at[sc][r] = NEVER;
-      end else if (!prev_reset_hold[sc] && reset_alert_permil > 0 && rnd_below(2) == 0) begin
-        for (int r = 0; r < num_ranks; r++) begin
-          if (pwr_m[sc][r] != PWR_SR && obligation_at[sc][r] == NEVER) begin
-            obligation_at[sc][r] = cycle;
-            preempts++;
+      end else if (!prev_reset_hold[sc] && reset_alert_permil > 0) begin
+        if (rnd_below(2) == 0) begin
+          for (int r = 0; r < num_ranks; r++) begin
+            if (pwr_m[sc][r] != PWR_SR && obligation_at[sc][r] == NEVER) begin
+              obligation_at[sc][r] = cycle;
+              preempts++;
+            end
           end
         end
       end
