@@ -519,6 +519,15 @@ path of the unit. ``dv/unit/timing/equiv_timer.sh`` proves the timer rows equiva
 of an earlier revision with Yosys's ``equiv_simple`` and ``equiv_induct``, at four timers per
 row.
 
+The three rows of 64 bank timers are modules of their own (``tmc_timing_bank_act``,
+``tmc_timing_bank_pre`` and ``tmc_timing_bank_column``), and ``tmc_timing_control`` holds the
+rest: the slot decode and reload pick, the bank-group, rank, bus and tFAW timers, the power
+states, ``o_settled`` and the fold into the registered masks. ``tmc_timing`` only wires the
+four together, so that each is a layout target under 60,000 cells. The control module hands
+each bank row its slot reloads and load selects and takes back its legal phases (before and
+after this cycle's reloads) and its settled flag. The column row is loaded from the row slot
+only, so it gets that slot's reload alone.
+
 The engine keeps its own copy of the power state of each rank from the PDE, PDX, SRE and SRX
 it sees. While a rank sleeps, every mask of the rank is zero except PDX in power-down and SRX
 in self-refresh, so neither the scheduler nor a maintenance source can reach a sleeping rank.

@@ -24,6 +24,10 @@ rtl/tmc_rob_fetch.sv
 rtl/tmc_rob.sv
 rtl/tmc_timing_timer.sv
 rtl/tmc_timing_table.sv
+rtl/tmc_timing_bank_act.sv
+rtl/tmc_timing_bank_pre.sv
+rtl/tmc_timing_bank_column.sv
+rtl/tmc_timing_control.sv
 rtl/tmc_timing.sv
 rtl/tmc_wbuf.sv
 rtl/tmc_sched_rq.sv

@@ -12,6 +12,10 @@ rtl/tmc_ram_1r1w.sv
 rtl/tmc_wbuf.sv
 rtl/tmc_timing_table.sv
 rtl/tmc_timing_timer.sv
+rtl/tmc_timing_bank_act.sv
+rtl/tmc_timing_bank_pre.sv
+rtl/tmc_timing_bank_column.sv
+rtl/tmc_timing_control.sv
 rtl/tmc_timing.sv
 dv/unit/sched/tb_sched_timing.sv
 dv/unit/sched/tb_sched.sv
