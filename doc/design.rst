@@ -230,6 +230,17 @@ The age matrix keeps one flop per pair of entries. Row i holds the pairs of entr
 higher indices, so an entry is blocked by an older requester above it through its own row and
 by an older requester below it through that requester's row.
 
+Stage 2 of the read queue is a module of its own, ``tmc_sched_rq_pick``, because the queue
+with its pick is over the 60,000 cells of a layout target. The queue sends it the stage 1 bits,
+the class bits and the entry fields, which come from registers or a few gates behind them, and
+the entry of each insert. The
+pick does the class select, the age matrix and the field select, and it returns the two
+candidates and the picked entries, which the queue marks in flight. The whole stage 2 path of
+the read queue therefore lies inside one target. The write queue keeps its smaller pick
+inside. The scheduler's layout targets are the read queue, its pick, the write queue and the
+issue stage (``tmc_sched_issue``), and ``tmc_sched`` itself keeps the batch state and the
+choice between the queues' candidates.
+
 An RMW candidate whose entry took a merge in its pick cycle is dropped in stage 3, and an
 entry merged in the previous cycle is not picked for RMW, because the merge may have
 completed the mask before ``o_full`` shows it.

@@ -31,6 +31,7 @@ rtl/tmc_timing_control.sv
 rtl/tmc_timing.sv
 rtl/tmc_wbuf.sv
 rtl/tmc_sched_rq.sv
+rtl/tmc_sched_rq_pick.sv
 rtl/tmc_sched_wq.sv
 rtl/tmc_sched_corr_table.sv
 rtl/tmc_sched_corr.sv

@@ -111,6 +111,20 @@ module tmc_sched
   logic                                               wq_discard;
   logic             [   WQ_DEPTH-1:0]                 wq_fwd_ok;
   logic             [   WQ_DEPTH-1:0]                 wq_pending;
+  logic             [   RQ_DEPTH-1:0]                 rq_alloc_oh;
+  logic             [   RQ_DEPTH-1:0]                 rq_col_base;
+  logic             [   RQ_DEPTH-1:0]                 rq_row_base;
+  logic             [   RQ_DEPTH-1:0]                 rq_aged_entries;
+  logic             [   RQ_DEPTH-1:0]                 rq_qos_high;
+  logic             [   RQ_DEPTH-1:0]                 rq_same_bg;
+  logic             [   RQ_DEPTH-1:0]                 rq_row_same_bg;
+  logic             [   RQ_DEPTH-1:0]                 rq_tied;
+  logic             [   RQ_DEPTH-1:0]                 rq_scrub;
+  tmc_daddr_t                                         rq_addr         [RQ_DEPTH];
+  logic             [     PORT_W-1:0]                 rq_port         [RQ_DEPTH];
+  logic             [  ROB_IDX_W-1:0]                 rq_slot         [RQ_DEPTH];
+  logic             [   WQ_IDX_W-1:0]                 rq_tie          [RQ_DEPTH];
+  logic             [            1:0][  RQ_DEPTH-1:0] rq_pick;
 
   tmc_sched_event_t [  NUM_SLOTS-1:0]                 sched_event;
   logic             [  NUM_BANKS-1:0]                 miss_ok;
@@ -295,12 +309,24 @@ module tmc_sched
     .i_avoid_valid   (avoid_valid),
     .i_avoid_rank    (col_cur.addr.rank),
     .i_avoid_bg      (col_cur.addr.bg),
-    .o_col           (rq_col),
-    .o_row           (rq_row),
     .o_bypass        (rq_bypass),
     .i_col_take      (rq_col_take),
     .i_row_take      (rq_row_take),
     .i_bypass_take   (bypass_take),
+    .o_alloc_oh      (rq_alloc_oh),
+    .o_col_base      (rq_col_base),
+    .o_row_base      (rq_row_base),
+    .o_aged          (rq_aged_entries),
+    .o_qos_high      (rq_qos_high),
+    .o_same_bg       (rq_same_bg),
+    .o_row_same_bg   (rq_row_same_bg),
+    .o_tied          (rq_tied),
+    .o_scrub         (rq_scrub),
+    .o_addr          (rq_addr),
+    .o_port          (rq_port),
+    .o_slot          (rq_slot),
+    .o_tie           (rq_tie),
+    .i_pick          (rq_pick),
     .i_col_done      (col_done),
     .i_block_valid   (block_valid && !block_wq),
     .i_block_idx     (block_idx),
@@ -317,6 +343,28 @@ module tmc_sched
     .o_err_valid     (o_err_valid),
     .o_err_slot      (o_err_slot),
     .i_err_ready     (i_err_ready)
+  );
+
+  tmc_sched_rq_pick u_rq_pick (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_alloc_valid (rq_ins_valid),
+    .i_alloc_onehot(rq_alloc_oh),
+    .i_col_base    (rq_col_base),
+    .i_row_base    (rq_row_base),
+    .i_aged        (rq_aged_entries),
+    .i_qos_high    (rq_qos_high),
+    .i_same_bg     (rq_same_bg),
+    .i_row_same_bg (rq_row_same_bg),
+    .i_tied        (rq_tied),
+    .i_scrub       (rq_scrub),
+    .i_addr        (rq_addr),
+    .i_port        (rq_port),
+    .i_slot        (rq_slot),
+    .i_tie         (rq_tie),
+    .o_col         (rq_col),
+    .o_row         (rq_row),
+    .o_pick        (rq_pick)
   );
 
   tmc_sched_wq u_wq (

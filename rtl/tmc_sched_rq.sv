@@ -1,10 +1,11 @@
-// Read queue of the scheduler: 64 entries, stage 1 readiness and stage 2 picks
+// Read queue of the scheduler: 64 entries and stage 1 readiness
 //
 // An entry holds the decoded address, QoS, reorder slot, age stamp and a row-hit bit that the
 // command broadcast keeps current. A read that found a queued write to its line is tied to
 // that write entry and is forwarded from the write buffer instead of reading DRAM. Stage 1
-// registers which entries could issue a column or row command soon, and stage 2 picks the
-// oldest entry of the highest non-empty class for the column and for the row slot.
+// registers which entries could issue a column or row command soon. Stage 2, which picks the
+// oldest entry of the highest non-empty class for each slot, sits beside us in
+// tmc_sched_rq_pick.
 module tmc_sched_rq
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
@@ -48,12 +49,26 @@ module tmc_sched_rq
   input  logic                                                i_avoid_valid,
   input  logic             [     RANK_W-1:0]                  i_avoid_rank,
   input  logic             [       BG_W-1:0]                  i_avoid_bg,
-  output tmc_col_cand_t                                       o_col,
-  output tmc_row_cand_t                                       o_row,
   output tmc_col_cand_t                                       o_bypass,
   input  logic                                                i_col_take,
   input  logic                                                i_row_take,
   input  logic                                                i_bypass_take,
+  // the pick of stage 2 (tmc_sched_rq_pick): the entry an insert takes, the candidates with
+  // their class bits and fields, and the two picked entries
+  output logic             [   RQ_DEPTH-1:0]                  o_alloc_oh,
+  output logic             [   RQ_DEPTH-1:0]                  o_col_base,
+  output logic             [   RQ_DEPTH-1:0]                  o_row_base,
+  output logic             [   RQ_DEPTH-1:0]                  o_aged,
+  output logic             [   RQ_DEPTH-1:0]                  o_qos_high,
+  output logic             [   RQ_DEPTH-1:0]                  o_same_bg,
+  output logic             [   RQ_DEPTH-1:0]                  o_row_same_bg,
+  output logic             [   RQ_DEPTH-1:0]                  o_tied,
+  output logic             [   RQ_DEPTH-1:0]                  o_scrub,
+  output tmc_daddr_t                                          o_addr          [RQ_DEPTH],
+  output logic             [     PORT_W-1:0]                  o_port          [RQ_DEPTH],
+  output logic             [  ROB_IDX_W-1:0]                  o_slot          [RQ_DEPTH],
+  output logic             [   WQ_IDX_W-1:0]                  o_tie           [RQ_DEPTH],
+  input  logic             [            1:0][   RQ_DEPTH-1:0] i_pick,
   // stage 3 results
   // the kind of a finished read does not matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -144,9 +159,7 @@ module tmc_sched_rq
   logic              [    NUM_CHK-1:0][RQ_DEPTH-1:0] chk_match;
   logic              [    NUM_CHK-1:0][RQ_DEPTH-1:0] chk_self_oh;
   logic              [   RQ_DEPTH-1:0]               hit_waiting;
-  logic              [            1:0][RQ_DEPTH-1:0] pick_req;
   logic              [            1:0][RQ_DEPTH-1:0] pick_oh;
-  tmc_class_e                                        row_prio;
   tmc_event_decode_t                                 ev;
 
   // allocation
@@ -376,102 +389,27 @@ module tmc_sched_rq
     end
   end
 
-  assign col_base = col_rdy_r & valid_r & ~inflight_r;
-  assign row_base = row_rdy_r & valid_r & ~inflight_r & ~row_bank_busy;
+  assign col_base      = col_rdy_r & valid_r & ~inflight_r;
+  assign row_base      = row_rdy_r & valid_r & ~inflight_r & ~row_bank_busy;
 
-  // stage 2: class select, then the oldest of that class
-  always_comb begin
-    if (|(col_base & aged_r)) begin
-      pick_req[0] = col_base & aged_r;
-    end else if (|(col_base & qos_high_r)) begin
-      pick_req[0] = col_base & qos_high_r;
-    end else if (|(col_base & ~same_bg)) begin
-      pick_req[0] = col_base & ~same_bg;
-    end else begin
-      pick_req[0] = col_base;
-    end
-
-    if (|(row_base & aged_r)) begin
-      pick_req[1] = row_base & aged_r;
-      row_prio    = CLASS_AGED;
-    end else if (|(row_base & qos_high_r)) begin
-      pick_req[1] = row_base & qos_high_r;
-      row_prio    = CLASS_QOS;
-    end else if (|(row_base & ~row_same_bg)) begin
-      pick_req[1] = row_base & ~row_same_bg;
-      row_prio    = CLASS_NORM;
-    end else begin
-      pick_req[1] = row_base;
-      row_prio    = |row_base ? CLASS_NORM : CLASS_NONE;
-    end
-  end
-
-  tmc_age_matrix #(
-    .N      (RQ_DEPTH),
-    .NUM_REQ(2)
-  ) u_age (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .i_alloc_valid (i_ins_valid),
-    .i_alloc_onehot(alloc_oh),
-    .i_req         (pick_req),
-    .o_oldest      (pick_oh)
-  );
-
-  // field select of the picked entries
-  always_comb begin
-    logic                       tied;
-    logic       [ RQ_IDX_W-1:0] idx;
-    tmc_daddr_t                 addr;
-    logic       [ROB_IDX_W-1:0] slot;
-    logic       [ WQ_IDX_W-1:0] tie;
-    tied = |(pick_oh[0] & tied_r);
-    idx  = '0;
-    addr = '0;
-    slot = '0;
-    tie  = '0;
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      idx |= pick_oh[0][e] ? RQ_IDX_W'(e) : '0;
-      addr |= pick_oh[0][e] ? addr_r[e] : '0;
-      slot |= pick_oh[0][e] ? slot_r[e] : '0;
-      tie |= pick_oh[0][e] ? tie_r[e] : '0;
-    end
-    o_col       = '0;
-    o_col.valid = |pick_oh[0];
-    o_col.kind  = tied ? COL_FWD : COL_RD;
-    o_col.idx   = idx;
-    o_col.addr  = addr;
-    o_col.slot  = slot;
-    o_col.tie   = tie;
-    o_col.aged  = |(pick_oh[0] & aged_r);
-    o_col.scrub = |(pick_oh[0] & scrub_r);
-  end
-
-  // The row candidate needs no column address.
-  always_comb begin
-    logic       [RQ_IDX_W-1:0] idx;
-    tmc_daddr_t                addr;
-    logic       [  PORT_W-1:0] port;
-    idx  = '0;
-    addr = '0;
-    port = '0;
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      idx |= pick_oh[1][e] ? RQ_IDX_W'(e) : '0;
-      addr |= pick_oh[1][e] ? addr_r[e] : '0;
-      port |= pick_oh[1][e] ? port_r[e] : '0;
-    end
-    o_row          = '0;
-    o_row.valid    = |pick_oh[1];
-    o_row.idx      = idx;
-    o_row.addr     = addr;
-    o_row.addr.col = '0;
-    o_row.port     = port;
-    o_row.scrub    = |(pick_oh[1] & scrub_r);
-    o_row.prio     = row_prio;
-  end
+  // stage 2 runs beside the queue
+  assign o_alloc_oh    = alloc_oh;
+  assign o_col_base    = col_base;
+  assign o_row_base    = row_base;
+  assign o_aged        = aged_r;
+  assign o_qos_high    = qos_high_r;
+  assign o_same_bg     = same_bg;
+  assign o_row_same_bg = row_same_bg;
+  assign o_tied        = tied_r;
+  assign o_scrub       = scrub_r;
+  assign o_addr        = addr_r;
+  assign o_port        = port_r;
+  assign o_slot        = slot_r;
+  assign o_tie         = tie_r;
+  assign pick_oh       = i_pick;
 
   // stage 3 checks: another read waits for the open row of a candidate's bank
-  assign hit_waiting = valid_r & hit_r & ~tied_now;
+  assign hit_waiting   = valid_r & hit_r & ~tied_now;
 
   always_comb begin
     for (int k = 0; k < NUM_CHK; k++) begin

@@ -3,6 +3,7 @@ rtl/tmc_sched_pkg.sv
 rtl/tmc_timing_pkg.sv
 rtl/tmc_age_matrix.sv
 rtl/tmc_sched_rq.sv
+rtl/tmc_sched_rq_pick.sv
 rtl/tmc_sched_wq.sv
 rtl/tmc_sched_corr_table.sv
 rtl/tmc_sched_corr.sv
