@@ -15,6 +15,9 @@ LEVEL_tmc_top   := tmc_subch tmc_rob tmc_regs tmc_init_seq tmc_host_arb tmc_ras
 # Units over 60,000 cells are laid out by parts, so their parts are synthesized as units too
 LEVEL_tmc_rob    := tmc_rob_bank tmc_rob_beat tmc_rob_fetch
 LEVEL_tmc_phy_if := tmc_phy_if_rdata tmc_phy_if_wdata
+LEVEL_tmc_sched  := tmc_sched_rq tmc_sched_wq tmc_sched_issue tmc_sched_rq_pick
+LEVEL_tmc_timing := tmc_timing_control tmc_timing_bank_pre tmc_timing_bank_act \
+                    tmc_timing_bank_column
 
 runs_below = $(foreach unit,$(LEVEL_$(1)),$(call runs_below,$(unit))) $(1)
 RUNS    := $(call runs_below,$(TOP))
@@ -24,9 +27,9 @@ LEVELS   := $(foreach run,$(RUNS),$(if $(LEVEL_$(run)),$(run)))
 REPORTS  := $(OUT)/reports/asap7/$(TOP)/$(TOP)
 
 # command slots of the issue stage
-TRACE    := tmc_sched/o_issue
+TRACE    := tmc_sched_issue/o_issue
 # A unit laid out by parts writes an SDC section of port delays for each part (syn/ports).
-SECTIONS := $(if $(filter tmc_rob tmc_phy_if,$(TOP)),$(LEVEL_$(TOP)))
+SECTIONS := $(if $(filter tmc_rob tmc_phy_if tmc_sched tmc_timing,$(TOP)),$(LEVEL_$(TOP)))
 
 .DELETE_ON_ERROR:
 .PHONY: all
