@@ -892,6 +892,18 @@ The scheduler bench adds maint_hold, a maintenance request held for two cycles a
 grant that must be served once, and gate_next, where the gate for one more ACT must keep a
 rank from ACTs in back-to-back cycles.
 
+The engine's split into ``tmc_timing_control`` and its three bank rows changed no logic, and
+``dv/unit/timing/equiv_engine.sh <revision>`` checks that. Yosys reads ``tmc_timing`` of the
+working tree and of the given revision, flattens and optimizes each side, and drops the new
+instance levels from the gate's names, so that every register and internal net pairs with its
+old counterpart. ``equiv_simple`` and ``equiv_induct`` then prove the pairs, ports included.
+The registers pair by name, so the proof covers every state in which paired registers agree,
+which reset gives for the reset registers, while the timing table's registers load from the
+timing set in every cycle. The check runs at the full size of the package (two ranks of 32
+banks, 64 timers in each bank row). Against the revision before the split it proved all
+35,431 pairs. On a copy whose bank PRE row had its slot order tied the other way, it failed with two
+pairs unproven.
+
 PRAC manager unit bench and proof
 ---------------------------------
 
