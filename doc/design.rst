@@ -230,6 +230,17 @@ The age matrix keeps one flop per pair of entries. Row i holds the pairs of entr
 higher indices, so an entry is blocked by an older requester above it through its own row and
 by an older requester below it through that requester's row.
 
+Stage 2 of the read queue is a module of its own, ``tmc_sched_rq_pick``, because the queue
+with its pick is over the 60,000 cells of a layout target. The queue sends it the stage 1 bits,
+the class bits and the entry fields, which come from registers or a few gates behind them, and
+the entry of each insert. The
+pick does the class select, the age matrix and the field select, and it returns the two
+candidates and the picked entries, which the queue marks in flight. The whole stage 2 path of
+the read queue therefore lies inside one target. The write queue keeps its smaller pick
+inside. The scheduler's layout targets are the read queue, its pick, the write queue and the
+issue stage (``tmc_sched_issue``), and ``tmc_sched`` itself keeps the batch state and the
+choice between the queues' candidates.
+
 An RMW candidate whose entry took a merge in its pick cycle is dropped in stage 3, and an
 entry merged in the previous cycle is not picked for RMW, because the merge may have
 completed the mask before ``o_full`` shows it.
@@ -518,6 +529,15 @@ bank PRE timers and through them the compares and count multiplexers, which made
 path of the unit. ``dv/unit/timing/equiv_timer.sh`` proves the timer rows equivalent to those
 of an earlier revision with Yosys's ``equiv_simple`` and ``equiv_induct``, at four timers per
 row.
+
+The three rows of 64 bank timers are modules of their own (``tmc_timing_bank_act``,
+``tmc_timing_bank_pre`` and ``tmc_timing_bank_column``), and ``tmc_timing_control`` holds the
+rest: the slot decode and reload pick, the bank-group, rank, bus and tFAW timers, the power
+states, ``o_settled`` and the fold into the registered masks. ``tmc_timing`` only wires the
+four together, so that each is a layout target under 60,000 cells. The control module hands
+each bank row its slot reloads and load selects and takes back its legal phases (before and
+after this cycle's reloads) and its settled flag. The column row is loaded from the row slot
+only, so it gets that slot's reload alone.
 
 The engine keeps its own copy of the power state of each rank from the PDE, PDX, SRE and SRX
 it sees. While a rank sleeps, every mask of the rank is zero except PDX in power-down and SRX
