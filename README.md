@@ -377,61 +377,49 @@ object file per generated file and ccache, and mutants are built at -O0 and run 
 
 ### Coverage
 
-`make coverage` was last run on an earlier RTL, before the registered command slots, the
-write buffer in macros and every later change, and it has not been run on this version or the
-one before it. Its coverage builds now give toggle points to signals up to 1,280 bits wide, so
-the four wide data ports of `tmc_top` get them, and init_seq/cold_rerun_refresh runs the same
-stimulus in the coverage build as in the normal one. A coverage stage for CI (units at 90% line
-and branch, the required covergroup bins in `dv/coverage/required_bins.txt`) is written but not
-in `.ci/run`, because the run would not fit the two-core time (see CI time). The figures below
-are from that earlier run, on which perf_mix_7600 and perf_mix_3200 failed and wrote no data.
-Figures are points hit of the total, with the points
-waived as unreachable left out of the total (`dv/coverage/waivers.txt`).
+`make coverage` was started on this version with `JOBS=3` on the shared machine (load average
+25 to 31 on eight cores) and did not finish. The 13 coverage builds took 36 minutes. A coverage
+test takes 20 to 30 times the processor time of a normal one (random_mix 112 s against 4 s)
+and writes 64 MB of data per top-level test, so the suite would have taken about 8 hours there.
+The figures below come from part of the suite, run on the same builds with the arguments of
+`dv/run_tests.sh`: every unit test except 28 of the 30 timing engine tests, and 12 of the 165
+top-level tests (random_mix_closed, bringup, prac_random_3200_l2, alert_postponed,
+self_refresh, ecc_uncorrectable_x8, speed_change, narrow, power_down, scrub_race,
+reset_traffic, second_alert). They were measured by `make coverage-check
+COVERAGE_DATA=<folder>`, which fails on these data because 179 tests have none. Every test that
+ran passed in the coverage build. The top-level data were taken before scrub_poison,
+scrub_poison_x8, temp_double_sb and the present `refresh_cg` edge bins, which are not measured
+yet. Figures are points hit of the total, with the points waived as unreachable left out of the
+total (`dv/coverage/waivers.txt`).
 
 | unit | line | branch | expression | toggle | waived as unreachable |
 |---|---|---|---|---|---|
-| frontend | 28/28 (100%) | 82/82 (100%) | 466/469 (99.4%) | 10,809/11,350 (95.2%) | 2 |
-| sched | 203/205 (99.0%) | 214/216 (99.1%) | 4,900/4,910 (99.8%) | 26,863/29,250 (91.8%) | 0 |
-| timing | 66/66 (100%) | 78/78 (100%) | 145/147 (98.6%) | 9,177/11,286 (81.3%) | 2 |
-| phy_if | 56/56 (100%) | 41/41 (100%) | 94/97 (96.9%) | 2,519/3,486 (72.3%) | 1 |
-| prac | 66/66 (100%) | 121/126 (96.0%) | 232/240 (96.7%) | 2,264/3,776 (60.0%) | 0 |
-| refresh | 33/33 (100%) | 32/34 (94.1%) | 131/138 (94.9%) | 890/1,540 (57.8%) | 1 |
-| ecc_ras | 56/58 (96.6%) | 78/78 (100%) | 160/163 (98.2%) | 4,667/4,970 (93.9%) | 0 |
-| rob | 66/66 (100%) | 156/156 (100%) | 267/268 (99.6%) | 11,663/12,264 (95.1%) | 0 |
-| init_seq | 80/87 (92.0%) | 80/82 (97.6%) | 154/159 (96.9%) | 1,385/2,000 (69.2%) | 0 |
-| regs | 31/31 (100%) | 20/20 (100%) | 77/77 (100%) | 3,658/3,912 (93.5%) | 0 |
-| top (tmc_top, tmc_subch, shared parts) | 8/8 (100%) | 22/22 (100%) | 64/64 (100%) | 9,851/13,268 (74.2%) | 0 |
+| frontend | 34/34 (100%) | 92/92 (100%) | 493/496 (99.4%) | 21,826/26,154 (83.5%) | 2 |
+| sched | 247/249 (99.2%) | 316/318 (99.4%) | 5,886/5,963 (98.7%) | 76,481/89,576 (85.4%) | 0 |
+| timing | 70/70 (100%) | 83/83 (100%) | 155/158 (98.1%) | 39,949/50,700 (78.8%) | 1 |
+| phy_if | 56/58 (96.6%) | 40/41 (97.6%) | 82/97 (84.5%) | 23,169/25,924 (89.4%) | 1 |
+| prac | 71/71 (100%) | 127/132 (96.2%) | 255/263 (97.0%) | 4,648/10,346 (44.9%) | 0 |
+| refresh | 34/34 (100%) | 34/34 (100%) | 139/145 (95.9%) | 1,311/3,486 (37.6%) | 1 |
+| ecc_ras | 57/59 (96.6%) | 84/84 (100%) | 166/169 (98.2%) | 30,949/34,638 (89.3%) | 0 |
+| rob | 66/66 (100%) | 156/156 (100%) | 267/268 (99.6%) | 35,388/36,968 (95.7%) | 0 |
+| init_seq | 96/103 (93.2%) | 90/92 (97.8%) | 240/246 (97.6%) | 2,182/4,554 (47.9%) | 0 |
+| regs | 28/28 (100%) | 16/16 (100%) | 73/73 (100%) | 9,206/10,774 (85.4%) | 0 |
+| top | 15/15 (100%) | 30/32 (93.8%) | 93/103 (90.3%) | 61,531/70,604 (87.1%) | 0 |
 
-Every unit meets the 90% line and branch target. Six points are waived as unreachable, each
-the flag of an assertion or a clamp that an assertion rules out, and 11 missed points are listed
-as known gaps (constant functions, default arms of state cases, `postpone_max` and
-`pullin_max` above 8, and pass commands of the sequencer that no test reaches). That run
-failed, because four `tmc_top` ports (`i_axi_wdata`, `o_axi_rdata`, `o_phy_wdata`,
-`i_phy_rdata`) were wider than its 256-bit toggle width and got no toggle points.
+Every unit meets the 90% line and branch target on this part of the suite. Five points are
+waived as unreachable, each the flag of an assertion, a clamp or a case that an assertion rules
+out. Nine missed points are known gaps: a constant function, two default arms of state cases,
+and pass commands of the sequencer that no test reaches. Of the `tmc_top` port bits, 5,442 of
+5,619 toggled both ways. The bits that never toggled are AXI ID bits 3 to 7, address bits 35 to
+39, AxCACHE bits 2 and 3, AxPROT, a few AxLEN bits, `i_apb_paddr[1:0]`, `i_apb_pprot`,
+`i_phy_ready`, `i_temp_high` and `o_irq`. Functional coverage reached 357 of 474 bins, which is
+low because only 12 top-level tests ran.
 
-Of the other 1,011 port bits, 843 toggled both ways. The bits that never toggled are AXI ID bits
-3 to 7 (the testbench uses IDs 0 to 7), address bits 35 to 39, AxCACHE bits 2 and 3, AxPROT,
-ARLEN bit 6 of port 0, `i_apb_paddr` bits 1 and 0, `i_apb_pprot` and `i_phy_ready`.
-
-Functional coverage, bins hit of the total: 404 of 458 (88.2%).
-
-| covergroup | bins hit | covergroup | bins hit |
-|---|---|---|---|
-| alert_cg | 24/27 | event_cg | 3/3 |
-| backpressure_cg | 14/14 | occupancy_cg | 32/33 |
-| bank_cg | 48/48 | power_cg | 9/9 |
-| burst_cg | 78/80 | ras_record_cg | 10/11 |
-| command_cg | 124/163 | refresh_cg | 13/17 |
-| config_cg | 21/21 | response_cg | 11/11 |
-| ecc_cg | 17/21 | | |
-
-Every empty bin has its reason in the waiver file. Most are maintenance commands (MRR, MRW,
-MPC, PDE, PDX, SRX, REFsb) on phases they never fell on, because few are issued per test. The
-x8 error injection damages only devices 0 to 2, and no REF left the debt at its postponement
-limit. In this build the per-value bins of the refresh debt were empty of bins (Verilator makes
-no bins of a negative range) and the testbench decoder took poisoned bursts as uncorrectable.
-Both are fixed in the testbench since, and neither fix has been measured yet.
-
+`make coverage` fails, with a `coverage: FAIL` line and its reasons, when a test fails, a bench
+does not build, a test has no data, a data line or file cannot be parsed, a unit is below 90%
+line or branch, a port has no toggle points, a waiver's source text is gone or a bin required
+in `dv/coverage/required_bins.txt` is empty. `make coverage-check COVERAGE_DATA=<folder>` gives
+the same report and verdict on an existing data folder.
 
 ### Regression at drawn seeds
 
@@ -494,12 +482,10 @@ Missed targets and open weaknesses:
   were stopped in detailed routing (see Layout). The sign-off after layout uses the one typical
   RC extraction for both corners, and the SDC sections of the reorder buffer's and PHY
   interface's parts in `syn/ports/` are copies that nothing checks against a new synthesis.
-- `make coverage` has not been run on this version. The coverage builds now give toggle points
-  to signals up to 1,280 bits wide, so every `tmc_top` port gets them, and
-  init_seq/cold_rerun_refresh now runs the same stimulus in both builds (the bench drew random
-  numbers inside `&&` chains, which expression coverage evaluates in full). The timing
-  engine's and PHY interface's unit benches still draw inside such chains, so their coverage
-  runs follow a different stimulus from their normal runs. Coverage is not in CI.
+- `make coverage` has not completed on this version. At `JOBS=3` on the shared machine the
+  suite takes about 8 hours, so the coverage figures come from part of the suite (see
+  Coverage). The timing engine's and PHY interface's unit benches still draw random numbers
+  inside `&&` chains, so their coverage runs follow a different stimulus from their normal runs.
 - The write buffer lets an issue or forward read of an entry go ahead while that entry's merge
   or fill is in flight, and has the read-modify-write retry (the read takes the merged bytes
   through the bypass). The plan has the read wait instead. Any busy read-modify-write slot holds
