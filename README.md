@@ -298,16 +298,22 @@ the units over 60,000 cells:
 | unit | layout |
 |---|---|
 | tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh, tmc_wbuf | whole |
-| tmc_sched | by its read queue (52,407 cells), the read queue's age matrix (12,607), the write queue with its age matrix (34,758) and the issue stage (21,342) |
+| tmc_sched | by its read queue (tmc_sched_rq, 55,994 cells), the read queue's stage 2 pick with its age matrix (tmc_sched_rq_pick, 16,713), the write queue with its age matrix (tmc_sched_wq, 38,920) and the issue stage (tmc_sched_issue, 33,565), each synthesized as a unit of its own in `make synth` |
 | tmc_rob | by bank (tmc_rob_bank, 9,813 cells and 21 macros each), fetch side per port (tmc_rob_fetch, 7,495) and beat side per port (tmc_rob_beat, 8,623), each synthesized as a unit of its own in `make synth` |
-| tmc_timing | by timer row: bank ACT (21,302), bank PRE (21,978), bank column (11,735) and the rest (24,330) |
+| tmc_timing | by timer row: bank ACT (tmc_timing_bank_act, 18,785 cells), bank PRE (tmc_timing_bank_pre, 18,786), bank column (tmc_timing_bank_column, 10,946) and the rest (tmc_timing_control, 30,881), each synthesized as a unit of its own in `make synth` |
 | tmc_phy_if | by its read side (tmc_phy_if_rdata, 38,290) and write side (tmc_phy_if_wdata, 43,931), each synthesized as a unit of its own in `make synth` |
 
-The scheduler's read queue, write queue and issue stage and the timing engine's rows are not
-yet modules that synthesize as targets of their own, and tmc_axi_port, tmc_init_seq,
-tmc_refresh and the PHY interface's sides have not been laid out. tmc_sched, tmc_timing,
-tmc_prac, tmc_refresh and tmc_init_seq changed in this version, so their layouts wait for
-those units to settle.
+The part figures are from `make synth TOP=tmc_sched` and `make synth TOP=tmc_timing`, which also
+write an SDC section per part. At 2,080 ps with the SDC's budgets on the unit's ports,
+tmc_timing has no negative path (worst +307.7 ps, `i_issue` into the control module's PRE
+masks). tmc_sched has positive slack at every register (worst +46.1 ps in the issue stage), and
+its only negative paths run from an input to an output port, which the standalone budgets leave
+416 ps: `i_maint` to `o_issue` through the issue stage (−499.1 ps) and `i_scrub_wr` to
+`o_wbuf_ins_valid` through the write queue (−75.3 ps). The linked `make synth` of tmc_top was not
+rerun with the split parts. The split of tmc_timing was proved equivalent to the previous
+engine at full size (`dv/unit/timing/equiv_engine.sh`, 35,431 pairs). The read queue's pick
+moved to tmc_sched_rq_pick without an equivalence proof, and the top-level tests were run on
+both versions with their logs compared (see Verification).
 
 ### Verification
 
@@ -470,10 +476,12 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 
 Missed targets and open weaknesses:
 
-- Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size.
-  The reorder buffer and the PHY interface are synthesized by their parts, which are layout
-  targets, but the scheduler's read queue, write queue and issue stage and the timing engine's
-  rows are not yet modules that synthesize as targets of their own (see Layout).
+- Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
+  are synthesized by their parts, each under 60,000 cells (see Layout). The SDC sections of
+  tmc_sched_issue and tmc_sched_wq come from the standalone `make synth TOP=tmc_sched` budgets,
+  under which their input-to-output paths miss by up to 499 ps, so a layout of either needs a
+  section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
+  pins) need dies sized by their pins, which `syn/config.mk` does not give yet.
 - Layouts: no layout finished with the port delays from a register's clock pin. tmc_wbuf
   stopped in clock-tree synthesis on hold at the registers fed by its register-file macros
   (159.8 ps short when hold repair reached its buffer limit), the same failure as
