@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Verilate and compile one testbench: build_bench.sh [--coverage | --quick] <files.f> <top module> <object dir> [jobs]
+# Verilate and compile one testbench, from the repository root:
+#   build_bench.sh [--lines | --coverage] <files.f> <top module> <object dir> [jobs]
 set -u
-coverage=0
-quick=0
+mode=plain
 case "${1:-}" in
-  --coverage) coverage=1; shift ;;
-  --quick) quick=1; shift ;;
+  --lines) mode=lines; shift ;;
+  --coverage) mode=coverage; shift ;;
 esac
 flist=$1
 top=$2
@@ -16,25 +16,29 @@ jobs=${4:-1}
 flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg-peephole
        --x-assign unique --x-initial unique --output-groups 0)
 
-# Line (with branch), expression, toggle and covergroup points for make coverage. Toggle
-# points go to signals up to 1280 bits wide, the width of the PHY data ports of tmc_top (two
-# subchannels of sixteen 40-bit UIs), so that every port bit of the block gets them.
-if [ $coverage = 1 ]; then
-  flags+=(--coverage-line --coverage-expr --coverage-toggle --coverage-user --coverage-max-width 1280)
-fi
+# Line and branch points and covergroups for make test (--lines), and expression and toggle
+# points as well for make coverage. Toggle points go to signals up to 1280 bits wide, the width
+# of the PHY data ports of tmc_top (two subchannels of sixteen 40-bit UIs), so that every port
+# bit of the block gets them. The testbench files get no points of their own, so expression
+# coverage never evaluates a testbench condition differently from the plain build.
+case $mode in
+  lines) flags+=(--coverage-line --coverage-user dv/coverage_rtl.vlt) ;;
+  coverage)
+    flags+=(--coverage-line --coverage-expr --coverage-toggle --coverage-user
+            --coverage-max-width 1280 dv/coverage_rtl.vlt)
+    ;;
+esac
 
-# gcc takes most of an hour at -O1 on the files of a coverage build (the largest hold one
-# function of some 20 MB) and a few minutes at -O0, which costs the simulation less than that.
-opt=-O1
-[ $coverage = 1 ] && opt=-O0
-
-# A mutant build runs one test, and its one-line change moves about half of the generated code
-# between files, so that half misses the cache. It compiles at -O0 for that reason.
-[ $quick = 1 ] && opt=-O0
-make_flags="OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt"
+# Code that runs once (construction, coverage set-up) compiles at -O0: at -O1 gcc takes
+# minutes on the coverage set-up function of a large bench, one call per point. The full
+# coverage build compiles everything at -O0, because its files are three times larger.
+fast=-O1
+[ $mode = coverage ] && fast=-O0
+make_flags="OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast"
 
 # One .cpp per object and ccache let a rebuild after a one-line RTL change compile only the
-# generated files whose text changed.
+# generated files whose text changed. A copy of the tree in another folder finds them too,
+# because the compile lines hold no absolute path of the copy.
 if command -v ccache > /dev/null; then
   make_flags+=" OBJCACHE=ccache"
 fi

@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 # Build every testbench once and run every listed test; the last line is the tally.
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
-# With COVERAGE=1 the benches are built with coverage and each test writes BUILD_DIR/dat/<bench>.<test>.dat.
+# Each test writes its line, branch and covergroup data to BUILD_DIR/dat/<bench>.<test>.dat, and
+# with COVERAGE=1 the benches carry expression and toggle points as well.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/test}
 filter=${2:-}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
-build_flags=()
+build_flags=(--lines)
 mkdir -p "$build"
 [ "$coverage" = 1 ] && build_flags=(--coverage)
 cd "$root" || exit 2
@@ -32,11 +33,9 @@ for name in "${slow_first[@]}" $(ls dv/unit); do
   [ -e "$flist" ] && selected "$name" && benches+=("$name:$flist:tb_$name:$list")
 done
 
-# A filtered coverage run replaces the data of its own benches only
-if [ "$coverage" = 1 ]; then
-  mkdir -p "$build/dat"
-  for b in "${benches[@]}"; do rm -f "$build/dat/${b%%:*}".*.dat; done
-fi
+# A filtered run replaces the coverage data of its own benches only
+mkdir -p "$build/dat"
+for b in "${benches[@]}"; do rm -f "$build/dat/${b%%:*}".*.dat; done
 
 known=()
 [ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')
@@ -61,7 +60,7 @@ run_test() {
   local id=$1 dir=$2
   shift 2
   local log="$dir/${id#*/}.log"
-  [ "$coverage" = 1 ] && set -- "$@" "+verilator+coverage+file+$build/dat/${id/\//.}.dat"
+  set -- "$@" "+verilator+coverage+file+$build/dat/${id/\//.}.dat"
   # coverage builds run at -O0 and take a few times longer
   local limit=${TEST_TIMEOUT:-900}
   [ "$coverage" = 1 ] && limit=${TEST_TIMEOUT:-3600}
