@@ -110,7 +110,9 @@ def run_row(row, build, timeout, skip, whole):
         if f"{bench_name}/{killer}" in skip:
             return "NOTEST", f"{killer} is a known issue, so it cannot kill"
 
-    built = subprocess.run(["bash", "dv/build_bench.sh", "--quick", flist, top, "obj"], cwd=work,
+    # The build takes the flags of make test, so that every generated file the fault leaves
+    # unchanged is found in the compiler cache that make test filled.
+    built = subprocess.run(["bash", "dv/build_bench.sh", "--lines", flist, top, "obj"], cwd=work,
                            capture_output=True, text=True)
     if built.returncode != 0:
         return "NOBUILD", (built.stdout + built.stderr)[-400:]
@@ -168,8 +170,9 @@ def main():
     skip = known_failures()
     slowness = {name: rank for rank, name in enumerate(SLOW_FIRST)}
     order = args.only.split(",")
+    # proofs take longest and need no build, so they start first
     rows.sort(key=lambda r: order.index(r[0]) if picked else
-              slowness.get(r[5].partition(":")[0], len(SLOW_FIRST)))
+              (r[0] not in proofs, slowness.get(r[5].partition(":")[0], len(SLOW_FIRST))))
 
     # Rows without a killing test are equivalent or waived, and only their proof runs in the
     # default mode, because no test can kill them. A row whose test is not recorded yet runs
