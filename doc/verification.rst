@@ -1441,8 +1441,12 @@ Code coverage
 ``make coverage`` builds every bench a second time with Verilator's line, expression, toggle
 and covergroup points (``dv/build_bench.sh --coverage``, in ``BUILD/coverage``), runs the whole
 suite there, merges the data files of all tests with ``verilator_coverage --write`` and reads
-the merged file with ``dv/coverage/report.py``. The normal ``make test`` builds are not
-touched. Verilator's line coverage counts blocks of statements and places a branch point on
+the merged file with ``dv/coverage/report.py``. The ``make test`` builds carry the line,
+branch and covergroup points alone (``dv/build_bench.sh --lines``, at the normal ``-O1``), and
+each test writes its data file to ``BUILD/test/dat``, so CI judges line and branch coverage and
+the required bins from the test run itself. Expression and toggle points triple the generated
+code and need ``-O0``, and only ``make coverage`` builds them. Neither build gives the testbench
+files points of their own (``dv/coverage_rtl.vlt``). Verilator's line coverage counts blocks of statements and places a branch point on
 each arm of every ``if``, ``case`` and ``?:``, so the report gives line and branch figures
 separately. A point counts as hit when any instance of its module, in any bench, hit it.
 
@@ -1544,10 +1548,13 @@ mutant with the test that kills it, and CI applies each row of the units listed 
 ``dv/mutants/ci_units.txt`` to a copy of ``rtl/`` and ``dv/``, builds the row's bench on the
 copy and runs that one test there. The row passes when the test fails on the copy (a
 ``TEST FAILED`` line, an assertion, a cycle watchdog or a nonzero exit). A build error or a
-run past the wall-clock limit (600 seconds) is no kill, and the row fails. Mutant builds
-compile at ``-O0`` (``dv/build_bench.sh --quick``), because a one-line change moves much of the
-generated code between files, so about half of it misses the compiler cache, and one test runs
-on each build.
+run past the wall-clock limit (600 seconds) is no kill, and the row fails. A mutant bench is
+built with the flags of ``make test`` (``dv/build_bench.sh --lines``), and one test runs on it.
+Verilator writes the same text for every generated file that the fault does not touch, in any
+folder, and the compile lines hold no path of the copy, so those files come from the compiler
+cache that ``make test`` filled. Most rows recompile one to four files of their bench. A fault
+that removes or adds a variable changes the class headers, and then the whole bench compiles
+again (M01, for example).
 
 The table is tab separated and starts with a header line. Each row has nine fields:
 
@@ -1614,4 +1621,5 @@ The measured figures are listed in the README, each with the test and the make t
 (``make test``) that measured it. Each performance test prints a line of the form
 ``METRIC <name> <measured> bound <bound> target <target>`` and fails when the target is missed.
 Coverage and regression figures are listed in the README with the version of the RTL they
-were measured on. Neither runs in CI.
+were measured on. CI judges line and branch coverage and the required bins from the data of
+``make test``, and runs neither ``make coverage`` nor the regression.
