@@ -45,6 +45,8 @@ test:
 # The exit status is the whole verdict: a failed test, missing data, a unit below 90% line or
 # branch, an empty required bin, a stale waiver or an unparsed report all fail it.
 COVERAGE_DATA ?= $(BUILD)/coverage
+# kinds of code point in the data (CI's test builds carry line and branch points only)
+COVERAGE_KINDS ?= line branch expr toggle
 
 coverage:
 	@tests=0; check=0; COVERAGE=1 JOBS=$(JOBS) dv/run_tests.sh $(BUILD)/coverage $(FILTER) || tests=1; \
@@ -55,7 +57,7 @@ coverage:
 # Report and verdict on the data of an earlier coverage run, without running the suite again
 coverage-check:
 	@test -d '$(COVERAGE_DATA)/dat' || { echo "coverage: FAIL, no data folder $(COVERAGE_DATA)/dat"; exit 1; }
-	@set -o pipefail; $(PYTHON) dv/coverage/report.py '$(COVERAGE_DATA)' | tee '$(COVERAGE_DATA)/report.txt'
+	@set -o pipefail; $(PYTHON) dv/coverage/report.py '$(COVERAGE_DATA)' --kinds '$(COVERAGE_KINDS)' | tee '$(COVERAGE_DATA)/report.txt'
 
 # Outside CI: every random top-level test at SEEDS drawn seeds (or at the seeds listed in SEED_LIST),
 # or only those whose names match the regular expression FILTER

@@ -222,10 +222,11 @@ def code_report(points, args, failures, out):
                 failures.append(f'unit {unit} is below {TARGET:.0f}% {kind} coverage '
                                 f'({hit}/{total}, {percent(hit, total):.1f}%)')
                 failed = True
-        if not sums['toggle_total'] or not sums['expr_total']:
-            print(f'  FAIL {unit}: toggle or expression figure missing', file=out)
-            failures.append(f'unit {unit} has no toggle or expression figure')
-            failed = True
+        for kind in ('expr', 'toggle'):
+            if kind in args.kinds and not sums[kind + '_total']:
+                print(f'  FAIL {unit}: {kind} figure missing', file=out)
+                failures.append(f'unit {unit} has no {kind} figure')
+                failed = True
     if not failed:
         print('  every unit meets the target', file=out)
 
@@ -241,7 +242,10 @@ def code_report(points, args, failures, out):
         if not waiver['used']:
             print(f'  waiver line {waiver["number"]} matches no missed point: {waiver["text"]}', file=out)
 
-    # Toggle of every top-level port bit
+    # Toggle of every top-level port bit, where the builds had toggle points
+    if 'toggle' not in args.kinds:
+        print('\nToggle coverage of the tmc_top ports: not built in this run', file=out)
+        return bin_waivers
     ports = top_ports(ROOT / 'rtl/tmc_top.sv')
     toggles = collections.defaultdict(lambda: collections.defaultdict(dict))
     for point in points:
@@ -424,8 +428,15 @@ def main():
     parser.add_argument('--waivers', type=pathlib.Path, default=ROOT / 'dv/coverage/waivers.txt')
     parser.add_argument('--required', type=pathlib.Path,
                         default=ROOT / 'dv/coverage/required_bins.txt')
+    parser.add_argument('--kinds', default=' '.join(CODE_KINDS),
+                        help='kinds of code point that the builds carried (line and branch at least)')
     args = parser.parse_args()
     args.build = args.folder
+    args.kinds = args.kinds.split()
+    if not set(TARGET_KINDS) <= set(args.kinds) or not set(args.kinds) <= set(CODE_KINDS):
+        print(f'coverage: FAIL, --kinds must hold {" and ".join(TARGET_KINDS)} and only '
+              f'{", ".join(CODE_KINDS)}')
+        return 1
     out = sys.stdout
     failures = []
     try:
