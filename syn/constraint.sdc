@@ -9,7 +9,9 @@ set inputs [delete_from_list [all_inputs] $clk_port]
 # Port delays are taken from the clock pin of one of the target's own registers. Once the tree is
 # built, that pin's insertion delay stands for the latency that the registers on the far side of
 # the port will have in the chip. Against the ideal clock edge, the minimum input delays missed
-# hold at every register-file input of the reorder-buffer bank by up to 229 ps.
+# hold at every register-file input of the reorder-buffer bank by up to 229 ps, and in the
+# write buffer by up to 153 ps at its op-slot registers and register-file inputs, whose clock
+# arrived 205 ps and 250 ps after the edge at the fast corner.
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 if {$reference == ""} {
   error "constraint.sdc: $design has no register to take port delays from"
