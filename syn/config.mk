@@ -51,6 +51,14 @@ endif
 ifeq ($(DESIGN_NAME),tmc_regs)
 export CORE_UTILIZATION    = 30
 endif
+# The init sequencer, with 4,184 pins, needs 402 um on M4 and M5 alone. With M6 and M7 as well,
+# 14% gives a square of about 75 um, whose 300 um hold about 5,000 pins at the host arbiter's
+# density.
+ifeq ($(DESIGN_NAME),tmc_init_seq)
+export CORE_UTILIZATION    = 14
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
 # The RAS unit, with 2,943 pins, needs about 283 um.
 ifeq ($(DESIGN_NAME),tmc_ras)
 export CORE_UTILIZATION    = 20
