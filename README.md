@@ -261,14 +261,13 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_ecc_dec | 12,656 | 1,747 µm² | 44.1% | 0 | 0 | +523.8 ps | +48.3 ps | 153 min, 4.2 GB | pass |
 | tmc_ras | 11,955 | 1,304 µm² | 25.6% | 0 | 0 | +171.2 ps | +44.3 ps | 35 min, 4.4 GB | pass |
 | tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB | pass (previous version) |
-| tmc_rob_fetch | 8,802 | 1,612 µm² | 42.4% | 0 | 0 | −115.8 ps | −1.6 ps | 156 min, 3.2 GB | fails |
-| tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails |
+| tmc_rob_fetch | 8,617 | 1,601 µm² | 42.1% | 0 | 0 | +24.2 ps | +0.3 ps | 155 min, 3.3 GB | pass |
+| tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails (previous SDC) |
 
-The layouts in the table ran on an 8-core machine shared with eight other jobs, so their run
-times are long. The two reorder-buffer rows are from the previous SDC, whose two budgets of 40%
-left tmc_rob_fetch's input-to-output path from `i_hint_first` to `o_fetch_valid` 416 ps and
-timed tmc_rob_beat's path from `i_start` to `o_free` alone, although both run between parts of
-the reorder buffer.
+The layouts in the table ran on an 8-core machine shared with up to eight other jobs, so their
+run times are long. tmc_rob_fetch passes with this version's SDC (its hold margin is +0.3 ps).
+The tmc_rob_beat row is from the previous SDC, whose two budgets of 40% timed its path from
+`i_start` to `o_free` alone, although that path runs between parts of the reorder buffer.
 
 Every port delay is now given from the clock pin of one of the target's own registers, so after
 clock-tree synthesis it includes the insertion delay that the registers on the far side of the
@@ -281,18 +280,23 @@ by its 5,004 pins: an 86 µm square with pins on M4 to M7 holds 6,144 pin slots 
 placer's two-track spacing, and its cells fill 14% of it. The register block, with 4,525 pins,
 runs at 30% utilization.
 
-With the new SDC, tmc_rob_fetch (setup +4.2 ps, hold +4.5 ps after global routing) and
-tmc_host_arb (setup +72.6 ps, hold +54.7 ps after global routing, all 5,004 pins placed) reached
-detailed routing and were stopped there unfinished, so they have no sign-off figures.
-On the previous SDC, tmc_regs failed pin placement at 40% utilization (4,525 pins for 4,200
-positions), then at 30% passed global routing with setup +14.0 ps and no hold violation and
-was stopped in detailed routing. tmc_wbuf, also on the previous SDC, stopped in clock-tree
-synthesis when hold repair
-reached its buffer limit (5,564 buffers) with 159.8 ps of hold still missing at the registers
-that take the register-file macros' read data (`op_data_r`), the same failure as tmc_rob_bank's
-at its macro inputs. Moving the port delays to a register's clock pin does not touch this
-internal path from a macro's clock pin to a register, so it is open. tmc_rob_beat, tmc_rob_bank,
-both PHY interface sides and tmc_axi_port have not been laid out with the new SDC. The plan for
+tmc_host_arb (setup +73.4 ps, hold +55.1 ps after global routing, all 5,004 pins placed),
+tmc_regs (setup +2.8 ps, hold +49.7 ps after global routing) and tmc_refresh were in detailed
+routing or earlier when this version was handed over, so they have no sign-off figures.
+tmc_init_seq failed pin placement at 40% utilization (4,184 pins for 1,824 positions), and
+`syn/config.mk` now gives it 14% with pins on M4 to M7, which has not run yet.
+
+tmc_wbuf stopped in clock-tree synthesis on the previous SDC. All 4,828 of its hold failures
+after the tree was built started at input ports (`i_ins_data` and `i_fill_data` into the op
+slots, the read request inputs, and the register-file write data). Their 104 ps minimum input
+delay was given against the ideal clock edge, while the tree brought the clock to the registers
+at 205 ps and to the macros at 250 ps at the fast corner. No path from a macro's read data
+failed, because the macros' clock-to-output is 218 ps. The same placement with this version's
+SDC has +47.0 ps of hold at BC and +76.9 ps of setup at WC after CTS, detailed placement and the
+flow's repair, with estimated parasitics and no hold buffer. tmc_rob_bank's failures were of the
+same kind at its macro inputs. Neither has been laid out with this version's SDC, and nor have
+tmc_rob_beat, tmc_prac, both PHY interface sides, tmc_axi_port or the parts of the scheduler
+and the timing engine. The plan for
 the units over 60,000 cells:
 
 | unit | layout |
@@ -482,14 +486,13 @@ Missed targets and open weaknesses:
   under which their input-to-output paths miss by up to 499 ps, so a layout of either needs a
   section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
   pins) need dies sized by their pins, which `syn/config.mk` does not give yet.
-- Layouts: no layout finished with the port delays from a register's clock pin. tmc_wbuf
-  stopped in clock-tree synthesis on hold at the registers fed by its register-file macros
-  (159.8 ps short when hold repair reached its buffer limit), the same failure as
-  tmc_rob_bank's, and the SDC change does not reach that internal path. tmc_rob_fetch and
-  tmc_rob_beat failed setup on the previous SDC, and tmc_host_arb, tmc_rob_fetch and tmc_regs
-  were stopped in detailed routing (see Layout). The sign-off after layout uses the one typical
-  RC extraction for both corners, and the SDC sections of the reorder buffer's and PHY
-  interface's parts in `syn/ports/` are copies that nothing checks against a new synthesis.
+- Layouts: of the units laid out with the port delays from a register's clock pin, only
+  tmc_rob_fetch has signed off. tmc_host_arb, tmc_regs and tmc_refresh had not finished, and
+  tmc_init_seq, tmc_wbuf, tmc_rob_bank, tmc_rob_beat, tmc_prac, both PHY interface sides,
+  tmc_axi_port and the scheduler's and timing engine's parts have no layout on this version's
+  SDC (see Layout). The sign-off after layout uses the one typical RC extraction for both
+  corners, the fakeregfile liberty is one table for both corners, and the SDC sections in
+  `syn/ports/` are copies that nothing checks against a new synthesis.
 - `make coverage` has not completed on this version. At `JOBS=3` on the shared machine the
   suite takes about 8 hours, so the coverage figures come from part of the suite (see
   Coverage). The timing engine's and PHY interface's unit benches still draw random numbers
