@@ -59,6 +59,12 @@ export CORE_UTILIZATION    = 14
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
+# The refresh engine, with 1,323 pins, needs 127 um on M4 and M5 alone, against 101 um at 40%.
+# With M6 and M7 as well, 40% leaves room for about 2,000 pins.
+ifeq ($(DESIGN_NAME),tmc_refresh)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
 # The RAS unit, with 2,943 pins, needs about 283 um.
 ifeq ($(DESIGN_NAME),tmc_ras)
 export CORE_UTILIZATION    = 20
