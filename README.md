@@ -331,6 +331,12 @@ entry, the temperature flag or a timing set change. Expected ECC values come fro
 built with galois and cross-checked with reedsolo, and the errors that the ECC and scrub tests
 inject are placed on a clean encoding of the line, so their decode is known by construction.
 
+The scheduler's read-queue pick moved to a module of its own in this version with no
+equivalence proof, so every top-level test was run on the RTL before and after the move with
+the same testbench: all 167 logs were the same, and so were the full PHY command streams of 57
+of them (`+verbose=1`: random mixes, perf, latency, Alert, refresh, sequencer, batch, forward
+and ordering tests). The timing engine's split was proved equivalent (see Layout).
+
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): every row names the test that kills
 it, and CI applies each row to a copy and runs that test alone, which must fail. The table has
 60 rows: 55 are killed by their named test, 3 are proved equivalent and 2 are waived. M32, M35
