@@ -104,8 +104,10 @@ Built and tested at the top level:
 | `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones, `FILTER=<regex>` for the tests whose names match), prints each failure with the command that reruns it and the spread of every `METRIC` figure (outside CI) |
 | `make gls UNIT=<module>` | runs a synthesized unit from an unknown state through reset in Icarus and one of its unit tests on the netlist in Verilator (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make mutants` and, beside
-them, `make formal-bmc`.
+CI runs `.ci/run`, which calls `make test` with `make lint`, `make elab` and `make formal-bmc`
+beside it, then `make mutants` with the coverage verdict on the test run's data beside it
+(`make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`). The `make test`
+benches carry line, branch and covergroup points of the RTL, so the suite runs once.
 
 ## Results
 
@@ -321,7 +323,7 @@ both versions with their logs compared (see Verification).
 
 ### Verification
 
-`make test` runs 447 tests and checks in 13 testbenches (the top level and the units with
+`make test` runs 454 tests and checks in 13 testbenches (the top level and the units with
 benches of their own), of which the two listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
