@@ -264,10 +264,14 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_ras | 11,955 | 1,304 µm² | 25.6% | 0 | 0 | +171.2 ps | +44.3 ps | 35 min, 4.4 GB | pass |
 | tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB | pass (previous version) |
 | tmc_rob_fetch | 8,617 | 1,601 µm² | 42.1% | 0 | 0 | +24.2 ps | +0.3 ps | 155 min, 3.3 GB | pass |
+| tmc_host_arb | 15,134 | 1,239 µm² | 18.5% | 0 | 0 | +77.3 ps | +53.2 ps | 195 min, 5.6 GB | pass |
+| tmc_refresh | 2,018 | 236 µm² | 44.4% | 0 | 0 | +43.1 ps | +44.4 ps | 23 min, 1.1 GB | pass |
 | tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails (previous SDC) |
 
 The layouts in the table ran on an 8-core machine shared with up to eight other jobs, so their
-run times are long. tmc_rob_fetch passes with this version's SDC (its hold margin is +0.3 ps).
+run times are long. tmc_rob_fetch, tmc_host_arb and tmc_refresh pass with this version's SDC
+(tmc_rob_fetch's hold margin is +0.3 ps). The host arbiter's die is an 86 µm square set by its
+5,004 pins on M4 to M7, and the refresh engine's 1,323 pins are placed on M4 to M7 as well.
 The tmc_rob_beat row is from the previous SDC, whose two budgets of 40% timed its path from
 `i_start` to `o_free` alone, although that path runs between parts of the reorder buffer.
 
@@ -282,11 +286,11 @@ by its 5,004 pins: an 86 µm square with pins on M4 to M7 holds 6,144 pin slots 
 placer's two-track spacing, and its cells fill 14% of it. The register block, with 4,525 pins,
 runs at 30% utilization.
 
-tmc_host_arb (setup +73.4 ps, hold +55.1 ps after global routing, all 5,004 pins placed),
-tmc_regs (setup +2.8 ps, hold +49.7 ps after global routing) and tmc_refresh were in detailed
-routing or earlier when this version was handed over, so they have no sign-off figures.
-tmc_init_seq failed pin placement at 40% utilization (4,184 pins for 1,824 positions), and
-`syn/config.mk` now gives it 14% with pins on M4 to M7, which has not run yet.
+tmc_regs (setup +2.8 ps, hold +49.7 ps after global routing) was in detailed routing when this
+version was handed over, so it has no sign-off figures. tmc_refresh failed pin placement at 40%
+on M4 and M5 (1,323 pins for 988 positions) before it passed on M4 to M7. tmc_init_seq failed
+pin placement at 40% utilization (4,184 pins for 1,824 positions), and `syn/config.mk` now
+gives it 14% with pins on M4 to M7, which had not finished at hand-over.
 
 tmc_wbuf stopped in clock-tree synthesis on the previous SDC. All 4,828 of its hold failures
 after the tree was built started at input ports (`i_ins_data` and `i_fill_data` into the op
@@ -494,8 +498,8 @@ Missed targets and open weaknesses:
   under which their input-to-output paths miss by up to 499 ps, so a layout of either needs a
   section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
   pins) need dies sized by their pins, which `syn/config.mk` does not give yet.
-- Layouts: of the units laid out with the port delays from a register's clock pin, only
-  tmc_rob_fetch has signed off. tmc_host_arb, tmc_regs and tmc_refresh had not finished, and
+- Layouts: of the units laid out with the port delays from a register's clock pin,
+  tmc_rob_fetch, tmc_host_arb and tmc_refresh have signed off. tmc_regs had not finished, and
   tmc_init_seq, tmc_wbuf, tmc_rob_bank, tmc_rob_beat, tmc_prac, both PHY interface sides,
   tmc_axi_port and the scheduler's and timing engine's parts have no layout on this version's
   SDC (see Layout). The sign-off after layout uses the one typical RC extraction for both
