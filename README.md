@@ -270,8 +270,7 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 
 The layouts in the table ran on an 8-core machine shared with up to eight other jobs, so their
 run times are long. tmc_rob_fetch, tmc_host_arb and tmc_refresh pass with this version's SDC
-(tmc_rob_fetch's hold margin is +0.3 ps). The host arbiter's die is an 86 µm square set by its
-5,004 pins on M4 to M7, and the refresh engine's 1,323 pins are placed on M4 to M7 as well.
+(tmc_rob_fetch's hold margin is +0.3 ps).
 The tmc_rob_beat row is from the previous SDC, whose two budgets of 40% timed its path from
 `i_start` to `o_free` alone, although that path runs between parts of the reorder buffer.
 
