@@ -398,6 +398,30 @@ object file per generated file and ccache, and mutants are built at -O0 and run 
 
 ### Coverage
 
+CI judges line and branch coverage and the covergroup bins on the data of its own `make test`
+run, whose benches carry those points. On this version, from the whole suite (`.ci/run` on two
+cores, `make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`):
+
+| unit | line | branch |
+|---|---|---|
+| frontend | 34/34 (100%) | 92/92 (100%) |
+| sched | 247/249 (99.2%) | 316/318 (99.4%) |
+| timing | 71/71 (100%) | 83/83 (100%) |
+| phy_if | 58/58 (100%) | 41/41 (100%) |
+| prac | 71/71 (100%) | 127/132 (96.2%) |
+| refresh | 34/34 (100%) | 34/34 (100%) |
+| ecc_ras | 58/59 (98.3%) | 84/84 (100%) |
+| rob | 66/66 (100%) | 156/156 (100%) |
+| init_seq | 96/103 (93.2%) | 91/92 (98.9%) |
+| regs | 28/28 (100%) | 16/16 (100%) |
+| top | 15/15 (100%) | 32/32 (100%) |
+
+Functional coverage on the same data reached 413 of 474 bins. Every bin of
+`dv/coverage/required_bins.txt` is hit and every other empty bin has its reason in
+`dv/coverage/waivers.txt`. The phase bins of MRW, MRR and MPC other than phase 0 are empty by
+design: a command instruction waits until every timer of its subchannels has run out, so it
+always takes phase 0. Expression and toggle figures come only from `make coverage`.
+
 `make coverage` was started on this version with `JOBS=3` on the shared machine (load average
 25 to 31 on eight cores) and did not finish. The 13 coverage builds took 36 minutes. A coverage
 test takes 20 to 30 times the processor time of a normal one (random_mix 112 s against 4 s)
