@@ -383,18 +383,18 @@ pre-emption, the others before this version), and not again since the slots were
 The whole design and the units over 60,000 cells have not been run through `make gls`.
 
 CI time: `.ci/run` on a fresh clone with an empty HOME, run on two cores (`taskset -c 0,1`,
-`JOBS=2`) while the other six cores carried other jobs, took 59 minutes 46 seconds of wall time
-and 97 minutes of user and 8 of system time: lint and elab side by side 2 minutes, the tests 24
-minutes (444 passed, 0 failed, with the two listed failures not counted) and the mutants 33
-minutes, with the bounded proofs (7 minutes) beside them. That is over the 45-minute aim on two
-cores. The run was made on this version before its last two fixes and before M66's test and the
-ABO harness's DRAM reset input were corrected, so its mutant stage failed M66 and its bounded
-ABO run failed. Both were rerun alone on the final version and pass. On all eight cores, with
-the unbounded refresh proof running beside it, `.ci/run` on a fresh clone of the final version
-with an empty HOME took 24 minutes 13 seconds and ended with 449 passed, 0 failed: the tests 8
-minutes, the mutants 15 minutes (58 killed or proved equivalent of 60, 2 waived), with 92
-minutes of user and 8 of system time. Every bench is built by `dv/build_bench.sh` with one
-object file per generated file and ccache, and mutants are built at -O0 and run their one test.
+`JOBS=2`) while the other six cores carried layouts and test runs, took 55 minutes 1 second of
+wall time and 96 minutes of user and 8 of system time: the tests 29 minutes (452 passed, 0
+failed, with the two listed failures not counted), then the mutants 26 minutes (58 killed or
+proved equivalent of 60, 2 waived) with the coverage verdict (12 seconds) beside them, and lint
+(1 minute), elab (7 minutes) and the bounded proofs (10 minutes) beside the tests. That is over
+the 45-minute aim on two cores. The previous version took 59 minutes 46 seconds there. The run
+was made on this version before the last change to the coverage waivers, so its coverage stage
+failed on eight MRW and MPC phase bins that now carry their reason. The verdict on the same data
+with the final waivers passes. The eight-core time of this version was not measured. Every
+bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, code
+that runs once is compiled at -O0, and mutant benches are built with the flags of `make test`,
+so every generated file that a fault leaves unchanged comes from the test builds' cache.
 
 ### Coverage
 
@@ -565,7 +565,7 @@ Missed targets and open weaknesses:
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
-- CI on two cores took 59 minutes 46 seconds, over the 45-minute aim (see CI time). The
-  mutant stage and the build of the benches take most of it.
+- CI on two cores took 55 minutes 1 second, over the 45-minute aim (see CI time). The build of
+  the benches with their coverage points and the mutant stage take most of it.
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line (dv/model/README.rst).
