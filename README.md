@@ -391,11 +391,11 @@ proved equivalent of 60, 2 waived) with the coverage verdict (12 seconds) beside
 the 45-minute aim on two cores. The previous version took 59 minutes 46 seconds there. The run
 was made on this version before the last change to the coverage waivers, so its coverage stage
 failed on eight MRW and MPC phase bins that now carry their reason. The verdict on the same data
-with the final waivers passes. On all eight cores, with one layout running beside it, `.ci/run`
-on a fresh clone of the final version with an empty HOME took 21 minutes 0 seconds and ended
-with 457 passed, 0 failed: the tests 11 minutes, then the mutants with the coverage verdict
-beside them, with 101 minutes of user and 7 of system time. Every
-bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, code
+with the final waivers passes. On all eight cores, with one layout
+running beside it, `.ci/run` on a fresh clone of the final version with an empty HOME took 21
+minutes 0 seconds and ended with 457 passed, 0 failed: the tests 11 minutes, then the mutants
+10 minutes with the coverage verdict beside them, with 101 minutes of user and 7 of system
+time. Every bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, code
 that runs once is compiled at -O0, and mutant benches are built with the flags of `make test`,
 so every generated file that a fault leaves unchanged comes from the test builds' cache.
 
