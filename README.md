@@ -216,30 +216,28 @@ delays that its instances see in the linked netlist.
 
 The linked `make synth` of this version, at the slow corner and 2,080 ps, has no negative
 endpoint: the worst slack is +227.6 ps, on the PHY read data input `i_phy_rdata_valid` into the
-read side's burst register, over 1,091,356 cells. It ran on the RTL
-of this version before the last two changes of tmc_init_seq (two terms of its yield and fetch
-conditions), whose worst linked path had +959.6 ps. Per unit, linked (worst slack of any path
+read side's burst register, over 1,091,564 cells. Per unit, linked (worst slack of any path
 ending in the unit, and of the paths that enter it through its inputs):
 
 | unit | instances | cells each | worst slack | worst entering |
 |---|---|---|---|---|
-| tmc_sched | 2 | 152,251 | +382.0 ps | +346.6 ps (from the PHY interface's slot register) |
-| tmc_timing | 2 | 78,798 | +356.6 ps | +1,043.7 ps |
+| tmc_sched | 2 | 151,772 in five parts | +329.8 ps (issue stage) | +329.8 ps (from the read queue) |
+| tmc_timing | 2 | 79,398 in four parts | +361.6 ps (control) | +361.6 ps (from the bank PRE row) |
 | tmc_phy_if_rdata | 2 | 38,290 | +227.6 ps | +227.6 ps (from `i_phy_rdata_valid`) |
 | tmc_phy_if_wdata | 2 | 43,931 | +1,142.2 ps | +1,192.5 ps |
 | tmc_axi_port | 4 | 42,460 to 42,719 | +387.8 ps | +387.8 ps |
 | tmc_regs | 1 | 30,494 | +824.4 ps | +274.1 ps (from the APB inputs) |
-| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +527.0 ps | +527.0 ps |
-| tmc_prac | 2 | 21,496 | +745.2 ps | +346.6 ps |
+| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +512.1 ps | +512.1 ps |
+| tmc_prac | 2 | 21,496 | +745.4 ps | +350.1 ps |
 | tmc_ecc_dec | 2 | 10,599 | +1,100.2 ps | +1,329.7 ps |
-| tmc_host_arb | 1 | 10,500 | +1,132.0 ps | +566.1 ps |
+| tmc_host_arb | 1 | 10,500 | +1,132.0 ps | +595.2 ps |
 | tmc_rob_bank | 2 | 9,813 and 21 register-file macros | +614.4 ps | +614.4 ps |
 | tmc_rob_beat | 4 | 8,623 | +783.0 ps | +614.4 ps |
 | tmc_rob_fetch | 4 | 7,495 | +522.8 ps | +522.8 ps |
 | tmc_ras | 1 | 8,104 | +439.9 ps | +439.9 ps |
-| tmc_init_seq | 1 | 7,945 | +959.6 ps | +959.6 ps |
+| tmc_init_seq | 1 | 7,911 | +958.7 ps | +958.7 ps |
 | tmc_ecc_enc | 2 | 4,724 | +1,101.0 ps | +1,101.0 ps |
-| tmc_refresh | 2 | 1,717 | +1,024.0 ps | +446.8 ps |
+| tmc_refresh | 2 | 1,717 | +1,023.0 ps | +446.2 ps |
 
 The issue stage's correction now reads per-phase block masks that the scheduler registers from
 the timing engine's distance table, so `i_delay_next` no longer reaches the slots, and the
@@ -318,8 +316,8 @@ tmc_timing has no negative path (worst +307.7 ps, `i_issue` into the control mod
 masks). tmc_sched has positive slack at every register (worst +46.1 ps in the issue stage), and
 its only negative paths run from an input to an output port, which the standalone budgets leave
 416 ps: `i_maint` to `o_issue` through the issue stage (−499.1 ps) and `i_scrub_wr` to
-`o_wbuf_ins_valid` through the write queue (−75.3 ps). The linked `make synth` of tmc_top was not
-rerun with the split parts. The split of tmc_timing was proved equivalent to the previous
+`o_wbuf_ins_valid` through the write queue (−75.3 ps). Linked in tmc_top these paths have
+positive slack (see Synthesis), and every part's worst linked slack is +329.8 ps or more. The split of tmc_timing was proved equivalent to the previous
 engine at full size (`dv/unit/timing/equiv_engine.sh`, 35,431 pairs). The read queue's pick
 moved to tmc_sched_rq_pick without an equivalence proof, and the top-level tests were run on
 both versions with their logs compared (see Verification).
@@ -521,8 +519,8 @@ Missed targets and open weaknesses:
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
   are synthesized by their parts, each under 60,000 cells (see Layout). The SDC sections of
   tmc_sched_issue and tmc_sched_wq come from the standalone `make synth TOP=tmc_sched` budgets,
-  under which their input-to-output paths miss by up to 499 ps, so a layout of either needs a
-  section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
+  under which their input-to-output paths miss by up to 499 ps (they pass in the linked timing),
+  so a layout of either needs a section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
   pins) need dies sized by their pins, which `syn/config.mk` does not give yet.
 - Layouts: of the units laid out with the port delays from a register's clock pin,
   tmc_rob_fetch, tmc_host_arb and tmc_refresh have signed off. tmc_regs had not finished, and
