@@ -47,9 +47,13 @@ endif
 ifeq ($(DESIGN_NAME),tmc_rob_beat)
 export CORE_UTILIZATION    = 30
 endif
-# The register block, with 4,525 pins, needs about 435 um.
+# The register block, with 4,525 pins, needs about 435 um on M4 and M5 alone. At 30% with pins
+# on M4 and M5, detailed routing still had 12,279 violations after its first pass; with M6 and
+# M7 as well, the pins spread over twice the tracks.
 ifeq ($(DESIGN_NAME),tmc_regs)
 export CORE_UTILIZATION    = 30
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
 endif
 # The init sequencer, with 4,184 pins, needs 402 um on M4 and M5 alone. With M6 and M7 as well,
 # 14% gives a square of about 75 um, whose 300 um hold about 5,000 pins at the host arbiter's
