@@ -28,8 +28,11 @@ REPORTS  := $(OUT)/reports/asap7/$(TOP)/$(TOP)
 
 # command slots of the issue stage
 TRACE    := tmc_sched_issue/o_issue
-# A unit laid out by parts writes an SDC section of port delays for each part (syn/ports).
-SECTIONS := $(if $(filter tmc_rob tmc_phy_if tmc_sched tmc_timing,$(TOP)),$(LEVEL_$(TOP)))
+# Every unit laid out by parts gets an SDC section of port delays for each part (syn/ports),
+# from the linked timing of the part's instances in TOP. Those of syn/ports come from
+# make synth TOP=tmc_top, so every port is timed as in the chip.
+PARTED   := tmc_rob tmc_phy_if tmc_sched tmc_timing
+SECTIONS := $(foreach unit,$(filter $(PARTED),$(RUNS)),$(LEVEL_$(unit)))
 
 .DELETE_ON_ERROR:
 .PHONY: all

@@ -1,9 +1,9 @@
-# tmc_sched_rq_pick as in u_rq_pick of the linked tmc_sched netlist (make synth TOP=tmc_sched), max at WC and min at BC
+# tmc_sched_rq_pick as in g_sc[0].u_subch/u_sched/u_rq_pick, g_sc[1].u_subch/u_sched/u_rq_pick of the linked tmc_top netlist (make synth TOP=tmc_top), max at WC and min at BC
 # 22 of the 7370 figures have no timed path and keep the budgets of 40% and 5%
 set_input_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {{i_alloc_onehot[25]} {i_same_bg[0]} rst_n}]
-set_input_delay -max 962.3 -clock clk -reference_pin $reference [get_ports {i_alloc_valid}]
-set_input_delay -min 114.8 -clock clk -reference_pin $reference [get_ports {i_alloc_valid}]
+set_input_delay -max 621.7 -clock clk -reference_pin $reference [get_ports {i_alloc_valid}]
+set_input_delay -min 100.8 -clock clk -reference_pin $reference [get_ports {i_alloc_valid}]
 set_input_delay -max 486.9 -clock clk -reference_pin $reference [get_ports {{i_alloc_onehot[63]}}]
 set_input_delay -min 87.7 -clock clk -reference_pin $reference [get_ports {{i_alloc_onehot[63]} {i_row_same_bg[26]}}]
 set_input_delay -max 479.9 -clock clk -reference_pin $reference [get_ports {{i_alloc_onehot[62]}}]
