@@ -38,6 +38,11 @@ SECTIONS := $(foreach unit,$(filter $(PARTED),$(RUNS)),$(LEVEL_$(unit)))
 .PHONY: all
 all: $(REPORTS)/timing_summary.txt
 	$(PYTHON) syn/report.py synth $(OUT) $(TOP) $(RUNS) --levels $(LEVELS)
+	$(if $(filter tmc_top,$(TOP)),@stale=; for part in $(SECTIONS); do \
+	  cmp -s $(REPORTS)/ports/$$part.sdc syn/ports/$$part.sdc || stale="$$stale $$part"; done; \
+	  if [ -n "$$stale" ]; then \
+	    echo "syn/ports differs from this run for:$$stale (copy them from $(REPORTS)/ports)"; \
+	    exit 1; fi)
 
 # Source lists come from slang, so a unit depends only on the files below it. A level depends on
 # every file, because a port change of any unit changes its netlist. The macros have no source,
