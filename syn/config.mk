@@ -70,8 +70,8 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
 # The AXI port, with 6,474 pins (4,480 of them the lookup state of both subchannels), needs about
-# 620 um on M4 and M5 alone. With M6 and M7 as well, 35% gives a square of about 122 um with
-# about 8,700 pin slots, of which a quarter stay free.
+# 620 um on M4 and M5 alone. With M6 and M7 as well, 35% gives a square of 122 um with 8,776
+# pin slots, of which a quarter stay free.
 ifeq ($(DESIGN_NAME),tmc_axi_port)
 export CORE_UTILIZATION    = 35
 export IO_PLACER_H         = M4 M6
