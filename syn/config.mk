@@ -47,9 +47,9 @@ endif
 ifeq ($(DESIGN_NAME),tmc_rob_beat)
 export CORE_UTILIZATION    = 30
 endif
-# The register block, with 4,525 pins, needs about 435 um on M4 and M5 alone. At 30% with pins
-# on M4 and M5, detailed routing still had 12,279 violations after its first pass; with M6 and
-# M7 as well, the pins spread over twice the tracks.
+# The register block, with 4,525 pins, needs about 435 um on M4 and M5 alone. At 30%, detailed
+# routing had 12,279 violations after its first pass with pins on M4 and M5, and 11,810 with pins
+# on M4 to M7. Nearly all of them were on M2 and M3, below the pin layers.
 ifeq ($(DESIGN_NAME),tmc_regs)
 export CORE_UTILIZATION    = 30
 export IO_PLACER_H         = M4 M6
