@@ -73,5 +73,36 @@ endif
 ifeq ($(DESIGN_NAME),tmc_ras)
 export CORE_UTILIZATION    = 20
 endif
+# The read queue's pick stage, with 3,686 pins, needs 354 um on M4 and M5 alone, against about
+# 300 um at 40%. With M6 and M7 as well, the same square holds about 5,300 pins.
+ifeq ($(DESIGN_NAME),tmc_sched_rq_pick)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
+# The read queue, with 5,338 pins, needs 512 um on M4 and M5 alone, against about 520 um at 40%,
+# which leaves the pin placer almost no room.
+ifeq ($(DESIGN_NAME),tmc_sched_rq)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
+# The issue stage and the timing engine's control are sized by their pins, at the host arbiter's
+# density of 6,144 pin slots on an 86 um square with pins on M4 to M7. The issue stage's 6,641
+# pins get a 120 um square with about 8,570 slots, which its 4,907 um2 of cells fill to 36%.
+ifeq ($(DESIGN_NAME),tmc_sched_issue)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 120 120
+export CORE_AREA           = 2 2 118 118
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
+# The control's 8,065 pins get a 140 um square with about 10,000 slots, and its 4,378 um2 of cells
+# fill 24% of the core.
+ifeq ($(DESIGN_NAME),tmc_timing_control)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 140 140
+export CORE_AREA           = 2 2 138 138
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+endif
 export PLACE_DENSITY      ?= 0.55
 export SKIP_LAST_GASP      = 1
