@@ -198,13 +198,14 @@ proc leaf_pins {net} {
   return $leaves
 }
 
-# loads of an output outside its instance, also inside the other instances it enters
+# loads of an output outside its instance, also inside the other instances it enters and beyond
+# the output ports of the instances around it
 proc outside_loads {hier_pin} {
-  set net [get_nets -of_objects $hier_pin]
-  set loads [get_ports -quiet -of_objects $net -filter "direction == output"]
-  set todo [list $net $hier_pin]
+  set loads {}
+  set todo [list [get_nets -of_objects $hier_pin] $hier_pin]
   while {$todo != {}} {
     set todo [lassign $todo net from]
+    lappend loads {*}[get_ports -quiet -of_objects $net -filter "direction == output"]
     foreach pin [get_pins -of_objects $net] {
       if {[get_property $pin direction] != "input"} {
         continue
@@ -214,6 +215,15 @@ proc outside_loads {hier_pin} {
       } elseif {[get_full_name $pin] != [get_full_name $from]} {
         lappend todo [get_nets [get_full_name $pin]] $pin
       }
+    }
+
+    # A net inside an instance has the name of the port it drives, and the pin of that name
+    # leads to the net outside. A part's output that leaves its unit, such as the issue
+    # stage's command slots, reaches its loads only this way.
+    set above [get_pins -quiet [get_full_name $net]]
+    if {[llength $above] == 1 && [get_property $above direction] == "output"
+        && [get_full_name $above] != [get_full_name $from]} {
+      lappend todo [get_nets -of_objects $above] $above
     }
   }
   return $loads

@@ -1,5 +1,5 @@
 # tmc_phy_if_wdata as in g_sc[0].u_subch/u_phy_if/u_wdata, g_sc[1].u_subch/u_phy_if/u_wdata of the linked tmc_top netlist (make synth TOP=tmc_top), max at WC and min at BC
-# 1316 of the 2652 figures have no timed path and keep the budgets of 40% and 5%
+# 4 of the 2652 figures have no timed path and keep the budgets of 40% and 5%
 set_input_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {i_wr_valid rst_n}]
 set_input_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {i_wr_valid rst_n}]
 set_input_delay -max 205.6 -clock clk -reference_pin $reference [get_ports {{i_cwl[11]}}]

@@ -1,5 +1,5 @@
 # tmc_rob_beat as in u_rob/g_port[0].u_beat, u_rob/g_port[1].u_beat, u_rob/g_port[2].u_beat, u_rob/g_port[3].u_beat of the linked tmc_top netlist (make synth TOP=tmc_top), max at WC and min at BC
-# 540 of the 4806 figures have no timed path and keep the budgets of 40% and 5%
+# 4 of the 4806 figures have no timed path and keep the budgets of 40% and 5%
 set_input_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {i_rready {i_start[38]} rst_n}]
 set_input_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {i_rready {i_start[38]} rst_n}]
 set_input_delay -max 102.9 -clock clk -reference_pin $reference [get_ports {i_start_valid}]

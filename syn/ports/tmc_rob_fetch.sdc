@@ -1,11 +1,11 @@
 # tmc_rob_fetch as in u_rob/g_port[0].u_fetch, u_rob/g_port[1].u_fetch, u_rob/g_port[2].u_fetch, u_rob/g_port[3].u_fetch of the linked tmc_top netlist (make synth TOP=tmc_top), max at WC and min at BC
-# 6 of the 892 figures have no timed path and keep the budgets of 40% and 5%
+# 4 of the 892 figures have no timed path and keep the budgets of 40% and 5%
 set_input_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -max 166.5 -clock clk -reference_pin $reference [get_ports {i_desc_valid}]
 set_input_delay -min 52.3 -clock clk -reference_pin $reference [get_ports {i_desc_valid}]
-set_output_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {o_desc_ready {o_start[38]}}]
-set_output_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {o_desc_ready {o_start[38]}}]
+set_output_delay -max 353.6 -clock clk -reference_pin $reference [get_ports {o_desc_ready}]
+set_output_delay -min 31.2 -clock clk -reference_pin $reference [get_ports {o_desc_ready}]
 set_input_delay -max 245.6 -clock clk -reference_pin $reference [get_ports {{i_desc_id[1]} {i_desc_id[7]}}]
 set_input_delay -min 69.8 -clock clk -reference_pin $reference [get_ports {{i_desc[12]} {i_desc[14]} {i_desc_id[0]} {i_desc_id[1]} {i_desc_id[3]} {i_desc_id[4]} {i_desc_id[5]} {i_desc_id[6]} {i_desc_id[7]}}]
 set_input_delay -max 244.0 -clock clk -reference_pin $reference [get_ports {{i_desc_id[0]} {i_desc_id[3]} {i_desc_id[4]} {i_desc_id[5]} {i_desc_id[6]}}]
@@ -228,6 +228,8 @@ set_output_delay -max 101.8 -clock clk -reference_pin $reference [get_ports {{o_
 set_output_delay -min 8.2 -clock clk -reference_pin $reference [get_ports {{o_start[12]} {o_start[40]}}]
 set_output_delay -max 101.7 -clock clk -reference_pin $reference [get_ports {{o_start[39]}}]
 set_output_delay -min 8.3 -clock clk -reference_pin $reference [get_ports {{o_start[1]} {o_start[2]} {o_start[31]} {o_start[32]} {o_start[35]} {o_start[36]} {o_start[37]} {o_start[39]}}]
+set_output_delay -max 832.0 -clock clk -reference_pin $reference [get_ports {{o_start[38]}}]
+set_output_delay -min 104.0 -clock clk -reference_pin $reference [get_ports {{o_start[38]}}]
 set_output_delay -max 766.6 -clock clk -reference_pin $reference [get_ports {{o_start[37]}}]
 set_output_delay -max 788.4 -clock clk -reference_pin $reference [get_ports {{o_start[36]}}]
 set_output_delay -max 794.0 -clock clk -reference_pin $reference [get_ports {{o_start[35]}}]
