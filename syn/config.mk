@@ -87,7 +87,7 @@ export IO_PLACER_V         = M5 M7
 endif
 # The issue stage and the timing engine's control are sized by their pins, at the host arbiter's
 # density of 6,144 pin slots on an 86 um square with pins on M4 to M7. The issue stage's 6,641
-# pins get a 120 um square with about 8,570 slots, which its 4,907 um2 of cells fill to 36%.
+# pins get a 120 um square with 8,624 slots, which its 4,271 um2 of cells fill to 32%.
 ifeq ($(DESIGN_NAME),tmc_sched_issue)
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 120 120
@@ -95,7 +95,7 @@ export CORE_AREA           = 2 2 118 118
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
-# The control's 8,065 pins get a 140 um square with about 10,000 slots, and its 4,378 um2 of cells
+# The control's 8,065 pins get a 140 um square with 10,084 slots, and its 4,369 um2 of cells
 # fill 24% of the core.
 ifeq ($(DESIGN_NAME),tmc_timing_control)
 export CORE_UTILIZATION    =
