@@ -74,7 +74,7 @@ ifeq ($(DESIGN_NAME),tmc_ras)
 export CORE_UTILIZATION    = 20
 endif
 # The read queue's pick stage, with 3,686 pins, needs 354 um on M4 and M5 alone, against about
-# 300 um at 40%. With M6 and M7 as well, the same square holds about 5,300 pins.
+# 303 um at 40%. With M6 and M7 as well, the same square has 5,552 pin slots.
 ifeq ($(DESIGN_NAME),tmc_sched_rq_pick)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
