@@ -519,3 +519,21 @@ here.
        cycle A + 1, so an Alert obliges only if its edge is in the cycle of the enabling write
        or later. The testbench's model reads ``prac_en`` in R - 1 from the write's access phase.
      - Top-level alert_postponed_s866162604 and alert_postponed at the drawn seeds
+   * - 39
+     - The issue stage timed alone with its port section misses by 269 ps from ``i_maint`` to
+       ``o_issue``. The section writer followed a part's outputs only into other instances, so
+       every output that leaves the part's unit (the issue stage's command slots into the PHY
+       interface) had no loads and kept the budget of 40%.
+     - Medium
+     - The section writer also follows a net up through the output port of the unit around
+       the part. The sections were written again from the same netlists.
+     - The issue stage timed alone with its new section: +323.9 ps on that path. ``make synth``
+       fails when a section in the repository differs from the one it writes.
+   * - 40
+     - ``make pnr UNIT=tmc_prac`` misses setup by 130 ps from ``i_issue`` into the RAA
+       counters' need and ACT-block flags. The previous version passed only because its input
+       delays were given from the ideal clock edge.
+     - Medium
+     - Open: a port section from the linked timing for the whole unit, or the threshold
+       compare ahead of the command select in tmc_prac_raa. Listed under Known issues.
+     - ``make pnr UNIT=tmc_prac``

@@ -209,10 +209,11 @@ clock (2,080 ps), so paths between units are timed as they will be in the chip. 
 placement the reset net is one unbuffered net, so data pins only are timed. `make synth
 TOP=<unit>` times one unit alone, with the SDC's I/O budgets of 40% of the period on its ports.
 
-The reorder buffer and the PHY interface are synthesized by their parts, which are their
-layout targets, and their own runs keep only the glue between the parts. `make synth
-TOP=tmc_rob` and `make synth TOP=tmc_phy_if` also write an SDC section per part with the port
-delays that its instances see in the linked netlist.
+The reorder buffer, the PHY interface, the scheduler and the timing engine are synthesized by
+their parts, which are their layout targets, and their own runs keep only the glue between the
+parts. The linked timing also writes an SDC section per part with the port delays that its
+instances see in the linked netlist. The sections in `syn/ports/` are those of `make synth`
+(TOP=tmc_top), which fails when one of them differs from what the run wrote.
 
 The linked `make synth` of this version, at the slow corner and 2,080 ps, has no negative
 endpoint: the worst slack is +227.6 ps, on the PHY read data input `i_phy_rdata_valid` into the
@@ -257,50 +258,74 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 
 | unit | cells | area | utilization | unrouted nets | DRC | setup WNS (WC) | hold WNS (BC) | run time, peak memory | result |
 |---|---|---|---|---|---|---|---|---|---|
-| tmc_ecc_enc | 6,156 | 858 µm² | 45.8% | 0 | 0 | +666.4 ps | +48.6 ps | 50 min, 2.4 GB | pass |
-| tmc_ecc_dec | 12,656 | 1,747 µm² | 44.1% | 0 | 0 | +523.8 ps | +48.3 ps | 153 min, 4.2 GB | pass |
-| tmc_ras | 11,955 | 1,304 µm² | 25.6% | 0 | 0 | +171.2 ps | +44.3 ps | 35 min, 4.4 GB | pass |
-| tmc_prac | 25,444 | 2,896 µm² | 44.6% | 0 | 0 | +7.6 ps | +45.3 ps | 184 min, 7.1 GB | pass (previous version) |
-| tmc_rob_fetch | 8,617 | 1,601 µm² | 42.1% | 0 | 0 | +24.2 ps | +0.3 ps | 155 min, 3.3 GB | pass |
+| tmc_ecc_enc | 6,156 | 858 µm² | 45.8% | 0 | 0 | +666.4 ps | +48.6 ps | 50 min, 2.4 GB | pass (previous SDC) |
+| tmc_ecc_dec | 12,656 | 1,747 µm² | 44.1% | 0 | 0 | +523.8 ps | +48.3 ps | 153 min, 4.2 GB | pass (previous SDC) |
+| tmc_ras | 11,955 | 1,304 µm² | 25.6% | 0 | 0 | +171.2 ps | +44.3 ps | 35 min, 4.4 GB | pass (previous SDC) |
 | tmc_host_arb | 15,134 | 1,239 µm² | 18.5% | 0 | 0 | +77.3 ps | +53.2 ps | 195 min, 5.6 GB | pass |
 | tmc_refresh | 2,018 | 236 µm² | 44.4% | 0 | 0 | +43.1 ps | +44.4 ps | 23 min, 1.1 GB | pass |
-| tmc_rob_beat | 11,465 | 1,506 µm² | 35.2% | 0 | 0 | −129.5 ps | +50.4 ps | 171 min, 4.3 GB | fails (previous SDC) |
+| tmc_init_seq | 11,117 | 957 µm² | 18.0% | 0 | 0 | +57.3 ps | +49.5 ps | 129 min, 4.2 GB | pass |
+| tmc_rob_fetch | 8,617 | 1,601 µm² | 42.1% | 0 | 0 | +24.2 ps | +0.3 ps | 155 min, 3.3 GB | pass (previous port section) |
+| tmc_rob_beat | 11,150 | 1,480 µm² | 34.6% | 0 | 0 | +359.1 ps | +51.5 ps | 72 min, 3.8 GB | pass |
+| tmc_timing_bank_column | 11,287 | 1,357 µm² | 40.8% | 0 | 0 | +303.8 ps | +59.8 ps | 42 min, 3.6 GB | pass |
+| tmc_prac | 25,100 | 2,871 µm² | 45.1% | - | - | −129.9 ps (CTS) | +45.8 ps (CTS) | 102 min, 0.9 GB | fails, global routing congested after setup repair |
+| tmc_wbuf | 27,819 | 5,490 µm² | 42.1% | - | 10,670 (second pass) | +25.5 ps (global routing) | +51.3 ps (global routing) | over 200 min, 9.6 GB | stopped in detailed routing |
+| tmc_regs | 31,683 | 4,343 µm² | 31.3% | - | 9,230 (second pass) | +2.2 ps (global routing) | +54.7 ps (global routing) | over 200 min, 11.0 GB | stopped in detailed routing |
+| tmc_axi_port | 48,793 | 5,608 µm² | 39.0% | - | - | −0.7 ps (global routing) | +43.2 ps (global routing) | 68 min to global routing | stopped in detailed routing |
+| tmc_phy_if_wdata | 44,471 | 5,747 µm² | 41.2% | - | - | +514.9 ps (global routing) | +49.3 ps (global routing) | 89 min, 10.1 GB | stopped in detailed routing |
+| tmc_sched_rq_pick | 21,195 | 2,683 µm² | 46.8% | - | 12,401 (first pass) | +2.4 ps (global routing) | +55.3 ps (global routing) | 98 min, 6.1 GB | stopped in detailed routing |
+| tmc_timing_control | 38,678 | 5,007 µm² | 27.1% | - | 1,877 (half of first pass) | +80.5 ps (global routing) | +21.6 ps (global routing) | 71 min, 6.2 GB | stopped in detailed routing |
+| tmc_sched_issue | 35,156 | 4,744 µm² | 35.3% | - | - | −9.2 ps (global routing) | +49.6 ps (CTS) | 70 min | stopped in global routing |
 
-The layouts in the table ran on an 8-core machine shared with up to eight other jobs, so their
-run times are long. tmc_rob_fetch, tmc_host_arb and tmc_refresh pass with this version's SDC
-(tmc_rob_fetch's hold margin is +0.3 ps).
-The tmc_rob_beat row is from the previous SDC, whose two budgets of 40% timed its path from
-`i_start` to `o_free` alone, although that path runs between parts of the reorder buffer.
+The figures come from `make pnr UNIT=<unit>` and `syn/report.py layout`, or for a run that did
+not finish, from the flow's metrics of its last finished step (named in brackets). The runs
+shared an 8-core machine with up to seven other layouts and ran out of memory more than once,
+so their run times are long, and several were stopped in detailed routing to let others finish.
+tmc_phy_if_rdata, tmc_rob_bank, tmc_timing_bank_act, tmc_timing_bank_pre, tmc_sched_wq and
+tmc_sched_rq have no layout of this version. The ECC and RAS rows are from the previous SDC,
+whose port delays were given against the ideal clock edge, and tmc_rob_fetch's from the port
+section that the reorder buffer's own linked timing wrote, before the sections came from the
+whole design (its `o_desc_ready` now gets 353.6 ps of output delay instead of 832 ps).
+
+tmc_prac misses setup by 130 ps at 62 endpoints, from `i_issue` into the RAA counters' need and
+ACT-block flags. Behind the whole unit's input budget of 40%, the command decode, the selected
+decrement, the 11-bit subtract, the threshold compare and the OR over the banks do not fit. The
+previous version passed at +7.6 ps because its input delays were given from the ideal clock
+edge, which credited the capturing registers' insertion delay (about 207 ps). In the linked
+design `i_issue` comes straight from the PHY interface's registers with +350 ps of slack, so a
+linked port section for the whole unit, as the parts have, or a compare ahead of the command
+select in tmc_prac_raa would close it. The setup repair's 185 buffers then left global routing
+congested.
+
+tmc_regs had 11,810 routing violations after the first pass with pins on M4 to M7, against
+12,279 with pins on M4 and M5, nearly all of them on M2 and M3 and none from global routing
+overflow, so the cause lies in the placed cells and not at the pins. A lower placement density
+or cell padding is the next step. tmc_wbuf, which stopped in clock-tree synthesis on the
+previous SDC with 4,828 hold failures from its input ports, held +47.0 ps after CTS on this
+one with no hold buffer. tmc_sched_issue's repair left −9.2 ps on 23 paths from
+`i_maint` into `idle_due_r`, which run from the pin edge of its pin-sized die.
 
 Every port delay is now given from the clock pin of one of the target's own registers, so after
 clock-tree synthesis it includes the insertion delay that the registers on the far side of the
 port will have in the chip. A part of a unit takes its port delays from its section in
-`syn/ports/`, which `make synth TOP=tmc_rob` and `make synth TOP=tmc_phy_if` write from the
-linked timing of the part's instances (maximum at WC, minimum at BC), so a path from an input
-to an output of a part gets the time that the rest of the unit leaves it. tmc_rob_fetch's path
-from `i_hint_first` to `o_fetch_valid`, for example, gets 583 ps. The host arbiter's die is set
-by its 5,004 pins: an 86 µm square with pins on M4 to M7 holds 6,144 pin slots at the pin
-placer's two-track spacing, and its cells fill 14% of it. The register block, with 4,525 pins,
-runs at 30% utilization.
+`syn/ports/`, which `make synth` writes from the linked timing of the part's instances in the
+whole design (maximum at WC, minimum at BC), so a path from an input to an output of a part
+gets the time that the rest of the chip leaves it. An output that leaves the part's unit takes
+its delay from its loads outside the unit (before, such outputs kept the budget of 40%, which
+left the issue stage's path from `i_maint` to `o_issue` 269 ps short when timed alone).
+tmc_rob_fetch's path from `i_hint_first` to `o_fetch_valid`, for example, gets 1,307 ps. A port
+bit that no timed path reaches keeps the budgets of 40% and 5% of the period, and the first
+lines of each section give their count (about half the bits of the PHY interface's sides). A
+whole unit keeps the budgets of 40% and 5% on every port.
 
-tmc_regs (setup +2.8 ps, hold +49.7 ps after global routing) was in detailed routing when this
-version was handed over, so it has no sign-off figures. tmc_refresh failed pin placement at 40%
-on M4 and M5 (1,323 pins for 988 positions) before it passed on M4 to M7. tmc_init_seq failed
-pin placement at 40% utilization (4,184 pins for 1,824 positions), and `syn/config.mk` now
-gives it 14% with pins on M4 to M7, which had not finished at hand-over.
+Units with many pins get a die sized by their pins in `syn/config.mk`. The host arbiter's 5,004
+pins take an 86 µm square with pins on M4 to M7, which holds 6,144 pin slots at the pin
+placer's two-track spacing, and its cells fill 14% of it. tmc_init_seq (4,184 pins) runs at
+14% with pins on M4 to M7 after failing pin placement at 40% on M4 and M5, and tmc_refresh
+(1,323 pins) passed on M4 to M7 after failing on M4 and M5. The AXI port's 6,474 pins fill 74%
+of the 8,776 slots of a 122 µm square at 35%, the issue stage's 6,641 pins get a 120 µm die
+and the timing engine's control with 8,065 pins a 140 µm die.
 
-tmc_wbuf stopped in clock-tree synthesis on the previous SDC. All 4,828 of its hold failures
-after the tree was built started at input ports (`i_ins_data` and `i_fill_data` into the op
-slots, the read request inputs, and the register-file write data). Their 104 ps minimum input
-delay was given against the ideal clock edge, while the tree brought the clock to the registers
-at 205 ps and to the macros at 250 ps at the fast corner. No path from a macro's read data
-failed, because the macros' clock-to-output is 218 ps. The same placement with this version's
-SDC has +47.0 ps of hold at BC and +76.9 ps of setup at WC after CTS, detailed placement and the
-flow's repair, with estimated parasitics and no hold buffer. tmc_rob_bank's failures were of the
-same kind at its macro inputs. Neither has been laid out with this version's SDC, and nor have
-tmc_rob_beat, tmc_prac, both PHY interface sides, tmc_axi_port or the parts of the scheduler
-and the timing engine. The plan for
-the units over 60,000 cells:
+The units over 60,000 cells are laid out by parts:
 
 | unit | layout |
 |---|---|
@@ -310,17 +335,18 @@ the units over 60,000 cells:
 | tmc_timing | by timer row: bank ACT (tmc_timing_bank_act, 18,785 cells), bank PRE (tmc_timing_bank_pre, 18,786), bank column (tmc_timing_bank_column, 10,946) and the rest (tmc_timing_control, 30,881), each synthesized as a unit of its own in `make synth` |
 | tmc_phy_if | by its read side (tmc_phy_if_rdata, 38,290) and write side (tmc_phy_if_wdata, 43,931), each synthesized as a unit of its own in `make synth` |
 
-The part figures are from `make synth TOP=tmc_sched` and `make synth TOP=tmc_timing`, which also
-write an SDC section per part. At 2,080 ps with the SDC's budgets on the unit's ports,
-tmc_timing has no negative path (worst +307.7 ps, `i_issue` into the control module's PRE
-masks). tmc_sched has positive slack at every register (worst +46.1 ps in the issue stage), and
-its only negative paths run from an input to an output port, which the standalone budgets leave
-416 ps: `i_maint` to `o_issue` through the issue stage (−499.1 ps) and `i_scrub_wr` to
-`o_wbuf_ins_valid` through the write queue (−75.3 ps). Linked in tmc_top these paths have
-positive slack (see Synthesis), and every part's worst linked slack is +329.8 ps or more. The split of tmc_timing was proved equivalent to the previous
-engine at full size (`dv/unit/timing/equiv_engine.sh`, 35,431 pairs). The read queue's pick
-moved to tmc_sched_rq_pick without an equivalence proof, and the top-level tests were run on
-both versions with their logs compared (see Verification).
+The part figures are from `make synth TOP=tmc_sched` and `make synth TOP=tmc_timing`. At 2,080
+ps with the SDC's budgets on the unit's ports, tmc_timing has no negative path (worst +307.7 ps,
+`i_issue` into the control module's PRE masks). tmc_sched has positive slack at every register
+(worst +46.1 ps in the issue stage), and its only negative paths run from an input to an output
+port, which the standalone budgets leave 416 ps: `i_maint` to `o_issue` through the issue stage
+(−499.1 ps) and `i_scrub_wr` to `o_wbuf_ins_valid` through the write queue (−75.3 ps). Linked in
+tmc_top these paths have positive slack (see Synthesis), every part's worst linked slack is
++329.8 ps or more, and the parts' port sections come from that linked timing. The split of
+tmc_timing was proved equivalent to the previous engine at full size
+(`dv/unit/timing/equiv_engine.sh`, 35,431 pairs). The read queue's pick moved to
+tmc_sched_rq_pick without an equivalence proof, and the top-level tests were run on both
+versions with their logs compared (see Verification).
 
 ### Verification
 
@@ -517,18 +543,22 @@ Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do no
 Missed targets and open weaknesses:
 
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
-  are synthesized by their parts, each under 60,000 cells (see Layout). The SDC sections of
-  tmc_sched_issue and tmc_sched_wq come from the standalone `make synth TOP=tmc_sched` budgets,
-  under which their input-to-output paths miss by up to 499 ps (they pass in the linked timing),
-  so a layout of either needs a section from the linked timing. tmc_sched_issue (10,088 pins) and tmc_timing_control (10,636
-  pins) need dies sized by their pins, which `syn/config.mk` does not give yet.
+  are synthesized and laid out by their parts, each under 60,000 cells (see Layout).
 - Layouts: of the units laid out with the port delays from a register's clock pin,
-  tmc_rob_fetch, tmc_host_arb and tmc_refresh have signed off. tmc_regs had not finished, and
-  tmc_init_seq, tmc_wbuf, tmc_rob_bank, tmc_rob_beat, tmc_prac, both PHY interface sides,
-  tmc_axi_port and the scheduler's and timing engine's parts have no layout on this version's
-  SDC (see Layout). The sign-off after layout uses the one typical RC extraction for both
-  corners, the fakeregfile liberty is one table for both corners, and the SDC sections in
-  `syn/ports/` are copies that nothing checks against a new synthesis.
+  tmc_host_arb, tmc_refresh, tmc_init_seq, tmc_rob_beat and tmc_timing_bank_column have signed
+  off, and tmc_rob_fetch on its previous port section. tmc_prac fails setup by 130 ps from
+  `i_issue` under the whole unit's 40% input budget, and needs a port section from the linked
+  timing or a shallower RAA flag path. tmc_regs and tmc_wbuf still had about 9,000 and 10,000
+  routing violations in the second pass of detailed routing when they were stopped, tmc_regs's
+  on M2 and M3. tmc_axi_port (−0.7 ps after global routing), tmc_sched_issue (−9.2 ps after
+  global routing), tmc_phy_if_wdata, tmc_sched_rq_pick and tmc_timing_control were stopped
+  before sign-off, and tmc_phy_if_rdata, tmc_rob_bank, tmc_timing_bank_act,
+  tmc_timing_bank_pre, tmc_sched_wq and tmc_sched_rq have no layout of this version. Detailed
+  routing of a unit of 30,000 to 50,000 cells takes 7 to 11 GB, so the 24 GB machine holds two
+  of them at a time. The sign-off after layout uses the one typical RC extraction for both
+  corners, and the fakeregfile liberty is one table for both corners. A port bit that no timed
+  path of the linked design reaches keeps the whole-unit budgets in its section, about half
+  the bits of each PHY interface side.
 - `make coverage` has not completed on this version. At `JOBS=3` on the shared machine the
   suite takes about 8 hours, so the coverage figures come from part of the suite (see
   Coverage). The timing engine's and PHY interface's unit benches still draw random numbers
