@@ -40,8 +40,6 @@ ifeq ($(DESIGN_NAME),tmc_host_arb)
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 86 86
 export CORE_AREA           = 2 2 84 84
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The reorder buffer's beat side, with 2,404 pins, just misses at 40%.
 ifeq ($(DESIGN_NAME),tmc_rob_beat)
@@ -52,46 +50,22 @@ endif
 # on M4 to M7. Nearly all of them were on M2 and M3, below the pin layers.
 ifeq ($(DESIGN_NAME),tmc_regs)
 export CORE_UTILIZATION    = 30
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The init sequencer, with 4,184 pins, needs 402 um on M4 and M5 alone. With M6 and M7 as well,
 # 14% gives a square of about 75 um, whose 300 um hold about 5,000 pins at the host arbiter's
 # density.
 ifeq ($(DESIGN_NAME),tmc_init_seq)
 export CORE_UTILIZATION    = 14
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
-endif
-# The refresh engine, with 1,323 pins, needs 127 um on M4 and M5 alone, against 101 um at 40%.
-# With M6 and M7 as well, 40% leaves room for about 2,000 pins.
-ifeq ($(DESIGN_NAME),tmc_refresh)
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The AXI port, with 6,474 pins (4,480 of them the lookup state of both subchannels), needs about
 # 620 um on M4 and M5 alone. With M6 and M7 as well, 35% gives a square of 122 um with 8,776
 # pin slots, of which a quarter stay free.
 ifeq ($(DESIGN_NAME),tmc_axi_port)
 export CORE_UTILIZATION    = 35
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The RAS unit, with 2,943 pins, needs about 283 um.
 ifeq ($(DESIGN_NAME),tmc_ras)
 export CORE_UTILIZATION    = 20
-endif
-# The read queue's pick stage, with 3,686 pins, needs 354 um on M4 and M5 alone, against about
-# 303 um at 40%. With M6 and M7 as well, the same square has 5,552 pin slots.
-ifeq ($(DESIGN_NAME),tmc_sched_rq_pick)
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
-endif
-# The read queue, with 5,338 pins, needs 512 um on M4 and M5 alone, against about 520 um at 40%,
-# which leaves the pin placer almost no room.
-ifeq ($(DESIGN_NAME),tmc_sched_rq)
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The issue stage and the timing engine's control are sized by their pins, at the host arbiter's
 # density of 6,144 pin slots on an 86 um square with pins on M4 to M7. The issue stage's 6,641
@@ -100,8 +74,6 @@ ifeq ($(DESIGN_NAME),tmc_sched_issue)
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 120 120
 export CORE_AREA           = 2 2 118 118
-export IO_PLACER_H         = M4 M6
-export IO_PLACER_V         = M5 M7
 endif
 # The control's 8,065 pins get a 140 um square with 10,084 slots, and its 4,369 um2 of cells
 # fill 24% of the core.
@@ -109,6 +81,15 @@ ifeq ($(DESIGN_NAME),tmc_timing_control)
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 140 140
 export CORE_AREA           = 2 2 138 138
+endif
+# Pin layers M4 to M7, for the units above that count on M6 and M7 and for three more. The
+# refresh engine's 1,323 pins need 127 um on M4 and M5 alone, against 101 um at 40%, and M6 and
+# M7 leave room for about 2,000. The read queue's pick stage (3,686 pins) needs 354 um against
+# about 303 um, and gets 5,552 slots on the same square. The read queue (5,338 pins) needs
+# 512 um against about 520 um, which leaves the pin placer almost no room.
+PINS_M4_M7 := tmc_host_arb tmc_regs tmc_init_seq tmc_refresh tmc_axi_port tmc_sched_rq_pick \
+              tmc_sched_rq tmc_sched_issue tmc_timing_control
+ifneq ($(filter $(DESIGN_NAME),$(PINS_M4_M7)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
