@@ -102,15 +102,29 @@ while read -r test seed status; do
   grep -m 3 '^TEST FAILED\|%Error\|ERROR' "$build/logs/$test.$seed.log" | sed 's/^/    /'
 done < <(sort -k1,1 -k2,2n "$results")
 
-# Spread of every METRIC figure over the seeds
-python3 - "$build/logs" << 'EOF'
+# Spread of every METRIC figure over the passed runs of this regression. The figures of a failed
+# or timed-out run are left out, because such a run may stop early or measure a broken case, and
+# so are logs left in the folder by earlier regressions.
+python3 - "$build/logs" "$results" << 'EOF'
 import collections, pathlib, re, statistics, sys
+logs = pathlib.Path(sys.argv[1])
+passed = []
+failed = 0
+for line in open(sys.argv[2]):
+    fields = line.split()
+    if len(fields) != 3:
+        continue
+    if fields[2] == 'PASS':
+        passed.append(logs / f'{fields[0]}.{fields[1]}.log')
+    else:
+        failed += 1
 values = collections.defaultdict(list)
-for log in sorted(pathlib.Path(sys.argv[1]).glob('*.log')):
+for log in sorted(passed):
     for line in log.read_text(errors='replace').splitlines():
         m = re.match(r'METRIC (\S+) (-?[0-9.]+)', line)
         if m:
             values[m.group(1)].append(float(m.group(2)))
+print(f"metric spread over {len(passed)} passed runs, {failed} failed runs left out")
 if values:
     print(f"{'metric':40} {'runs':>5} {'min':>9} {'median':>9} {'max':>9}")
 for name, v in sorted(values.items()):
