@@ -431,9 +431,13 @@ module tb_ecc;
       KIND_DEVICE: begin
         first = $urandom_range(CW_SYMS - 1);
         for (int k = 0; k < NUM_CW; k++) begin
-          if (k == 0 || $urandom_range(3) != 0) begin
+          int roll;
+          int symbol;
+          roll   = $urandom_range(3);
+          symbol = $urandom_range(CW_SYMS - 1);
+          if (k == 0 || roll != 0) begin
             rc.err_cw[rc.num_errors]  = k;
-            rc.err_sym[rc.num_errors] = rc.x8 ? $urandom_range(CW_SYMS - 1) : first;
+            rc.err_sym[rc.num_errors] = rc.x8 ? symbol : first;
             rc.num_errors++;
           end
         end

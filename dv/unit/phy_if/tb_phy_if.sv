@@ -43,6 +43,14 @@ module tb_phy_if;
   int                                     checked;
   int                                     mrr_checked;
 
+  // Digest of the slots and read data driven into the PHY interface. It is printed at the end,
+  // so that the plain and the coverage build can be shown to run the same stimulus.
+  int unsigned stimulus_digest = 32'h811c9dc5;
+
+  function automatic void fold(logic [31:0] word);
+    stimulus_digest = (stimulus_digest ^ word) * 32'd16777619;
+  endfunction
+
   tmc_phy_if dut (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -92,6 +100,7 @@ module tb_phy_if;
     tmc_phy_cmd_t cmd;
     read_t        rd;
     int           bank;
+    logic         plain_read;
     issue = '0;
 
     if ($urandom_range(99) < 30) begin
@@ -115,7 +124,8 @@ module tb_phy_if;
         ) == bank)) begin
         cmd.valid = 1'b1;
         cmd.phase = 3'($urandom);
-        cmd.cmd = $urandom_range(1) ? CMD_RD : CMD_RDA;
+        plain_read = 1'($urandom_range(1));
+        cmd.cmd = plain_read ? CMD_RD : CMD_RDA;
         {cmd.rank, cmd.bg, cmd.ba} = BANK_IDX_W'(bank);
         cmd.col = {7'($urandom), 4'b0000};
         // the row field of a column command carries nothing
@@ -188,6 +198,9 @@ module tb_phy_if;
       @(negedge clk);
       drive_commands(read_pct);
       drive_data();
+      for (int k = 0; k < $bits(issue); k += 32) fold(32'(issue >> k));
+      for (int k = 0; k < $bits(phy_rdata); k += 32) fold(32'(phy_rdata >> k));
+      fold(32'(phy_rdata_valid));
     end
   endtask
 
@@ -235,6 +248,7 @@ module tb_phy_if;
     end
 
     $display("checked %0d reads, %0d of them MRR or all-zero", checked, mrr_checked);
+    $display("stimulus digest %08h", stimulus_digest);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (checked < 1000) fail("too few reads");
     $display("TEST PASSED");

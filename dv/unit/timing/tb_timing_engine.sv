@@ -137,6 +137,14 @@ module tb_timing_engine;
   int          reset_at;
   int unsigned seed;
 
+  // Digest of the slots driven into the engine. It is printed at the end, so that the plain and
+  // the coverage build of the bench can be shown to run the same stimulus.
+  int unsigned stimulus_digest = 32'h811c9dc5;
+
+  function automatic void fold(logic [31:0] word);
+    stimulus_digest = (stimulus_digest ^ word) * 32'd16777619;
+  endfunction
+
   // model state
   hist_t       hist       [        $];
   int          last_acts  [MAX_RANKS] [$];
@@ -842,8 +850,10 @@ module tb_timing_engine;
   function automatic int pick_phase(logic [NUM_PHASES-1:0] legal, logic [NUM_PHASES-1:0] free);
     logic [NUM_PHASES-1:0] from;
     int                    choices[$];
+    int                    roll;
     from = legal & free;
-    if (rnd_below(100) < probe_pct && (~legal & free) != '0) begin
+    roll = rnd_below(100);
+    if (roll < probe_pct && (~legal & free) != '0) begin
       from = ~legal & free;
       probes++;
     end
@@ -899,8 +909,10 @@ module tb_timing_engine;
   // row slot: ACT, PRE or a maintenance command, with the rank drained first where needed
   function automatic tmc_issue_t pick_row(logic [NUM_PHASES-1:0] busy);
     tmc_issue_t none;
-    int         acts [$];
-    int         pres [$];
+    int         acts       [$];
+    int         pres       [$];
+    int         maint_roll;
+    int         act_roll;
     none = '0;
 
     for (int r = 0; r < num_ranks; r++) begin
@@ -915,7 +927,8 @@ module tb_timing_engine;
         if (phase < 0) continue;
         return make_cmd(rank_state[r] == RANK_POWER_DOWN ? CMD_PDX : CMD_SRX, r, 0, 0, phase);
       end
-      if (maint_want[r] == 0 && rnd_below(1000) < 6) maint_want[r] = 1 + rnd_below(10);
+      maint_roll = rnd_below(1000);
+      if (maint_want[r] == 0 && maint_roll < 6) maint_want[r] = 1 + rnd_below(10);
       if (maint_want[r] != 0) begin
         tmc_cmd_e                  c;
         logic     [NUM_PHASES-1:0] legal;
@@ -988,7 +1001,8 @@ module tb_timing_engine;
       end
       if (bank_state[b] == BANK_OPEN && maint_want[r] != 0) pres.push_back(b);
     end
-    if (acts.size() > 0 && (pres.size() == 0 || rnd_below(100) < 60)) begin
+    act_roll = rnd_below(100);
+    if (acts.size() > 0 && (pres.size() == 0 || act_roll < 60)) begin
       int b;
       int phase;
       b     = acts[rnd_below(acts.size())];
@@ -1340,6 +1354,7 @@ module tb_timing_engine;
         random_cycle();
       end
       record(issue);
+      for (int k = 0; k < $bits(issue); k += 32) fold(32'(issue >> k));
       cycle++;
       done_cycles++;
 
@@ -1369,6 +1384,7 @@ module tb_timing_engine;
     if (test_name != "quiet" && corr_checks == 0) fail("no corrected mask was checked");
     $display("%0d cycles, %0d mask checks, %0d corrected-mask checks, %0d illegal-phase probes",
              done_cycles, checks, corr_checks, probes);
+    $display("stimulus digest %08h", stimulus_digest);
     if (test_name == "corr") begin
       $display("%0d first commands, %0d second commands later than phase 0", corr_done, corr_late);
     end

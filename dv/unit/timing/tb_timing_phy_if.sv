@@ -68,6 +68,15 @@ module tb_timing_phy_if;
   string                       test_name;
   int                          num_cycles;
   int unsigned                 seed;
+
+  // Digest of the slots, write bursts, read data and Alert driven into the PHY interface. It is
+  // printed at the end, so that the plain and the coverage build can be shown to run the same
+  // stimulus.
+  int unsigned stimulus_digest = 32'h811c9dc5;
+
+  function automatic void fold(logic [31:0] word);
+    stimulus_digest = (stimulus_digest ^ word) * 32'd16777619;
+  endfunction
   int                          cycle;
   int                          errors;
   int                          wr_off;
@@ -166,10 +175,12 @@ module tb_timing_phy_if;
     read_t r;
     int    start;
     int    gap;
+    int    gap_roll;
+    int    lost_roll;
     r.tag = tag;
     r.deadline = div16(2 * (t_ck + int'(tim.cl) + int'(cfg.phy_rd_lat)) + 15) + int'(cfg.rd_window);
-    r.lost = test_name == "phy_timeout" && reads.size() > 0 && rnd_below(40) == 0 &&
-      timeout_cycle < 0;
+    lost_roll = rnd_below(40);
+    r.lost = test_name == "phy_timeout" && reads.size() > 0 && lost_roll == 0 && timeout_cycle < 0;
     start = 2 * (t_ck + int'(tim.cl) + int'(cfg.phy_rd_lat));
     if (start <= last_rd_ui) start = last_rd_ui + 1;
     // behind a lost burst the PHY is stuck, and its data only comes after the fence
@@ -177,7 +188,9 @@ module tb_timing_phy_if;
     for (int k = 0; k < NUM_UI; k++) begin
       ui_t u;
       r.data[k] = rnd_ui();
-      gap       = (rnd_below(10) == 0) ? rnd_below(3) : 0;
+      gap_roll  = rnd_below(10);
+      gap       = rnd_below(3);
+      if (gap_roll != 0) gap = 0;
       start     = start + gap;
       u.ui_time = start;
       u.data    = r.data[k];
@@ -195,16 +208,21 @@ module tb_timing_phy_if;
     tmc_issue_t none;
     int         phase;
     int         t_ck;
-    none  = '0;
-    issue = '0;
-    phase = rnd_below(8);
-    t_ck  = 8 * (cycle + 1) + phase;
+    int         col_roll;
+    int         auto_roll;
+    int         mrr_roll;
+    none      = '0;
+    issue     = '0;
+    phase     = rnd_below(8);
+    t_ck      = 8 * (cycle + 1) + phase;
+    col_roll  = rnd_below(100);
+    auto_roll = rnd_below(2);
 
     // column slot
     if (test_name == "phy_wr") begin
-      if (rnd_below(100) < 70 && t_ck >= last_wr_ck + 8 && cycle < num_cycles - 100) begin
+      if (col_roll < 70 && t_ck >= last_wr_ck + 8 && cycle < num_cycles - 100) begin
         logic [BURST_W-1:0] data;
-        issue[0] = make(rnd_below(2) ? CMD_WR : CMD_WRA, phase);
+        issue[0] = make(auto_roll != 0 ? CMD_WR : CMD_WRA, phase);
         for (int k = 0; k < NUM_UI; k++) begin
           data[UI_W*k+:UI_W]                         = rnd_ui();
           wr_expect[2*(t_ck+int'(tim.cwl)+wr_off)+k] = data[UI_W*k+:UI_W];
@@ -213,8 +231,8 @@ module tb_timing_phy_if;
         last_wr_ck          = t_ck;
       end
     end else if (cycle < num_cycles - 200 && !(test_name == "phy_timeout" && fence)) begin
-      if (rnd_below(100) < 60 && t_ck >= last_rd_ck + 8) begin
-        issue[0] = make(rnd_below(2) ? CMD_RD : CMD_RDA, phase);
+      if (col_roll < 60 && t_ck >= last_rd_ck + 8) begin
+        issue[0] = make(auto_roll != 0 ? CMD_RD : CMD_RDA, phase);
         add_read(issue[0].tag, t_ck);
       end
     end
@@ -244,9 +262,9 @@ module tb_timing_phy_if;
     end
 
     // an MRR is a read burst from the row slot
-    if (test_name != "phy_wr" && !issue[0].cmd.valid && rnd_below(
-        100
-      ) < 5 && t_ck >= last_rd_ck + 8 && cycle < num_cycles - 200 && !fence) begin
+    mrr_roll = rnd_below(100);
+    if (test_name != "phy_wr" && !issue[0].cmd.valid && mrr_roll < 5 && t_ck >= last_rd_ck + 8 &&
+        cycle < num_cycles - 200 && !fence) begin
       issue[1]          = make(CMD_MRR, phase);
       issue[1].tag.kind = RD_MRR;
       add_read(issue[1].tag, t_ck);
@@ -432,6 +450,10 @@ module tb_timing_phy_if;
           wr_pending.delete(cycle);
           wr_bursts++;
         end
+        for (int k = 0; k < $bits(issue); k += 32) fold(32'(issue >> k));
+        for (int k = 0; k < $bits(phy_rdata); k += 32) fold(32'(phy_rdata >> k));
+        for (int k = 0; k < $bits(wr_burst); k += 32) fold(32'(wr_burst >> k));
+        fold({phy_rdata_valid, 14'(0), wr_burst_valid, phy_alert});
         @(negedge clk);
         cycle++;
       end
@@ -450,6 +472,7 @@ module tb_timing_phy_if;
       if (errors != 0) fail($sformatf("%0d mismatches", errors));
       $display("%0d write bursts, %0d read bursts, %0d fenced completions", wr_bursts, bursts_done,
                fenced_done);
+      $display("stimulus digest %08h", stimulus_digest);
       $display("TEST PASSED");
       $finish;
     end
