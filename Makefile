@@ -7,6 +7,11 @@ TOP          ?= tmc_top
 RTL_F        := rtl/tmc.f
 RTL_SRCS     := $(shell grep -v '^\s*\#' $(RTL_F))
 JOBS         ?= $(shell nproc)
+# proof harnesses, each with the RTL it reads (as in its .sby file)
+FORMAL_SRCS  := $(wildcard dv/formal/*.sv)
+ABO_SRCS     := $(foreach f,$(shell grep -v '^\s*\#' dv/formal/files.f),$(firstword $(wildcard rtl/$(f) dv/formal/$(f))))
+DEBT_SRCS    := rtl/tmc_pkg.sv rtl/tmc_maint_arb.sv rtl/tmc_refresh.sv dv/formal/refresh_debt_env.sv
+DEBT_BMC     := -GREFI_MAX=400 -GPOSTPONE_FIELD_MAX=2 -GPULLIN_FIELD_MAX=1
 export TMPDIR ?= /tmp
 
 .PHONY: all lint lint-verible lint-format lint-verilator lint-slang elab test regs model formal \
@@ -17,20 +22,27 @@ all: lint elab test
 lint: lint-verible lint-format lint-verilator lint-slang
 
 lint-verible:
-	verible-verilog-lint --rules_config=rtl/lint/verible.rules $(RTL_SRCS)
+	verible-verilog-lint --rules_config=rtl/lint/verible.rules $(RTL_SRCS) $(FORMAL_SRCS)
 
 lint-format:
-	@status=0; for f in $(RTL_SRCS); do \
+	@status=0; for f in $(RTL_SRCS) $(FORMAL_SRCS); do \
 	  verible-verilog-format --flagfile=.verible-format --verify $$f > /dev/null 2>&1 || \
 	    { echo "format: $$f differs from verible-verilog-format"; status=1; }; \
 	done; exit $$status
 
-# The DFG peephole pass takes minutes on the scheduler and adds nothing to lint.
+# The DFG peephole pass takes minutes on the scheduler and adds nothing to lint. The harnesses
+# are linted with their cover code, which holds everything the other runs read.
 lint-verilator:
 	verilator --lint-only -Wall -fno-dfg-peephole rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -DFORMAL -DCOVER dv/formal/lint.vlt $(ABO_SRCS) --top-module prac_abo_wrap
+	verilator --lint-only -Wall -DCOVER dv/formal/lint.vlt $(DEBT_SRCS) --top-module refresh_debt_env
+	verilator --lint-only -Wall -DCOVER $(DEBT_BMC) dv/formal/lint.vlt $(DEBT_SRCS) --top-module refresh_debt_env
 
 lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
+	slang -q -D FORMAL -D COVER $(ABO_SRCS) --top prac_abo_wrap
+	slang -q -D COVER $(DEBT_SRCS) --top refresh_debt_env
+	slang -q -D COVER $(DEBT_BMC) $(DEBT_SRCS) --top refresh_debt_env
 
 # Yosys elaborates the whole design and must find no latch, loop, undriven or multiply driven net
 elab:

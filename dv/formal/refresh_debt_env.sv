@@ -306,7 +306,8 @@ module refresh_debt_env
         a_power_hold_bound : assert (hold_r[r] <= AGE_W'(PWR_HOLD));
         a_urgent_served : assert (urgent_age_r <= 5'(URGENT_MAX));
         a_phase_since_urgent :
-        assert (dut.debt_r[r] != dut.limit_hi || dut.acc_r[r] <= 17'(urgent_age_r) * 17'd16 + 17'd15);
+        assert (dut.debt_r[r] != dut.limit_hi ||
+                dut.acc_r[r] <= 17'(urgent_age_r) * 17'd16 + 17'd15);
       end
     end
   end
