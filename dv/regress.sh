@@ -102,33 +102,37 @@ while read -r test seed status; do
   grep -m 3 '^TEST FAILED\|%Error\|ERROR' "$build/logs/$test.$seed.log" | sed 's/^/    /'
 done < <(sort -k1,1 -k2,2n "$results")
 
-# Spread of every METRIC figure over the passed runs of this regression. The figures of a failed
-# or timed-out run are left out, because such a run may stop early or measure a broken case, and
-# so are logs left in the folder by earlier regressions.
+# Spread of every METRIC figure over the passed runs of this regression. A failed or timed-out
+# run may stop early or measure a broken case, so its figures get a table of their own below
+# the spread. Logs left in the folder by earlier regressions are not read.
 python3 - "$build/logs" "$results" << 'EOF'
 import collections, pathlib, re, statistics, sys
 logs = pathlib.Path(sys.argv[1])
-passed = []
-failed = 0
+runs = {True: [], False: []}
 for line in open(sys.argv[2]):
     fields = line.split()
-    if len(fields) != 3:
-        continue
-    if fields[2] == 'PASS':
-        passed.append(logs / f'{fields[0]}.{fields[1]}.log')
-    else:
-        failed += 1
-values = collections.defaultdict(list)
-for log in sorted(passed):
-    for line in log.read_text(errors='replace').splitlines():
-        m = re.match(r'METRIC (\S+) (-?[0-9.]+)', line)
-        if m:
-            values[m.group(1)].append(float(m.group(2)))
-print(f"metric spread over {len(passed)} passed runs, {failed} failed runs left out")
-if values:
+    if len(fields) == 3:
+        runs[fields[2] == 'PASS'].append(logs / f'{fields[0]}.{fields[1]}.log')
+
+def spread(paths, heading):
+    values = collections.defaultdict(list)
+    for log in sorted(paths):
+        for line in log.read_text(errors='replace').splitlines():
+            m = re.match(r'METRIC (\S+) (-?[0-9.]+)', line)
+            if m:
+                values[m.group(1)].append(float(m.group(2)))
+    if not values:
+        return
+    print(heading)
     print(f"{'metric':40} {'runs':>5} {'min':>9} {'median':>9} {'max':>9}")
-for name, v in sorted(values.items()):
-    print(f"{name:40} {len(v):5} {min(v):9.3f} {statistics.median(v):9.3f} {max(v):9.3f}")
+    for name, v in sorted(values.items()):
+        print(f"{name:40} {len(v):5} {min(v):9.3f} {statistics.median(v):9.3f} {max(v):9.3f}")
+
+def count(n, what):
+    return f"{n} {what}" + ("" if n == 1 else "s")
+
+spread(runs[True], f"METRIC spread over {count(len(runs[True]), 'passed run')}")
+spread(runs[False], f"METRIC figures of {count(len(runs[False]), 'failed run')}, left out of the spread")
 EOF
 
 total=$((${#seeds[@]} * ${#lines[@]}))
