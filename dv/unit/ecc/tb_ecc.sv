@@ -4,6 +4,7 @@ module tb_ecc;
   import tmc_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int MAX_GAP_CYCLES = 1000;
   localparam int NUM_DEV_X4 = 10;
   localparam int NUM_DEV_X8 = 5;
   localparam logic [3:0] DEV_NONE = 4'hF;
@@ -244,6 +245,25 @@ module tb_ecc;
     dec_in_fenced = $urandom_range(1);
   endtask
 
+  // Idle cycles before the next input, drawn until a draw ends the gap, with a fenced read now
+  // and then. A gap that runs past its bound fails the test rather than waiting for the
+  // watchdog.
+  task automatic idle_gap(int gap_pct, int fence_pct);
+    int cycles;
+    cycles = 0;
+    while ($urandom_range(99) < gap_pct) begin
+      cycles++;
+      if (cycles > MAX_GAP_CYCLES) begin
+        fail($sformatf("gap of %0d%% still open after %0d idle cycles", gap_pct, MAX_GAP_CYCLES));
+      end
+      @(negedge clk);
+      idle_inputs();
+      if (fence_pct > 0) begin
+        if ($urandom_range(99) < fence_pct) drive_fenced();
+      end
+    end
+  endtask
+
   // monitors
   always @(negedge clk) begin
     if (rst_n && enc_out_valid) begin
@@ -341,12 +361,7 @@ module tb_ecc;
       if ($sscanf(text, "%h %h %h %h", mode, poison, line, exp.burst) != 4)
         fail({"bad line ", text});
       exp.name = $sformatf("vector %0d", count++);
-      while ($urandom_range(
-        99
-      ) < gap_pct) begin
-        @(negedge clk);
-        idle_inputs();
-      end
+      idle_gap(gap_pct, 0);
       @(negedge clk);
       idle_inputs();
       enc_cfg       = mode_cfg(mode[0], mode[1]);
@@ -383,13 +398,7 @@ module tb_ecc;
       exp.check_data     = 1'b1;
       exp.check_device   = 1'b1;
       exp.check_syndrome = 1'b1;
-      while ($urandom_range(
-        99
-      ) < gap_pct) begin
-        @(negedge clk);
-        idle_inputs();
-        if ($urandom_range(99) < fence_pct) drive_fenced();
-      end
+      idle_gap(gap_pct, fence_pct);
       @(negedge clk);
       idle_inputs();
       drive_dec(burst, mode[0], mode[1], 1'b0, exp);
@@ -556,12 +565,7 @@ module tb_ecc;
 
   task automatic run_random(int count, int gap_pct);
     for (int n = 0; n < count; n++) begin
-      while ($urandom_range(
-        99
-      ) < gap_pct) begin
-        @(negedge clk);
-        idle_inputs();
-      end
+      idle_gap(gap_pct, 0);
       @(negedge clk);
       idle_inputs();
       start_case();
