@@ -892,6 +892,13 @@ outside timing-safe mode neither is reached, because urgent refresh pays each ti
 the next one and every REF source stops at ``-U``. ``a_no_ref_past_floor`` checks the lower
 clamp and ``a_no_lost_tick`` the upper one.
 
+A DRAM reset (``i_dram_reset``) is folded into the enable, so while the pin is low the phase,
+debt and round take their start values and no request, ACT block or wake is registered. The
+devices lose their refresh state in the reset, and a debt carried over would send urgent REFs
+to devices that the program has not initialized yet. The engine also exports its pull-in limit
+compare (``o_floor``), which ``tmc_subch`` passes to the sequencer and uses for its own REFab
+gate, so the limit is decoded in one place.
+
 The phase keeps its value across a timing set copy and is compared with the new tREFI from the
 next cycle on, so a shorter tREFI can give ticks in consecutive cycles until the phase is below
 it. We keep the phase rather than restart it because a restart would lose up to one tREFI of
@@ -1005,14 +1012,14 @@ rank is served early at no cost. A second Alert reloads the remaining count. A r
 already inside its RFM sequence keeps its ACTs closed, which is stricter than the window rule
 needs and keeps the device from seeing an ACT between the RFMab of one burst.
 
-``i_dram_reset`` is the inverted DRAM reset pin of the subchannel, an AND of two flops in
-``tmc_top``. While it is high we mask the Alert edge and the window opening, mask
-``o_obligation``, show every ``tmc_prac_abo`` a rank in self-refresh and turn the RAA counters
-off. The per-rank window then drops its obligation by the rule it already has for self-refresh
-entry, and the RAA counters clear by the rule they have for ``raa_en`` low, so neither submodule
-needed a change. The registered request and gates follow one cycle later, and the RAA request
-one cycle after that, which does no harm because the sequencer owns the slots during a RESET
-instruction.
+``i_dram_reset`` is the inverted DRAM reset pin of the subchannel, decoded from flops of the
+sequencer and the register block. While it is high we mask the Alert edge and the window
+opening, mask ``o_obligation``, show every ``tmc_prac_abo`` a rank in self-refresh and turn the
+RAA counters off. The per-rank window then drops its obligation by the rule it already has for
+self-refresh entry, and the RAA counters clear by the rule they have for ``raa_en`` low, so
+neither submodule needed a change. The registered request and gates follow one cycle later, and
+the RAA request one cycle after that, which does no harm because the sequencer owns the slots
+during a DRAM reset and ``tmc_subch`` grants no maintenance command while the pin is low.
 
 The request is presented in the ABO class while some rank still waits for the first RFMab of
 its window. Once every open window has had its first RFMab, the rest of the sequences has no
@@ -1071,8 +1078,11 @@ machine drives them instead.
 ============== ======================================================================
 State          What happens
 ============== ======================================================================
-UNINIT         After reset. Slots owned, host held, waiting for ``cold_start``
-RUN            Normal operation. The power units ask for PDE, PDX, SRE and SRX
+UNINIT         After reset, and parked after a DRAM reset through the register. Slots
+               owned, host held, the pin follows DRAM_RESET, waiting for ``cold_start``
+               with both register bits set
+RUN            Normal operation. The power units ask for PDE, PDX, SRE and SRX. A
+               DRAM_RESET bit at 0 starts the cold-restart quiesce
 HOLD           Host held. Four cycles, then wait for both ``i_idle``. The power units
                may only wake ranks here
 PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) on a
@@ -1080,8 +1090,8 @@ PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) o
 SETTLE         Wait for quiet ranks, no obligation and no urgent REF, and before a clock
                change also for ``i_settled`` of both subchannels
 CLOCK          Clock-change request and acknowledge
-OWN            Slots owned, ``i_settled`` read from the third cycle on, then the copy or
-               the program of a cold restart
+OWN            Slots owned, ``i_settled`` read from the third cycle on, then the copy,
+               the program of a cold restart or the park of a DRAM reset
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
 FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
                an obligation is open or a REF is urgent
@@ -1101,18 +1111,17 @@ step is over once the target set is empty, so the request of the next instructio
 cycles after the last command of the previous one.
 
 Quiesce targets come from the registered power state, which is current when a step starts
-because the previous step ended a cycle after its last command. The refresh step also leaves
-out every rank that ``tmc_subch`` reports at the pull-in limit (``i_ref_floor``), and it clears
-such a rank from its targets in any cycle in which the report is set, because the refresh
-engine can bring a rank to the limit while the step waits for the quiet time. ``tmc_subch``
-drops a sequencer REFab to a rank at the limit in the same way, which covers the two cycles
-in which our request is still on its way. The report is the registered debt compared with
-``-U``. That debt has seen every REF granted up to two cycles ago, and tRFC or tRFCsb keeps a
-REF granted in the previous cycle from meeting a second one to the rank, so the gate is exact.
-Without it, a rank that the refresh engine had already pulled in to the limit was pulled in by
-one more right before its SRE. Moving out of HOLD also waits
-until no power-unit request is valid, so a PDX that issues in the last HOLD cycle cannot leave a
-stale PDX target behind.
+because the previous step ended a cycle after its last command. The refresh step also leaves out
+every rank that the refresh engine reports at the pull-in limit (``i_ref_floor``), and it clears
+such a rank from its targets in any cycle in which the report is set, because the refresh engine
+can bring a rank to the limit while the step waits for the quiet time. ``tmc_subch`` drops a
+sequencer REFab to a rank at the limit in the same way, which covers the two cycles in which our
+request is still on its way. The report is the registered debt compared with ``-U`` in
+``tmc_refresh``. That debt has seen every REF granted up to two cycles ago, and tRFC or tRFCsb
+keeps a REF granted in the previous cycle from meeting a second one to the rank, so the gate is
+exact. Without it, a rank that the refresh engine had already pulled in to the limit was pulled
+in by one more right before its SRE. Moving out of HOLD also waits until no power-unit request
+is valid, so a PDX that issues in the last HOLD cycle cannot leave a stale PDX target behind.
 
 Power units
 ~~~~~~~~~~~
@@ -1206,8 +1215,9 @@ Known limits:
   instruction, so an obligation that opens in them waits for their end. An Alert during a
   RESET opens none anyway, because the PRAC manager keeps no obligation while the DRAM reset
   pin is low.
-* A DRAM reset leaves the refresh debt as it is, so a program that resets the DRAM must run
-  with refresh disabled, or the urgent REFs reach devices that are not yet initialized.
+* After a DRAM reset the refresh phases start again, so an urgent REF can still reach the
+  devices before the program has initialized them if the program runs for more than
+  ``postpone_max`` tREFI after the reset.
 * An urgent REF waits for the end of a quiet wait while no obligation is open, so a quiet
   wait of a tREFI or more can lose a tick.
 * Host requests to a rank in self-refresh wait until software clears ``sr_req``, except during

@@ -599,9 +599,9 @@ before it counts as unexpected.
 
 In the first cycle after reset (``rst_n`` high) the APB slave accepts and completes a transfer
 normally. The AXI readies stay low until software sets the port enable bits, and the command
-slots stay empty until a read or write arrives. ``o_dram_reset_n`` is the AND of its register
-bit and the hold of a RESET instruction of the init program, so the DRAM is brought out of
-reset by software.
+slots stay empty until a read or write arrives. ``o_dram_reset_n`` follows the DRAM_RESET
+register until the first cold start, so the DRAM is brought out of reset by software (see
+`DRAM reset`_).
 
 
 Register access
@@ -760,6 +760,14 @@ tick of rank 0 in cycle ``w + ceil(tREFI / 8)`` and that of rank 1 in cycle
 ``w + ceil((tREFI - floor(tREFI / 2)) / 8)``. At ``tREFI`` 6240 and w = 1000, rank 0 ticks in
 cycles 1780, 2560 and so on, and rank 1 in cycles 1390, 2170 and so on, so the two ranks fall
 due half a tREFI apart.
+
+A DRAM reset of the subchannel acts as a disable of both its ranks for as long as its
+``o_dram_reset_n`` is low. In the cycle after every cycle with the pin low, the debts, rounds
+and phases hold their start values, and no REF request, ACT block or wake request is presented.
+A request presented in the first cycle of the reset is never granted, because no maintenance
+command is granted while the pin is low. When the pin rises in cycle e, the ticks follow as
+after an enable written in cycle e - 1, so a pending REF and a debt at ``P`` or at ``-U`` are
+both gone after a reset.
 
 The temperature flag changes only the step. A phase of 5000 CK at ``tREFI`` 6240, for example,
 ticks in the 155th cycle from now with steps of 8 and in the 78th with steps of 16. Nothing
@@ -1143,7 +1151,8 @@ MRR                 any                              tMRR
 
 Longer waits, such as tZQCAL between ZQ calibration start and latch, are WAIT instructions,
 normally quiet waits on the ranks of the MPC.
-``o_dram_reset_n`` is low while either the DRAM_RESET register or a RESET instruction holds it.
+``o_dram_reset_n`` is low while a RESET instruction holds it, and no command reaches the
+subchannel in that time (see `DRAM reset`_).
 
 Each subchannel has a capture register for MRR. It holds bits 7:0 of UI 0 of the last MRR burst
 returned on that subchannel, and ``mrr_valid`` is cleared when a program MRR is issued and set
@@ -1167,7 +1176,9 @@ same cycle only the first in this list is taken:
 * ``speed_change`` performs a speed-bin change and runs the program from ``speed_entry``.
 * ``shadow_apply`` copies the shadow timing set into the active set under traffic.
 
-Before the first cold start only ``cold_start`` is taken. Every pulse that is not carried out
+Before the first cold start only ``cold_start`` is taken, and only while DRAM_RESET releases
+both subchannels. The same holds after a DRAM reset through the register (see `DRAM reset`_).
+Every pulse that is not carried out
 sets ``IRQ_RAW.seq_rejected``. The source of the bit is asserted two cycles after the access
 phase of the write to ``SEQ_CMD``, so a read whose access phase is at least three cycles after
 that of the write sees the bit. It stays set until software writes one to it, and it raises
@@ -1185,6 +1196,8 @@ maintenance flow again.
 Phase                            Host hold  Slots owned                  Refresh and PRAC
 ================================ ========== ============================ =======================
 Reset to first ``cold_start``    yes        yes                          no commands
+DRAM reset quiesce (register)    yes        no, then yes                 as usual, then held
+DRAM reset to next ``cold_start`` yes       yes                          no commands
 First cold-start program         yes        yes, yielded (pre-emption)   RFMab of obligations,
                                                                          urgent REFab
 Normal operation                 no         no                           as usual
@@ -1236,16 +1249,15 @@ go on, because the RFMab need awake ranks. A PREab that the issue stage puts in 
 RFMab does not count for the precharge step, so that step still gives every rank its own PREab.
 
 The sequencer is not pre-empted during a RESET instruction, because no command may reach a
-rank whose DRAM reset is held, and before the first ``cold_start``. The reset drops every
+rank whose DRAM reset is held, nor while it is parked before a ``cold_start``. The reset drops every
 obligation of its subchannels (see `Alert and the ABO window`_), so no RFMab of an Alert from
 before or during the reset reaches the devices while the program has not yet initialized them,
-and ``prac.prac_en`` may stay set across a cold restart. A REF that became urgent during the
-RESET is issued after it, before the next instruction. The refresh debt is not changed by a
-DRAM reset, so software clears ``REF_CTRL.enable`` before a cold restart whose program resets
-the DRAM and sets it again once the program has ended. The refresh engine would otherwise send
-its REFs, urgent ones included, to devices that are not yet initialized. The four owned cycles
-that start with the copy pulse are not pre-empted either, so an obligation that opens in them
-waits for their end. No rank is in power-down once the PDX step of a drain has run, so a
+and ``prac.prac_en`` may stay set across a cold restart. The reset also clears the refresh
+debt, phases and pending REF of its subchannels (see `Refresh`_), so ``REF_CTRL.enable`` may stay
+set across a cold restart too. The refresh phases start again when the pin rises, so the first
+urgent REF of a rank comes no earlier than ``P`` tREFI later, and it pre-empts the program like
+any urgent REF. The four owned cycles that start with the copy pulse are not pre-empted
+either, so an obligation that opens in them waits for their end. No rank is in power-down once the PDX step of a drain has run, so a
 pre-emption inside a program needs only RFMab and REFab. Before that step, a rank in power-down
 with an open obligation gets PDX first, as in normal operation.
 
@@ -1368,6 +1380,44 @@ urgent and every rank is quiet, takes the slots, waits for the timers as in a ti
 and runs the program from ``cold_entry``. A REFab that the refresh engine put on the slots just
 before would otherwise keep the first program command to its rank waiting for tRFC, and that
 command would hold the maintenance slot against the RFMab of a pre-emption.
+
+DRAM reset
+^^^^^^^^^^
+
+Software resets the DRAM either with a RESET instruction of the cold-start program or with the
+DRAM_RESET register. Either way no command reaches a subchannel while its ``o_dram_reset_n`` is
+low, and the devices must then be initialized again by the program.
+
+The register drives the pin directly only while the sequencer is parked, that is from reset
+until the first ``cold_start`` and again after a DRAM reset through the register. There a
+write in cycle w sets the pin from cycle w + 1. In normal operation a write that clears a
+``reset_n`` bit takes the same route as a cold restart, so queued traffic is not lost:
+
+1. The host hold is raised and the queues drain. Every read and write already accepted
+   completes normally.
+2. Ranks in power-down get PDX, ranks in self-refresh get SRX, and every rank gets PREab.
+3. Once every rank is quiet, no obligation is open and no REF is urgent, the sequencer takes
+   the slots of both subchannels and waits for their timers.
+4. The sequencer parks, and from then on the pin of each subchannel follows its register bit.
+   ``SEQ_STATUS.busy`` and ``SEQ_STATUS.init_done`` are low while it is parked.
+
+Both subchannels are quiesced and parked, even when only one bit is cleared. A write that
+clears a bit while a sequence runs is taken once that sequence has ended, and the route runs
+to its end even if software sets the bit again before the pin falls. Nothing is issued while
+the sequencer is parked. Host requests are accepted into the queues only after the next
+cold-start program has ended, so an AR or AW that is presented in the first cycle with the pin
+high waits for that program. A ``cold_start`` pulse while either bit is 0 is rejected.
+
+A typical recovery writes 0 to ``DRAM_RESET``, waits until ``SEQ_STATUS.init_done`` reads 0,
+holds the reset for the device's reset time, writes 0x3 to release it and then pulses
+``cold_start``. The program itself then needs no RESET instruction. How long the pin takes to
+fall depends on the traffic that is queued at the write, as for a cold restart.
+
+While the pin is low no obligation is kept and the refresh engine holds the subchannel as with
+refresh disabled (see `Refresh`_). Between the release and the end of the cold-start program
+an Alert opens obligations and refresh runs as usual, but their RFMab and REFab wait for the
+first boundary of the program. Software therefore pulses ``cold_start`` soon after the
+release, as at bring-up.
 
 Timing set change
 ^^^^^^^^^^^^^^^^^

@@ -983,8 +983,9 @@ Refresh engine testbench
 ``dv/unit/refresh`` drives one ``tmc_refresh`` directly. Its model is written from the Refresh
 section of the Interface document: the tREFI phase, the debt with its clamps, the same-bank
 round, the class and round-robin pick of the next request, the PRAC fallback three cycles
-behind the timing set, the ACT block and the wake request. Every cycle the testbench compares
-``o_maint``, ``o_debt``, ``o_act_block``, ``o_wake`` and ``o_refsb_fallback`` with the model.
+behind the timing set, the ACT block, the wake request and a DRAM reset, which the model takes
+as a disable. Every cycle the testbench compares ``o_maint``, ``o_debt``, ``o_floor``,
+``o_act_block``, ``o_wake`` and ``o_refsb_fallback`` with the model.
 The tick and temperature tests also count the ticks of each rank against
 ``floor(counted CK / tREFI)``. With the flag clear, the first tick after an enable and after an
 SRX is checked against its closed form from the Interface document, ``ceil((tREFI - phase) / 8)``
@@ -1043,6 +1044,12 @@ limit. A tick lost at the limit fails the test.
        tick of each rank at its closed-form cycle
    * - random_1 to random_3
      - Everything at once, with reset in mid-run on two of them
+   * - dram_reset, dram_reset_refsb
+     - DRAM resets of 1 to 300 (40) cycles, started where possible while a rank is urgent or a
+       REF is requested. Serving nothing and serving every REF alternate between resets, so resets
+       meet the debt at both limits. From the second cycle of a reset the debt, ACT block, wake
+       and refresh request must be clear, and the first tick after it is checked against its
+       closed form. The second runs in same-bank mode, 16 banks and with the temperature flag
 
 
 Formal

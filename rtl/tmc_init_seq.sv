@@ -1,10 +1,11 @@
 // Init and power sequencer, shared by both subchannels
 //
 // A state machine runs the software-loaded program from its cold-start or speed-change entry
-// point and walks a speed-bin change or a shadow apply through its quiesce point. Each program
-// instruction or quiesce step becomes a set of (subchannel, rank) targets, and each subchannel
-// presents one registered maintenance request for its lowest target until that command is seen
-// on the slots. In normal operation the power units of the subchannels drive the requests instead.
+// point and walks a speed-bin change, a shadow apply or a DRAM reset from the register through its
+// quiesce point. Each program instruction or quiesce step becomes a set of (subchannel, rank)
+// targets, and each subchannel presents one registered maintenance request for its lowest target
+// until that command is seen on the slots. In normal operation the power units of the subchannels
+// drive the requests instead.
 module tmc_init_seq
   import tmc_pkg::*;
 (
@@ -38,7 +39,8 @@ module tmc_init_seq
   output logic                                           o_tim_copy,
   output logic            [   NUM_SC-1:0]                o_phy_clk_chg_req,
   input  logic            [   NUM_SC-1:0]                i_phy_clk_chg_ack,
-  output logic            [   NUM_SC-1:0]                o_dram_reset_n_hold,
+  input  logic            [   NUM_SC-1:0]                i_dram_reset_n,
+  output logic            [   NUM_SC-1:0]                o_dram_reset_n,
   output tmc_seq_status_t                                o_status
 );
 
@@ -66,7 +68,8 @@ module tmc_init_seq
   typedef enum logic [1:0] {
     KIND_COLD,
     KIND_SPEED,
-    KIND_APPLY
+    KIND_APPLY,
+    KIND_RESET
   } kind_e;
 
   // quiesce steps, each one command on a set of ranks
@@ -137,6 +140,8 @@ module tmc_init_seq
   logic                                          any_obligation;
   logic           [   NUM_SC-1:0][MAX_RANKS-1:0] urgent;
   logic                                          any_urgent;
+  logic           [          2:0]                pulses;
+  logic           [          2:0]                pulse_taken;
   logic                                          rejected;
   logic                                          rejected_r;
   logic                                          wait_quiet;
@@ -262,6 +267,7 @@ module tmc_init_seq
     chg_ack_nxt    = chg_ack_r;
     copy_nxt       = 1'b0;
     init_done_nxt  = init_done_r;
+    pulse_taken    = '0;
     load           = 1'b0;
     load_targets   = '0;
     cmd_nxt        = cmd_r;
@@ -276,22 +282,33 @@ module tmc_init_seq
     has_cmd        = fetched.op inside {SEQ_MRW, SEQ_MRR, SEQ_MPC};
 
     unique case (state_r)
+      // A program would reach a DRAM that the register still holds in reset, so a cold start
+      // waits for the register to release every subchannel.
       ST_UNINIT: begin
-        if (i_seq_cfg.cold_start) begin
-          kind_nxt   = KIND_COLD;
-          start_prog = 1'b1;
+        if (i_seq_cfg.cold_start && &i_dram_reset_n) begin
+          kind_nxt       = KIND_COLD;
+          start_prog     = 1'b1;
+          pulse_taken[0] = 1'b1;
         end
       end
 
+      // A DRAM reset from the register quiesces as a cold restart does and then parks in
+      // ST_UNINIT, where the register drives the pin.
       ST_RUN: begin
         if (i_seq_cfg.cold_start) begin
-          kind_nxt  = KIND_COLD;
-          state_nxt = ST_HOLD;
+          kind_nxt       = KIND_COLD;
+          state_nxt      = ST_HOLD;
+          pulse_taken[0] = 1'b1;
         end else if (i_seq_cfg.speed_change) begin
-          kind_nxt  = KIND_SPEED;
-          state_nxt = ST_HOLD;
+          kind_nxt       = KIND_SPEED;
+          state_nxt      = ST_HOLD;
+          pulse_taken[1] = 1'b1;
         end else if (i_seq_cfg.shadow_apply) begin
-          kind_nxt  = KIND_APPLY;
+          kind_nxt       = KIND_APPLY;
+          state_nxt      = ST_HOLD;
+          pulse_taken[2] = 1'b1;
+        end else if (!(&i_dram_reset_n)) begin
+          kind_nxt  = KIND_RESET;
           state_nxt = ST_HOLD;
         end
         step_nxt    = '0;
@@ -312,7 +329,7 @@ module tmc_init_seq
         if (todo_r == '0 && !any_obligation) begin
           unique case (pass_r)
             PASS_PDX: begin
-              pass_nxt   = (kind_r == KIND_COLD) ? PASS_SRX : PASS_PREA;
+              pass_nxt   = (kind_r inside {KIND_COLD, KIND_RESET}) ? PASS_SRX : PASS_PREA;
               start_pass = 1'b1;
             end
             PASS_SRX: begin
@@ -341,13 +358,13 @@ module tmc_init_seq
       end
 
       // Once every rank is quiet and no obligation is open, no Alert can come from our ranks
-      // until the next ACT or PRE, so we may hold the slots. A cold restart and a shadow apply
-      // then wait for the timers under ownership. A speed change has every rank in self-refresh
-      // already and only needs the timers settled before the clock changes.
+      // until the next ACT or PRE, so we may hold the slots. A cold restart, a shadow apply and
+      // a DRAM reset then wait for the timers under ownership. A speed change has every rank in
+      // self-refresh already and only needs the timers settled before the clock changes.
       ST_SETTLE: begin
         step_nxt = '0;
         if (!any_obligation && !any_urgent && all_quiet) begin
-          if (kind_r inside {KIND_COLD, KIND_APPLY} || &chg_ack_r) begin
+          if (kind_r != KIND_SPEED || &chg_ack_r) begin
             state_nxt = ST_OWN;
           end else if (&i_settled) begin
             state_nxt   = ST_CLOCK;
@@ -369,6 +386,8 @@ module tmc_init_seq
       // open meanwhile, we give the slots back for its RFMab and start over. A cold restart runs
       // its program only once a REFab that slipped in before the ownership has run out, because
       // a program command waiting out tRFC would hold the slot against a pre-emption's RFMab.
+      // A DRAM reset parks here with nothing left on the slots, so its pin falls in a cycle with
+      // no command, and the DRAM counts as uninitialized until the next cold start.
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
@@ -376,6 +395,9 @@ module tmc_init_seq
           state_nxt = ST_SETTLE;
         end else if (&i_settled && kind_r == KIND_COLD) begin
           start_prog = 1'b1;
+        end else if (&i_settled && kind_r == KIND_RESET) begin
+          state_nxt     = ST_UNINIT;
+          init_done_nxt = 1'b0;
         end else if (&i_settled) begin
           copy_nxt  = 1'b1;
           step_nxt  = '0;
@@ -476,32 +498,15 @@ module tmc_init_seq
     end
   end
 
-  // Of the pulses in one cycle only the first that the state takes runs, and every other one
-  // is reported as rejected.
-  always_comb begin
-    logic [2:0] pulses;
-    logic [2:0] taken;
-    pulses = {i_seq_cfg.shadow_apply, i_seq_cfg.speed_change, i_seq_cfg.cold_start};
-    taken  = '0;
-    if (state_r == ST_UNINIT) begin
-      taken[0] = pulses[0];
-    end else if (state_r == ST_RUN) begin
-      if (pulses[0]) begin
-        taken[0] = 1'b1;
-      end else if (pulses[1]) begin
-        taken[1] = 1'b1;
-      end else begin
-        taken[2] = pulses[2];
-      end
-    end
-    rejected = |(pulses & ~taken);
-  end
+  // every pulse that the state machine did not take
+  assign pulses   = {i_seq_cfg.shadow_apply, i_seq_cfg.speed_change, i_seq_cfg.cold_start};
+  assign rejected = |(pulses & ~pulse_taken);
 
   // command engine: one request per subchannel, for its lowest rank still to do
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
-        issued[sc][r] = eng_req_r[sc].valid && (req_valid[sc] || req_valid_d2[sc])
+        issued[sc][r] = eng_req_r[sc].valid && req_valid_d2[sc]
           && eng_req_r[sc].rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.valid && i_issue[sc][NUM_SLOTS-1].cmd.rank == RANK_W'(r)
           && i_issue[sc][NUM_SLOTS-1].cmd.cmd == eng_req_r[sc].cmd;
@@ -676,7 +681,7 @@ module tmc_init_seq
     o_pwr = pwr;
     o_tim_copy = copy_r;
     o_phy_clk_chg_req = chg_req_r;
-    o_dram_reset_n_hold = ~reset_hold_r;
+    o_dram_reset_n = ~reset_hold_r & (i_dram_reset_n | {NUM_SC{state_r != ST_UNINIT}});
 
     o_status = '0;
     o_status.busy = !(state_r inside {ST_UNINIT, ST_RUN});
@@ -725,6 +730,10 @@ module tmc_init_seq
   assert property (@(posedge clk) disable iff (!rst_n)
     !(any_urgent && state_r == ST_FETCH && state_nxt != ST_FETCH))
   else $error("instruction started while a REF is urgent");
+
+  a_no_request_in_dram_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid & ~o_dram_reset_n) == '0)
+  else $error("sequencer request while the DRAM reset is asserted");
 
   a_no_request_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)

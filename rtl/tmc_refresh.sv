@@ -3,7 +3,8 @@
 // Each rank counts tREFI ticks into a refresh debt, and every REF seen on the slots pays it back,
 // whatever its source. The debt sets the class of the rank's REF request (opportunistic, normal
 // or urgent), and one rank's request is registered per cycle. tmc_maint_arb then sets it against
-// the PRAC manager's request by class, so the issue stage sees a single maintenance request.
+// the PRAC manager's request by class, so the issue stage sees a single maintenance request. A
+// DRAM reset of the subchannel restarts every rank as if refresh had just been enabled.
 module tmc_refresh
   import tmc_pkg::*;
 (
@@ -16,6 +17,7 @@ module tmc_refresh
   input  tmc_ref_cfg_t                        i_ref_cfg,
   input  tmc_prac_cfg_t                       i_prac_cfg,
   input  logic                                i_temp_high,
+  input  logic                                i_dram_reset,
   input  tmc_issue_t     [NUM_SLOTS-1:0]      i_issue,
   // verilator lint_on UNUSEDSIGNAL
   input  tmc_pwr_e       [MAX_RANKS-1:0]      i_pwr,
@@ -25,6 +27,7 @@ module tmc_refresh
   output logic           [MAX_RANKS-1:0]      o_act_block,
   output logic           [MAX_RANKS-1:0]      o_wake,
   output logic           [MAX_RANKS-1:0][4:0] o_debt,
+  output logic           [MAX_RANKS-1:0]      o_floor,
   output logic                                o_refsb_fallback
 );
 
@@ -39,6 +42,7 @@ module tmc_refresh
 
   // settings
   logic                                        enable;
+  logic                                        active;
   logic                                        ts_mode;
   logic           [MAX_RANKS-1:0]              rank_on;
   logic           [  NUM_BAS-1:0]              ba_unused;
@@ -96,6 +100,7 @@ module tmc_refresh
   // settings
   always_comb begin
     enable = i_ref_cfg.enable;
+    active = enable && !i_dram_reset;
     ts_mode = i_prac_cfg.ts_en;
     same_bank = i_ref_cfg.same_bank && !o_refsb_fallback;
     limit_hi  = i_ref_cfg.postpone_max == '0 ? debt_t'(1) :
@@ -152,12 +157,12 @@ module tmc_refresh
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic [ACC_W-1:0] sum;
       logic [  ACC_W:0] over;
-      running[r] = enable && rank_on[r] && i_pwr[r] != PWR_SR;
+      running[r] = active && rank_on[r] && i_pwr[r] != PWR_SR;
       sum        = acc_r[r] + step;
       over       = {1'b0, sum} - {2'b0, i_tim.t_refi};
       tick[r]    = running[r] && !over[ACC_W];
       // The second rank starts half a tREFI later, so the two ranks do not fall due together.
-      if (!enable || !rank_on[r]) begin
+      if (!active || !rank_on[r]) begin
         acc_nxt[r] = r[0] ? ACC_W'(i_tim.t_refi >> 1) : '0;
       end else if (!running[r]) begin
         acc_nxt[r] = '0;
@@ -180,12 +185,12 @@ module tmc_refresh
       end
       round_done[r] = refsb_seen[r] && &(round_set | ba_unused);
       ref_done[r]   = refab_seen[r] || round_done[r];
-      round_nxt[r]  = !enable || round_done[r] ? '0 : round_set;
+      round_nxt[r]  = !active || round_done[r] ? '0 : round_set;
 
       // The upper clamp holds a lost tick and the lower one a surplus REF from another unit.
       // No tick is lost while every urgent REF issues within a tREFI (a_no_lost_tick).
       sum           = debt_r[r] + debt_t'(tick[r]) - debt_t'(ref_done[r]);
-      if (!enable || !rank_on[r]) begin
+      if (!active || !rank_on[r]) begin
         debt_nxt[r] = '0;
       end else if (sum > limit_hi) begin
         debt_nxt[r] = limit_hi;
@@ -202,8 +207,8 @@ module tmc_refresh
         end
       end
 
-      act_block_nxt[r] = enable && !ts_mode && debt_nxt[r] >= limit_hi;
-      wake_nxt[r]      = enable && !ts_mode && rank_on[r] && i_pwr[r] == PWR_PD && debt_nxt[r] > 0;
+      act_block_nxt[r] = active && !ts_mode && debt_nxt[r] >= limit_hi;
+      wake_nxt[r]      = active && !ts_mode && rank_on[r] && i_pwr[r] == PWR_PD && debt_nxt[r] > 0;
     end
   end
 
@@ -211,7 +216,7 @@ module tmc_refresh
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic allowed;
-      allowed = enable && !ts_mode && rank_on[r] && i_pwr[r] == PWR_AWAKE && !touched[r] &&
+      allowed = active && !ts_mode && rank_on[r] && i_pwr[r] == PWR_AWAKE && !touched[r] &&
         debt_r[r] > limit_lo;
       if (!allowed) begin
         rank_class[r] = MPRI_NONE;
@@ -294,9 +299,11 @@ module tmc_refresh
   assign o_act_block = act_block_r;
   assign o_wake      = wake_r;
 
+  // ranks at the pull-in limit, for the REFab gate of the sequencer
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      o_debt[r] = debt_r[r];
+      o_debt[r]  = debt_r[r];
+      o_floor[r] = enable && debt_r[r] <= limit_lo;
     end
   end
 

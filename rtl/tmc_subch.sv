@@ -208,6 +208,7 @@ module tmc_subch
     .i_ref_cfg       (i_ref_cfg),
     .i_prac_cfg      (i_prac_cfg),
     .i_temp_high     (i_temp_high),
+    .i_dram_reset    (i_dram_reset),
     .i_issue         (issue_r),
     .i_pwr           (i_pwr),
     .i_rank_pending  (o_rank_pending),
@@ -216,6 +217,7 @@ module tmc_subch
     .o_act_block     (ref_act_block),
     .o_wake          (ref_wake),
     .o_debt          (ref_debt),
+    .o_floor         (ref_floor),
     .o_refsb_fallback(refsb_fallback)
   );
 
@@ -241,19 +243,11 @@ module tmc_subch
     yield_req.valid = ref_maint.valid && served;
   end
 
-  assign maint_pick = seq_sel ? seq_maint_r : seq_yield_r ? yield_req : ref_maint;
+  assign maint_pick  = seq_sel ? seq_maint_r : seq_yield_r ? yield_req : ref_maint;
 
   // A rank at the pull-in limit takes no REFab from the sequencer. The debt register has seen
   // every REF granted up to two cycles ago, and tRFC or tRFCsb keeps a REF granted in the
   // previous cycle from meeting a second one to its rank, so the gate is exact.
-  always_comb begin
-    logic signed [4:0] floor;
-    floor = -$signed({1'b0, ref_pullin_limit(i_ref_cfg.pullin_max)});
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      ref_floor[r] = i_ref_cfg.enable && $signed(ref_debt[r]) <= floor;
-    end
-  end
-
   assign o_ref_floor = ref_floor;
 
   always_ff @(posedge clk) begin
@@ -277,7 +271,9 @@ module tmc_subch
   // A REFab on the pins in cycle R or R + 1 would not postpone the new window but still keep
   // the rank busy for tRFC, past the deadline. We hold it back in the two cycles before the
   // PRAC manager's request can win the slot. The sequencer's sleep entries and refreshes also
-  // step aside for an obligation that opened after its request.
+  // step aside for an obligation that opened after its request. While the DRAM reset is
+  // asserted nothing is granted, because a yield or a refresh request can still be registered
+  // from the cycle before the pin fell.
   assign refab_hold      = abo_start | abo_start_d;
 
   always_comb begin
@@ -289,6 +285,9 @@ module tmc_subch
       maint.valid = 1'b0;
     end
     if (seq_sel && maint_pick.cmd == CMD_REFAB && ref_floor[maint_pick.rank]) begin
+      maint.valid = 1'b0;
+    end
+    if (i_dram_reset) begin
       maint.valid = 1'b0;
     end
   end
@@ -543,5 +542,12 @@ module tmc_subch
   assign o_status.fenced           = fence;
   assign o_status.wq_discard       = wq_discard;
   assign o_status.rdata_unexpected = rdata_unexpected;
+
+`ifndef SYNTHESIS
+  a_no_command_in_dram_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_dram_reset |-> !o_phy_cmd[0].valid && !o_phy_cmd[1].valid)
+  else $error("command on the PHY while the DRAM reset is asserted");
+`endif
 
 endmodule

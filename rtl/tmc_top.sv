@@ -111,7 +111,6 @@ module tmc_top
   logic              [   NUM_SC-1:0][     MR_W-1:0]                  mrr_data;
   logic                                                              host_hold;
   logic                                                              tim_copy;
-  logic              [   NUM_SC-1:0]                                 dram_reset_n_hold;
   logic              [   NUM_SC-1:0]                                 dram_reset;
   tmc_seq_status_t                                                   seq_status;
 
@@ -261,43 +260,43 @@ module tmc_top
     end
   end
 
-  // a RESET instruction of the init program holds the pin low whatever the register says
-  assign o_dram_reset_n = dram_reset_n & dram_reset_n_hold;
-  assign dram_reset     = ~o_dram_reset_n;
+  // The sequencer drives the pin from the register once the slots are quiet.
+  assign dram_reset = ~o_dram_reset_n;
 
   for (genvar s = 0; s < NUM_SC; s++) begin : g_fenced
     assign sc_fenced[s] = sc_status[s].fenced;
   end
 
   tmc_init_seq u_init_seq (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .i_cfg              (cfg),
-    .i_tim              (tim),
-    .i_seq_cfg          (seq_cfg),
-    .i_prog             (seq_prog),
-    .i_issue            (issue),
-    .o_seq_maint        (seq_maint),
-    .o_seq_own          (seq_own),
-    .o_seq_yield        (seq_yield),
-    .i_seq_maint_ack    (seq_maint_ack),
-    .o_pwr              (pwr),
-    .i_wake             (wake),
-    .i_rank_pending     (rank_pending),
-    .i_obligation       (obligation),
-    .i_ref_urgent       (ref_urgent),
-    .i_quiet            (quiet),
-    .i_ref_floor        (ref_floor),
-    .i_idle             (idle),
-    .i_settled          (settled),
-    .i_mrr_valid        (mrr_valid),
-    .i_mrr_data         (mrr_data),
-    .o_host_hold        (host_hold),
-    .o_tim_copy         (tim_copy),
-    .o_phy_clk_chg_req  (clk_chg_req),
-    .i_phy_clk_chg_ack  (i_phy_clk_chg_ack),
-    .o_dram_reset_n_hold(dram_reset_n_hold),
-    .o_status           (seq_status)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .i_cfg            (cfg),
+    .i_tim            (tim),
+    .i_seq_cfg        (seq_cfg),
+    .i_prog           (seq_prog),
+    .i_issue          (issue),
+    .o_seq_maint      (seq_maint),
+    .o_seq_own        (seq_own),
+    .o_seq_yield      (seq_yield),
+    .i_seq_maint_ack  (seq_maint_ack),
+    .o_pwr            (pwr),
+    .i_wake           (wake),
+    .i_rank_pending   (rank_pending),
+    .i_obligation     (obligation),
+    .i_ref_urgent     (ref_urgent),
+    .i_quiet          (quiet),
+    .i_ref_floor      (ref_floor),
+    .i_idle           (idle),
+    .i_settled        (settled),
+    .i_mrr_valid      (mrr_valid),
+    .i_mrr_data       (mrr_data),
+    .o_host_hold      (host_hold),
+    .o_tim_copy       (tim_copy),
+    .o_phy_clk_chg_req(clk_chg_req),
+    .i_phy_clk_chg_ack(i_phy_clk_chg_ack),
+    .i_dram_reset_n   (dram_reset_n),
+    .o_dram_reset_n   (o_dram_reset_n),
+    .o_status         (seq_status)
   );
 
   tmc_ras u_ras (

@@ -10,9 +10,10 @@
 # of lower classes are free; a rank stays at least four cycles in a power state, enters
 # power-down only at a debt of zero or less, and gets PDX within two cycles of asking to wake;
 # REFab from other units may come to an awake rank that had no command in the previous cycle,
-# unless its debt is at the pull-in limit. The strengthening invariants (urgent REF within 18
-# cycles, tREFI phase since the limit, bounds of the environment's own counters) are asserted
-# and proved with the rest.
+# unless its debt is at the pull-in limit. The DRAM reset input is held low, because a reset
+# only returns the engine to the state it has with refresh disabled. The strengthening
+# invariants (urgent REF within 18 cycles, tREFI phase since the limit, bounds of the
+# environment's own counters) are asserted and proved with the rest.
 [options]
 mode prove
 depth 48

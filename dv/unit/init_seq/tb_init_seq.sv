@@ -1,4 +1,5 @@
-// Unit testbench of the init and power sequencer, with a cycle model of both issue stages
+// Unit testbench of the init and power sequencer, with a cycle model of both issue stages and of
+// the subchannel registers around them
 module tb_init_seq;
   import tmc_pkg::*;
 
@@ -9,14 +10,17 @@ module tb_init_seq;
   localparam int WAKE_LIMIT = 12;
   localparam int COPY_QUIET_CYCLES = 4;
   localparam int MAX_ERRORS = 20;
-  // cycles from the end of a wait or of a pre-emption to the next program command
-  localparam int RESUME_SLACK = 8;
+  // cycles from the end of a wait or of a pre-emption to the next program command, two of them
+  // in the request and slot registers of the subchannel
+  localparam int RESUME_SLACK = 10;
 
   typedef enum int {
     SEQ_NONE,
     SEQ_COLD,
     SEQ_SPEED,
-    SEQ_APPLY
+    SEQ_APPLY,
+    // the quiesce of a DRAM reset through the register, up to the park
+    SEQ_DRESET
   } seq_kind_e;
 
   // one expected program command
@@ -54,21 +58,25 @@ module tb_init_seq;
   logic                                                  tim_copy;
   logic            [   NUM_SC-1:0]                       clk_chg_req;
   logic            [   NUM_SC-1:0]                       clk_chg_ack;
+  logic            [   NUM_SC-1:0]                       dram_reset_reg_n;
   logic            [   NUM_SC-1:0]                       dram_reset_n_hold;
   tmc_seq_status_t                                       status;
 
-  // The acknowledge reaches the sequencer through the subchannel's request and acknowledge
-  // registers, two cycles after the request it answers.
-  logic [NUM_SC-1:0] seq_ack_d1;
-  logic [NUM_SC-1:0] seq_ack_d2;
+  // As in tmc_subch, the request, ownership and yield reach the issue stage through a register,
+  // the slots it grants reach the sequencer through the PHY interface's slot register, and the
+  // acknowledge comes back through a register. The sequencer therefore sees the command of a
+  // request two cycles after it presented the request.
+  tmc_maint_req_t  [   NUM_SC-1:0]                       seq_maint_r;
+  logic            [   NUM_SC-1:0]                       seq_own_r;
+  logic            [   NUM_SC-1:0]                       seq_yield_r;
+  tmc_issue_t      [   NUM_SC-1:0][NUM_SLOTS-1:0]        slots;
+  logic            [   NUM_SC-1:0]                       seq_ack_d1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_ack_d1 <= '0;
-      seq_ack_d2 <= '0;
     end else begin
       seq_ack_d1 <= seq_ack;
-      seq_ack_d2 <= seq_ack_d1;
     end
   end
 
@@ -83,7 +91,7 @@ module tb_init_seq;
     .o_seq_maint        (seq_maint),
     .o_seq_own          (seq_own),
     .o_seq_yield        (seq_yield),
-    .i_seq_maint_ack    (seq_ack_d2),
+    .i_seq_maint_ack    (seq_ack_d1),
     .o_pwr              (pwr_out),
     .i_wake             (wake),
     .i_rank_pending     (pending),
@@ -99,7 +107,8 @@ module tb_init_seq;
     .o_tim_copy         (tim_copy),
     .o_phy_clk_chg_req  (clk_chg_req),
     .i_phy_clk_chg_ack  (clk_chg_ack),
-    .o_dram_reset_n_hold(dram_reset_n_hold),
+    .i_dram_reset_n     (dram_reset_reg_n),
+    .o_dram_reset_n     (dram_reset_n_hold),
     .o_status           (status)
   );
 
@@ -523,7 +532,7 @@ module tb_init_seq;
   function automatic tmc_maint_req_t stub_request(int sc);
     tmc_maint_req_t q;
     q = '0;
-    if (seq_own[sc]) return q;
+    if (seq_own_r[sc]) return q;
     // the oldest obligation first, with ACTs to obligated ranks held back
     for (int r = 0; r < num_ranks; r++) begin
       if (obligation_at[sc][r] != NEVER && pwr_m[sc][r] == PWR_AWAKE
@@ -545,7 +554,7 @@ module tb_init_seq;
         q.block_act = 1'b1;
       end
     end
-    if (seq_yield[sc]) return q;
+    if (seq_yield_r[sc]) return q;
     for (int r = 0; r < num_ranks && !q.valid; r++) begin
       if (refresh_want[sc][r] && pwr_m[sc][r] == PWR_AWAKE) begin
         q.valid = 1'b1;
@@ -597,6 +606,14 @@ module tb_init_seq;
   seq_kind_e   pulse_kind[$];
   int          reset_at;
   bit          reset_in_prog;
+  // DRAM reset through the register: cleared from the first idle cycle at or after dreset_at,
+  // released dreset_len cycles after the pin fell, with a cold start in the same cycle
+  int          dreset_at;
+  int          dreset_len;
+  int          dreset_mask;
+  bit          parked;
+  int          parked_at;
+  int          parks;
   bit          prev_hold;
   logic [NUM_SC-1:0] prev_req;
   logic [NUM_SC-1:0] prev_ack;
@@ -607,6 +624,23 @@ module tb_init_seq;
   int          sequences_started;
   tmc_phy_cmd_t slot_cmd[NUM_SC][NUM_SLOTS];
   bit          slot_seq[NUM_SC];
+  int          grant_hold[NUM_SC];
+  tmc_cmd_e    grant_cmd[NUM_SC];
+  logic [RANK_W-1:0] grant_rank[NUM_SC];
+  // The sequencer's power state in this cycle lacks the commands of the last two cycles (one
+  // in the slot register, one in its own), so it is the model's of two cycles back.
+  tmc_pwr_e    pwr_dut       [NUM_SC] [MAX_RANKS];
+  tmc_pwr_e    pwr_lag       [NUM_SC] [MAX_RANKS];
+  bit          mrr_clear_next;
+  // Inputs of the power units two cycles back, when they decided the request that the issue
+  // stage grants now (their own request register, then the subchannel's), and the idle count
+  // up to that cycle
+  bit          pd_on_prev    [2];
+  logic [MAX_RANKS-1:0] sr_req_prev[2];
+  bit          obligation_prev[2][NUM_SC];
+  bit          pending_prev  [2] [NUM_SC] [MAX_RANKS];
+  bit          wake_prev     [2] [NUM_SC] [MAX_RANKS];
+  int          idle_prev     [NUM_SC] [MAX_RANKS];
 
   function automatic bit sc_obligation(int sc);
     for (int r = 0; r < MAX_RANKS; r++) if (obligation_at[sc][r] != NEVER) return 1'b1;
@@ -708,6 +742,27 @@ module tb_init_seq;
 
   // registered outputs and status, before this cycle's commands
   function automatic void check_outputs();
+    // The register's DRAM reset parks the sequencer once the quiesce is done. The pin falls in
+    // that cycle, init_done with it, and the slots stay owned until the next cold start.
+    if (seq_kind == SEQ_DRESET && !parked && dram_reset_n_hold !== '1) begin
+      if (pre_count != NUM_SC * num_ranks || !model_idle() || count_not_sr() != NUM_SC * num_ranks) begin
+        error($sformatf("DRAM reset parked after %0d PREab, queues idle %b", pre_count, model_idle()));
+      end
+      parked     = 1'b1;
+      parked_at  = cycle;
+      first_done = 1'b0;
+      seq_kind   = SEQ_NONE;
+      parks++;
+    end
+    if (parked && cycle > parked_at + dreset_len) parked = 1'b0;
+    if (parked) begin
+      if (dram_reset_n_hold !== dram_reset_reg_n) error("parked, and the pin differs from the register");
+      if (seq_own !== '1 || !host_hold || status.busy || status.init_done) begin
+        error("parked without slots, host hold, or with busy or init_done set");
+      end
+    end else if (seq_kind == SEQ_DRESET && dram_reset_n_hold !== '1) begin
+      error("pin low before the park");
+    end
     if (status.cmd_rejected !== rejected_expect) begin
       error($sformatf("cmd_rejected is %b, the pulses of the previous cycle give %b",
                       status.cmd_rejected, rejected_expect));
@@ -715,11 +770,11 @@ module tb_init_seq;
     if (status.cmd_rejected === 1'b1) rejects++;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
-        if (pwr_out[sc][r] !== pwr_m[sc][r]) begin
+        if (pwr_out[sc][r] !== pwr_dut[sc][r]) begin
           error($sformatf("o_pwr[%0d][%0d] is %s, commands say %s", sc, r, pwr_out[sc][r].name(),
-                          pwr_m[sc][r].name()));
+                          pwr_dut[sc][r].name()));
         end
-        if (status.pwr[sc][r] !== 2'(pwr_m[sc][r])) error("status power state");
+        if (status.pwr[sc][r] !== 2'(pwr_dut[sc][r])) error("status power state");
       end
     end
     if (prev_hold && !host_hold) end_sequence();
@@ -787,6 +842,8 @@ module tb_init_seq;
       q     = seq_maint[sc];
       start = 1'b0;
       if (!q.valid || !host_hold || seq_kind == SEQ_NONE) continue;
+      // the request of a command granted in the last two cycles, not yet seen by the sequencer
+      if (grant_hold[sc] > 0 && q.cmd == grant_cmd[sc] && q.rank == grant_rank[sc]) continue;
       if (q.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC} && expect_q[sc].size() != 0
           && !instr_started[expect_q[sc][0].instr]) begin
         instr_started[expect_q[sc][0].instr] = 1'b1;
@@ -842,12 +899,18 @@ module tb_init_seq;
       end
     end
 
-    // DRAM reset from the program
+    // DRAM reset from the program, with no command on the slot register while it is held
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      if (!dram_reset_n_hold[sc]) begin
+      if (!dram_reset_n_hold[sc] && (issue[sc][0].cmd.valid || issue[sc][1].cmd.valid)) begin
+        error($sformatf("command on subchannel %0d while the DRAM reset is held", sc));
+      end
+      if (!dram_reset_n_hold[sc] && !dram_reset_reg_n[sc]) begin
+        if (!parked) error("pin low from the register while not parked");
+      end else if (!dram_reset_n_hold[sc]) begin
         reset_low[sc]++;
         if (reset_expect[sc].size() == 0) error("DRAM reset held with no RESET instruction");
-      end else if (!prev_reset_hold[sc] && reset_expect[sc].size() != 0) begin
+      end else if (!prev_reset_hold[sc] && reset_low[sc] != 0 && reset_expect[sc].size() != 0)
+      begin
         int n;
         n = reset_expect[sc].pop_front();
         if (reset_low[sc] < n || reset_low[sc] > n + 2) begin
@@ -979,7 +1042,8 @@ module tb_init_seq;
         pdx_count++;
       end
       CMD_SRX: begin
-        if (seq_kind == SEQ_SPEED ? copies != 1 : (seq_kind != SEQ_COLD || pre_count != 0)) begin
+        if (seq_kind == SEQ_SPEED ? copies != 1
+            : (!(seq_kind inside {SEQ_COLD, SEQ_DRESET}) || pre_count != 0)) begin
           error("SRX out of order");
         end
         srx_count++;
@@ -1010,22 +1074,24 @@ module tb_init_seq;
     r = int'(c.rank);
     case (c.cmd)
       CMD_PDE: begin
-        if (!pd_on || seq_cfg.sr_req[r] || pending[sc][r] || wake[sc][r] || sc_obligation(sc)
+        if (!pd_on_prev[1] || sr_req_prev[1][r] || pending_prev[1][sc][r] || wake_prev[1][sc][r]
+            || obligation_prev[1][sc] || pending[sc][r] || sc_obligation(sc)
             || !rank_quiet(sc, r)) begin
           error($sformatf("PDE to %0d.%0d while the rank is not idle", sc, r));
         end
-        if (idle_run[sc][r] < pd_idle + 1) begin
+        if (idle_prev[sc][r] < pd_idle + 1) begin
           error($sformatf("PDE to %0d.%0d after %0d idle cycles, programmed %0d", sc, r,
-                          idle_run[sc][r], pd_idle));
+                          idle_prev[sc][r], pd_idle));
         end
       end
       CMD_SRE: begin
-        if (!seq_cfg.sr_req[r] || sc_obligation(sc) || !rank_quiet(sc, r)) begin
+        if (!sr_req_prev[1][r] || obligation_prev[1][sc] || sc_obligation(sc)
+            || !rank_quiet(sc, r)) begin
           error($sformatf("SRE to %0d.%0d without request or under an obligation", sc, r));
         end
       end
-      CMD_SRX: if (seq_cfg.sr_req[r]) error("SRX while self-refresh is requested");
-      CMD_PDX: if (cycle - wake_last_at[sc][r] > 2) error("PDX with no need to wake");
+      CMD_SRX: if (sr_req_prev[1][r]) error("SRX while self-refresh is requested");
+      CMD_PDX: if (cycle - wake_last_at[sc][r] > 3) error("PDX with no need to wake");
       default: error($sformatf("%s from the sequencer in normal operation", c.cmd.name()));
     endcase
   endfunction
@@ -1135,7 +1201,8 @@ module tb_init_seq;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
       idle[sc]    = 1'b1;
-      settled[sc] = cycle >= settle_until[sc];
+      settled[sc] = cycle >= settle_until[sc] && !issue[sc][0].cmd.valid
+        && !issue[sc][1].cmd.valid;
       for (int r = 0; r < MAX_RANKS; r++) begin
         pending[sc][r]    = entries[sc][r] != 0;
         obligation[sc][r] = obligation_at[sc][r] != NEVER;
@@ -1163,10 +1230,12 @@ module tb_init_seq;
     end
   endtask
 
-  // the two slots of each subchannel: the sequencer request wins, then the other maintenance
-  // source unless the sequencer owns the slot, then a host ACT; the column slot serves the host
+  // the two slots of each subchannel: the registered sequencer request wins, then the other
+  // maintenance source unless the sequencer owns the slot, then a host ACT; the column slot
+  // serves the host. As the issue stage does, a sequencer command is not granted again for the
+  // two cycles in which its request can still show it.
   task automatic issue_cycle();
-    issue   = '0;
+    slots   = '0;
     seq_ack = '0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t q;
@@ -1176,16 +1245,27 @@ module tb_init_seq;
       row          = '0;
       col          = '0;
       slot_seq[sc] = 1'b0;
-      q            = seq_maint[sc];
+      q            = seq_maint_r[sc];
       if (q.valid) begin
         if (!(q.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX, CMD_PREAB, CMD_REFAB, CMD_MRW,
                             CMD_MRR, CMD_MPC}) || !present(int'(q.rank))) begin
           error($sformatf("sequencer request %s to rank %0d", q.cmd.name(), q.rank));
         end
-        row          = try_maint(sc, q);
+        if (!(grant_hold[sc] > 0 && q.cmd == grant_cmd[sc] && q.rank == grant_rank[sc])
+            && !(q.cmd == CMD_PDE && (pending[sc][q.rank] || |obligation[sc]))
+            && !(q.cmd == CMD_SRE && |obligation[sc])) begin
+          row = try_maint(sc, q);
+        end
         slot_seq[sc] = row.valid && row.cmd == q.cmd;
         seq_ack[sc]  = slot_seq[sc];
+        if (grant_hold[sc] > 0) grant_hold[sc]--;
+        if (slot_seq[sc]) begin
+          grant_hold[sc] = 2;
+          grant_cmd[sc]  = q.cmd;
+          grant_rank[sc] = q.rank;
+        end
       end else begin
+        if (grant_hold[sc] > 0) grant_hold[sc]--;
         q   = stub_request(sc);
         row = try_maint(sc, q);
       end
@@ -1206,8 +1286,8 @@ module tb_init_seq;
           entries[sc][r]--;
         end
       end
-      issue[sc][0].cmd = col;
-      issue[sc][1].cmd = row;
+      slots[sc][0].cmd = col;
+      slots[sc][1].cmd = row;
       slot_cmd[sc][0] = col;
       slot_cmd[sc][1] = row;
     end
@@ -1267,12 +1347,11 @@ module tb_init_seq;
           error($sformatf("%s %0d cycles after the timing set copy", c.cmd.name(),
                           cycle - copy_cycle));
         end
-        if (!dram_reset_n_hold[sc]) error("command while the DRAM reset is held");
         if (s == 1 && slot_seq[sc]) begin
           if (c.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC}) begin
             if (!host_hold || seq_kind == SEQ_NONE) error("program command in normal operation");
             else check_program_cmd(sc, c);
-          end else if (host_hold) begin
+          end else if (prev_hold) begin
             if (seq_kind == SEQ_NONE) error("sequencer command with no sequence");
             else check_quiesce_cmd(sc, c);
           end else begin
@@ -1297,6 +1376,21 @@ module tb_init_seq;
     int pd_limit;
     sleep_limit = t_ras + t_rp + t_quiet + t_rfc + t_pden + 24;
     pd_limit    = pd_idle + t_rfc + t_pden + t_rp + t_ras + t_quiet + 16;
+    pd_on_prev[1]      = pd_on_prev[0];
+    sr_req_prev[1]     = sr_req_prev[0];
+    obligation_prev[1] = obligation_prev[0];
+    pending_prev[1]    = pending_prev[0];
+    wake_prev[1]       = wake_prev[0];
+    pd_on_prev[0]      = seq_cfg.pd_en;
+    sr_req_prev[0]     = seq_cfg.sr_req;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      obligation_prev[0][sc] = |obligation[sc];
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        pending_prev[0][sc][r] = pending[sc][r];
+        wake_prev[0][sc][r]    = wake[sc][r];
+        idle_prev[sc][r]       = idle_run[sc][r];
+      end
+    end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < num_ranks; r++) begin
         bit awake_before;
@@ -1347,8 +1441,10 @@ module tb_init_seq;
         end
       end
     end
+    if (mrr_clear_next) mrr_valid_m = 1'b0;
+    mrr_clear_next = 1'b0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      if (slot_seq[sc] && slot_cmd[sc][1].cmd == CMD_MRR) mrr_valid_m = 1'b0;
+      if (slot_seq[sc] && slot_cmd[sc][1].cmd == CMD_MRR) mrr_clear_next = 1'b1;
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       if (mrr_valid[sc]) begin
@@ -1361,9 +1457,11 @@ module tb_init_seq;
       prev_obligation[sc] = |obligation[sc];
       prev_urgent[sc]     = 1'b0;
       for (int r = 0; r < num_ranks; r++) begin
-        if (ref_urgent[sc][r] && pwr_m[sc][r] == PWR_AWAKE) prev_urgent[sc] = 1'b1;
+        if (ref_urgent[sc][r] && pwr_dut[sc][r] == PWR_AWAKE) prev_urgent[sc] = 1'b1;
       end
     end
+    pwr_dut = pwr_lag;
+    pwr_lag = pwr_m;
     rejected_expect = rejected_next;
     prev_hold       = host_hold;
     prev_req        = clk_chg_req;
@@ -1388,8 +1486,16 @@ module tb_init_seq;
   endtask
 
   task automatic do_reset(int cycles);
-    issue   = '0;
-    seq_ack = '0;
+    issue       = '0;
+    slots       = '0;
+    seq_ack     = '0;
+    seq_maint_r = '0;
+    seq_own_r   = '0;
+    seq_yield_r = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) grant_hold[sc] = 0;
+    mrr_clear_next   = 1'b0;
+    dram_reset_reg_n = '1;
+    parked           = 1'b0;
     seq_cfg.cold_start   = 1'b0;
     seq_cfg.speed_change = 1'b0;
     seq_cfg.shadow_apply = 1'b0;
@@ -1397,6 +1503,8 @@ module tb_init_seq;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     clear_model();
+    pwr_dut         = pwr_m;
+    pwr_lag         = pwr_m;
     prev_hold       = 1'b1;
     prev_req        = '0;
     prev_ack        = '0;
@@ -1416,6 +1524,12 @@ module tb_init_seq;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pd_idle=%d", pd_idle)) pd_idle = 20;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("dreset_at=%d", dreset_at)) dreset_at = -1;
+    if (!$value$plusargs("dreset_len=%d", dreset_len)) dreset_len = 40;
+    if (!$value$plusargs("dreset_mask=%d", dreset_mask)) dreset_mask = 3;
+    parked    = 1'b0;
+    parked_at = NEVER;
+    parks     = 0;
     if (seed == 0) seed = 1;
     trace = $test$plusargs("trace");
     pulse_all = $test$plusargs("pulse_all");
@@ -1425,6 +1539,7 @@ module tb_init_seq;
     set_timing();
     cfg           = '0;
     cfg.two_ranks = num_ranks == 2;
+    dram_reset_reg_n = '1;
     tim           = '0;
     seq_cfg       = '0;
     seq_cfg.cold_entry  = SEQ_IDX_W'(COLD_ENTRY);
@@ -1553,6 +1668,21 @@ module tb_init_seq;
           start_sequence(pulse_kind.pop_front());
         end
       end
+      if (dreset_at >= 0 && first_done && cycle >= dreset_at && !host_hold
+          && seq_kind == SEQ_NONE) begin
+        dreset_at        = -1;
+        dram_reset_reg_n = ~NUM_SC'(dreset_mask);
+        clear_tracking();
+        seq_kind  = SEQ_DRESET;
+        seq_start = cycle;
+      end
+      if (parked && cycle == parked_at + dreset_len / 2) begin
+        seq_cfg.cold_start = 1'b1;
+      end
+      if (parked && cycle == parked_at + dreset_len) begin
+        dram_reset_reg_n = '1;
+        start_sequence(SEQ_COLD);
+      end
       if (pulse_cycle.size() != 0 && cycle >= pulse_cycle[0] + 1500) begin
         error("pulse could not be given");
         void'(pulse_cycle.pop_front());
@@ -1564,6 +1694,7 @@ module tb_init_seq;
         bit [2:0] pulses;
         pulses = {seq_cfg.shadow_apply, seq_cfg.speed_change, seq_cfg.cold_start};
         if (cycle == 0) rejected_next = |pulses[2:1];
+        else if (parked) rejected_next = (dram_reset_reg_n == '1) ? |pulses[2:1] : |pulses;
         else if (!host_hold) rejected_next = $countones(pulses) > 1;
         else rejected_next = |pulses;
       end
@@ -1602,7 +1733,11 @@ module tb_init_seq;
         num_cycles = num_cycles - 1;
         continue;
       end
+      seq_maint_r = seq_maint;
+      seq_own_r   = seq_own;
+      seq_yield_r = seq_yield;
       @(negedge clk);
+      issue = slots;
       cycle++;
     end
 
@@ -1618,6 +1753,7 @@ module tb_init_seq;
       error("no self-refresh seen");
     end
     if (sequences_done != sequences_started) error("sequences started but not done");
+    if ($test$plusargs("dreset_at") && parks != 1) error("the DRAM reset never parked");
     if (test_name inside {"speed", "apply"} && sequences_done < 3) error("too few sequences");
     if ((stray_pulses || pulse_all) && rejects == 0) error("no rejected command seen");
     if (urgent_permil > 0 && urgents == 0) error("no urgent REF raised");

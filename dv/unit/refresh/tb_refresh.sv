@@ -22,6 +22,7 @@ module tb_refresh;
   tmc_ref_cfg_t                         ref_cfg;
   tmc_prac_cfg_t                        prac_cfg;
   logic                                 temp_high;
+  logic                                 dram_reset;
   tmc_issue_t     [NUM_SLOTS-1:0]       issue;
   tmc_pwr_e       [MAX_RANKS-1:0]       pwr;
   // the power state as the sequencer decides it, which the refresh engine sees a cycle later
@@ -34,6 +35,7 @@ module tb_refresh;
   logic           [MAX_RANKS-1:0]       act_block;
   logic           [MAX_RANKS-1:0]       wake;
   logic           [MAX_RANKS-1:0][ 4:0] debt;
+  logic           [MAX_RANKS-1:0]       floor;
   logic                                 refsb_fallback;
 
   tmc_refresh dut (
@@ -44,6 +46,7 @@ module tb_refresh;
     .i_ref_cfg       (ref_cfg),
     .i_prac_cfg      (prac_cfg),
     .i_temp_high     (temp_high),
+    .i_dram_reset    (dram_reset),
     .i_issue         (issue_prev),
     .i_pwr           (pwr),
     .i_rank_pending  (rank_pending),
@@ -52,6 +55,7 @@ module tb_refresh;
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
+    .o_floor         (floor),
     .o_refsb_fallback(refsb_fallback)
   );
 
@@ -71,6 +75,11 @@ module tb_refresh;
   int          pending_pct;
   int          temp_period;
   int          act_pct;
+  // DRAM resets: one every reset_period cycles, each low for 1 to reset_len cycles
+  int          reset_period;
+  int          reset_len;
+  int          reset_left;
+  int          reset_due;
 
   // model
   rank_model_t model            [MAX_RANKS];
@@ -115,6 +124,10 @@ module tb_refresh;
   int          n_first_tick;
   int          max_debt_seen;
   int          min_debt_seen;
+  int          n_resets;
+  int          n_reset_debt;
+  int          n_reset_urgent;
+  int          n_reset_request;
 
   // Another unit's REFab goes through the subchannel's gate: none while the debt is at the
   // pull-in limit, and none right after a REF that the debt does not show yet. In pre_sre
@@ -229,7 +242,7 @@ module tb_refresh;
     bit             ts;
     int             step;
     row  = issue_prev[SLOT_ROW].cmd;
-    en   = ref_cfg.enable;
+    en   = ref_cfg.enable && !dram_reset;
     ts   = prac_cfg.ts_en;
     step = temp_high ? 16 : 8;
 
@@ -352,16 +365,35 @@ module tb_refresh;
     enable_prev = en;
   endfunction
 
+  bit          dram_reset_prev;
+
   // outputs against the model, each cycle
   task automatic check_outputs();
     tmc_maint_req_t exp;
     exp = expected_maint();
+    // From the cycle after the first one with the DRAM reset asserted, the subchannel's ranks
+    // have no debt, no request and no gate, whatever the model says.
+    if (dram_reset_prev) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (debt[r] != '0 || act_block[r] || wake[r]) begin
+          fail($sformatf("rank %0d keeps debt %0d, ACT block %0b or wake %0b in DRAM reset", r,
+                         $signed(debt[r]), act_block[r], wake[r]));
+        end
+      end
+      if (maint.valid && !(prac_req.req.valid && maint == prac_req.req)) begin
+        fail($sformatf("refresh request %p in DRAM reset", maint));
+      end
+    end
     if (maint !== exp) begin
       fail($sformatf("o_maint %p, expected %p", maint, exp));
     end
     for (int r = 0; r < MAX_RANKS; r++) begin
       if ($signed(debt[r]) != model[r].debt) begin
         fail($sformatf("rank %0d debt %0d, expected %0d", r, $signed(debt[r]), model[r].debt));
+      end
+      if (floor[r] !== (ref_cfg.enable && model[r].debt <= limit_lo())) begin
+        fail($sformatf("rank %0d floor %0b with debt %0d and pull-in limit %0d", r, floor[r],
+                       model[r].debt, limit_lo()));
       end
       if (act_block[r] !== model[r].act_block) begin
         fail($sformatf("rank %0d act_block %0b, expected %0b", r, act_block[r], model[r].act_block));
@@ -466,6 +498,14 @@ module tb_refresh;
     bit           take;
     cmd  = '0;
     take = 0;
+    // The sequencer owns the slots around a DRAM reset, so nothing issues meanwhile.
+    if (dram_reset) begin
+      issue = '0;
+      for (int r = 0; r < MAX_RANKS; r++) ref_driven_prev[r] = 0;
+      last_maint  = maint;
+      wait_cycles = 0;
+      return;
+    end
     if (maint.valid && maint == last_maint) wait_cycles++;
     else wait_cycles = 0;
     last_maint = maint;
@@ -543,7 +583,7 @@ module tb_refresh;
   // issue stage left it free; a rank asking to wake leaves power-down within a few cycles
   task automatic drive_power(output tmc_pwr_e next[MAX_RANKS]);
     for (int r = 0; r < MAX_RANKS; r++) next[r] = pwr_live[r];
-    if (!(test inside {"sleep", "random", "pre_sre"})) return;
+    if (!(test inside {"sleep", "random", "pre_sre"}) || dram_reset) return;
     for (int r = 0; r < ranks; r++) begin
       if (pwr_hold[r] > 0) pwr_hold[r]--;
       if (wake[r]) wake_wait[r]++;
@@ -613,6 +653,8 @@ module tb_refresh;
     if (!$value$plusargs("pending=%d", pending_pct)) pending_pct = 50;
     if (!$value$plusargs("temp_period=%d", temp_period)) temp_period = 0;
     if (!$value$plusargs("act=%d", act_pct)) act_pct = 40;
+    if (!$value$plusargs("reset_period=%d", reset_period)) reset_period = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 100;
     void'($urandom(seed));
 
     cfg = '0;
@@ -622,7 +664,7 @@ module tb_refresh;
     ref_cfg = '0;
     ref_cfg.enable = 1;
     ref_cfg.same_bank = test inside {"refsb_rounds", "prac_fallback"} ||
-                        (test == "random" && chance(50));
+                        (test == "random" && chance(50)) || $test$plusargs("same_bank");
     ref_cfg.postpone_max = 4'(postpone);
     ref_cfg.pullin_max = 4'(pullin);
     prac_cfg = '0;
@@ -650,6 +692,10 @@ module tb_refresh;
     max_debt_seen = 0;
     min_debt_seen = 0;
     errors = 0;
+    dram_reset = 0;
+    dram_reset_prev = 0;
+    reset_left = 0;
+    reset_due = -1;
 
     rst_n = 0;
     repeat (3) @(posedge clk);
@@ -676,6 +722,29 @@ module tb_refresh;
       if (test == "enable" && cycle % 2000 == 1999 - urand(0, 400) && !ref_cfg.enable) begin
         ref_cfg.enable = 1;
       end
+      // A DRAM reset starts at the debt and request it meets. In dram_reset the issue stage
+      // alternates between serving nothing, so that the debt stands at the postponement limit,
+      // and serving every REF, so that it stands at the pull-in limit.
+      dram_reset = 0;
+      if (reset_period > 0 && reset_left == 0 && cycle % reset_period == reset_period - 1) begin
+        reset_due = cycle;
+      end
+      if (reset_due >= 0 && (test != "dram_reset" || cycle - reset_due > 400 ||
+                             (serve_pct == 0 ? act_block != '0 : maint.valid))) begin
+        reset_due  = -1;
+        reset_left = urand(1, reset_len);
+        n_resets++;
+        for (int r = 0; r < ranks; r++) begin
+          if (debt[r] != '0) n_reset_debt++;
+          if (act_block[r]) n_reset_urgent++;
+        end
+        if (maint.valid && maint.cmd inside {CMD_REFAB, CMD_REFSB}) n_reset_request++;
+        if (test == "dram_reset") serve_pct = chance(50) ? 0 : 100;
+      end
+      if (reset_left > 0) begin
+        dram_reset = 1;
+        reset_left--;
+      end
       for (int r = 0; r < MAX_RANKS; r++) begin
         rank_pending[r] = chance(pending_pct);
         if (busy[r] > 0) busy[r]--;
@@ -691,6 +760,7 @@ module tb_refresh;
       fits_hist[2] = fits_hist[1];
       fits_hist[1] = fits_hist[0];
       fits_hist[0] = refsb_fits();
+      dram_reset_prev = dram_reset;
 
       @(posedge clk);
       #1;
@@ -718,6 +788,7 @@ module tb_refresh;
         last_maint = '0;
         wait_cycles = 0;
         issued_prac = 0;
+        dram_reset_prev = 0;
       end
       @(negedge clk);
     end
@@ -730,6 +801,8 @@ module tb_refresh;
              max_debt_seen, n_limit, n_floor);
     $display("foreign held %0d pre-SRE %0d first ticks %0d back-to-back ticks %0d", n_foreign_held,
              n_pre_sre, n_first_tick, n_back_to_back);
+    $display("DRAM resets %0d, met with debt %0d, urgent %0d, a REF request %0d", n_resets,
+             n_reset_debt, n_reset_urgent, n_reset_request);
 
     // what each test must have exercised
     if (n_ticks == 0) fail("no tREFI tick");
@@ -764,6 +837,13 @@ module tb_refresh;
       "refi_change": if (n_back_to_back == 0) fail("no back-to-back ticks after a tREFI change");
       "enable": if (n_first_tick < 4) fail("too few first ticks after an enable checked");
       "abo_stream": if (n_urgent_over_abo == 0) fail("no urgent REF presented against an Alert sequence");
+      "dram_reset": begin
+        if (n_resets < 4 || n_reset_urgent == 0 || n_reset_request == 0) begin
+          fail("no DRAM reset met an urgent rank or a pending REF request");
+        end
+        if (min_debt_seen >= 0 || max_debt_seen < limit_hi()) fail("debt limits not reached");
+        if (n_first_tick == 0) fail("no first tick after a DRAM reset checked");
+      end
       "temp", "tick_rate": begin
         if (test == "temp" && temp_period == 0) fail("temperature flag not toggled");
         // one tick per tREFI of counted CK, rank 1 half a tREFI ahead
