@@ -13,6 +13,8 @@ module tb_init_seq;
   // cycles from the end of a wait or of a pre-emption to the next program command, two of them
   // in the request and slot registers of the subchannel
   localparam int RESUME_SLACK = 10;
+  // cycles from a REFab to the next opportunistic REF of its rank
+  localparam int OPP_REF_GAP = 48;
 
   typedef enum int {
     SEQ_NONE,
@@ -160,6 +162,7 @@ module tb_init_seq;
   // cycle in which the rank's REF reached the postponement limit
   int          urgent_at     [NUM_SC] [MAX_RANKS];
   bit          refresh_want  [NUM_SC] [MAX_RANKS];
+  int          last_ref_at   [NUM_SC] [MAX_RANKS];
   int          idle_run      [NUM_SC] [MAX_RANKS];
   int          sleep_want_at [NUM_SC] [MAX_RANKS];
   int          wake_want_at  [NUM_SC] [MAX_RANKS];
@@ -381,6 +384,7 @@ module tb_init_seq;
         obligation_at[sc][r] = NEVER;
         urgent_at[sc][r]     = NEVER;
         refresh_want[sc][r]  = 1'b0;
+        last_ref_at[sc][r]   = NEVER;
         floor_m[sc][r]       = 1'b0;
         idle_run[sc][r]      = 0;
         sleep_want_at[sc][r] = NEVER;
@@ -495,6 +499,7 @@ module tb_init_seq;
     endcase
     if (c.cmd == CMD_RFMAB) obligation_at[sc][r] = NEVER;
     if (c.cmd == CMD_REFAB) begin
+      last_ref_at[sc][r]  = cycle;
       refresh_want[sc][r] = 1'b0;
       urgent_at[sc][r]    = NEVER;
     end
@@ -1074,8 +1079,10 @@ module tb_init_seq;
     r = int'(c.rank);
     case (c.cmd)
       CMD_PDE: begin
+        // An obligation of the subchannel withdraws the request as it is presented, a cycle
+        // after the decision, and drops it at the issue stage.
         if (!pd_on_prev[1] || sr_req_prev[1][r] || pending_prev[1][sc][r] || wake_prev[1][sc][r]
-            || obligation_prev[1][sc] || pending[sc][r] || sc_obligation(sc)
+            || obligation_prev[0][sc] || pending[sc][r] || sc_obligation(sc)
             || !rank_quiet(sc, r)) begin
           error($sformatf("PDE to %0d.%0d while the rank is not idle", sc, r));
         end
@@ -1189,13 +1196,17 @@ module tb_init_seq;
         end
       end
       // Random REFs stand for the engine's opportunistic refresh, which it asks for only while
-      // the rank has no queued request. REFs due by debt come from the urgent draw.
+      // the rank has no queued request, and which the pull-in limit spaces out. REFs due by
+      // debt come from the urgent draw.
       if (rnd_below(1000) < refresh_permil) begin
         int sc;
         int r;
         sc = rnd_below(NUM_SC);
         r  = rnd_below(num_ranks);
-        if (pwr_m[sc][r] != PWR_SR && entries[sc][r] == 0) refresh_want[sc][r] = 1'b1;
+        if (pwr_m[sc][r] != PWR_SR && entries[sc][r] == 0
+            && cycle - last_ref_at[sc][r] >= OPP_REF_GAP) begin
+          refresh_want[sc][r] = 1'b1;
+        end
       end
     end
 
