@@ -481,6 +481,26 @@ class tmc_tb_ddr5_device;
     last_srx   = LONG_AGO;
   endfunction
 
+  // A device in DRAM reset closes its banks, drops its timing history, mode registers and row
+  // counts, and leaves any power state. The storage stays, because nothing reads it before the
+  // controller writes it again.
+  function void dram_reset();
+    for (int b = 0; b < BANKS; b++) begin
+      open[b]        = 0;
+      column_seen[b] = 0;
+      row_count[b].delete();
+    end
+    drop_history();
+    foreach (mode_register[i]) mode_register[i] = '0;
+    quiet_load      = LONG_AGO;
+    quiet_from_auto = 0;
+    power           = POWER_ACTIVE;
+    rows_over       = 0;
+    alert           = 0;
+    foreach (raa[b]) raa[b] = 0;
+    foreach (round_done[i]) round_done[i] = 0;
+  endfunction
+
   // refresh debt
   function void restart_debt(longint t);
     phase        = rank == 1 ? int'(cfg.tim.t_refi) / 2 : 0;
@@ -499,6 +519,12 @@ class tmc_tb_ddr5_device;
     restart_debt(0);
     refresh_on   = 1;
     refresh_from = first_cycle;
+  endfunction
+
+  // While the DRAM reset is asserted the phase and debt keep their start values.
+  function void hold_refresh();
+    restart_debt(0);
+    refresh_from = NEVER;
   endfunction
 
   function void stop_refresh();

@@ -99,6 +99,9 @@ class tmc_tb_phy_model;
   bit                clk_ack;
   bit                dram_reset_low;
   longint            dram_reset_last;
+  longint            dram_reset_first;
+  longint            dram_reset_end;
+  bit                program_due            [MAX_RANKS];
 
   // Shadow apply. The copy cycle c is not seen at the ports, so every command-free run of six
   // cycles after the pulse ([c - 2, c + 3]) is a candidate, with its own rank models in the new
@@ -195,6 +198,9 @@ class tmc_tb_phy_model;
     clk_ack_at             = NEVER;
     dram_reset_low         = 1;
     dram_reset_last        = LONG_AGO;
+    dram_reset_first       = LONG_AGO;
+    dram_reset_end         = LONG_AGO;
+    foreach (program_due[r]) program_due[r] = 0;
     reads_issued           = 0;
     last_maintenance_cycle = LONG_AGO;
     last_command_cycle     = LONG_AGO;
@@ -486,8 +492,7 @@ class tmc_tb_phy_model;
       return;
     end
     if (in_reset) return;
-    dram_reset_low = !o.dram_reset_n[sc];
-    if (dram_reset_low) dram_reset_last = cycle;
+    dram_reset_edges(!o.dram_reset_n[sc], cycle);
 
     // ABO windows open at the reference cycle R, unless the DRAM reset is asserted in R - 1 or
     // R. An asserted DRAM reset drops every open obligation.
@@ -576,6 +581,35 @@ class tmc_tb_phy_model;
     end
   endfunction
 
+  // A device in DRAM reset loses its state, and once the pin rises each rank must get its init
+  // program before anything else. Only an obligation's RFMab and an urgent REFab may pre-empt
+  // the program, as they may any program. Refresh is held as if disabled while the pin is low
+  // and starts again as after an enable written in the cycle before the pin rises.
+  function void dram_reset_edges(bit low, longint cycle);
+    if (low && !dram_reset_low) dram_reset_first = cycle;
+    if (!low && dram_reset_low && dram_reset_last != LONG_AGO) begin
+      dram_reset_end = cycle;
+      if (cfg.maintenance) foreach (program_due[r]) program_due[r] = 1;
+      foreach (devices[r]) if (devices[r].refresh_on) devices[r].start_refresh(cycle);
+    end
+    dram_reset_low = low;
+    if (!low) return;
+    dram_reset_last = cycle;
+    foreach (devices[r]) begin
+      devices[r].dram_reset();
+      if (devices[r].refresh_on) devices[r].hold_refresh();
+    end
+  endfunction
+
+  function void program_after_reset(tmc_phy_cmd_t cmd, longint t);
+    int r = int'(cmd.rank);
+    if (!program_due[r]) return;
+    if (cmd.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC}) program_due[r] = 0;
+    else if (!preempting(cmd))
+      fail($sformatf("%s to rank %0d after the DRAM reset that ended in cycle %0d, before its init program",
+                     show(cmd, t), r, dram_reset_end));
+  endfunction
+
   function void execute(tmc_phy_cmd_t cmd, longint t, longint cycle);
     tmc_tb_ddr5_device device = devices[cmd.rank];
     tmc_tb_burst       burst;
@@ -584,6 +618,7 @@ class tmc_tb_phy_model;
     dram_key_t         key;
     device.violations.delete();
     if (dram_reset_low) fail($sformatf("%s while DRAM reset is asserted", show(cmd, t)));
+    program_after_reset(cmd, t);
     if (clk_req && !clk_ack) fail($sformatf("%s during the clock change", show(cmd, t)));
     init_check(cmd, t, cycle);
     if (kind == CMD_ACT && device.refresh_urgent())
@@ -593,7 +628,8 @@ class tmc_tb_phy_model;
       fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
     if (kind == CMD_REFAB && obligation[cmd.rank].open && obligation[cmd.rank].reference == 8 * cycle)
       fail($sformatf("%s in the reference cycle of an Alert", show(cmd, t)));
-    if (kind == CMD_RFMAB && prac_armed && !cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
+    // prac_en as it stood in the cycle before, which decides for an Alert whose R is this cycle
+    if (kind == CMD_RFMAB && prac_on(cycle - 1) && !cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
         !obligation[cmd.rank].open)
       fail($sformatf("%s with no Alert obligation open, more than %0d for the last Alert",
                      show(cmd, t), cfg.rfm_needed()));

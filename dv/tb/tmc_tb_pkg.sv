@@ -28,4 +28,5 @@ package tmc_tb_pkg;
   `include "tmc_tb_test_power.svh"
   `include "tmc_tb_test_sweep.svh"
   `include "tmc_tb_test_seq.svh"
+  `include "tmc_tb_test_reset.svh"
 endpackage

@@ -9,12 +9,15 @@ class tmc_tb_ref_model;
   longint             open_reads[longint];
   longint             fence_time             [NUM_SC];
   longint             fence_certain          [NUM_SC];
+  longint             dram_lost_at           [NUM_SC];
+  longint             defined_from[longint];
 
   function new(tmc_tb_config cfg);
     this.cfg = cfg;
     foreach (fence_time[sc]) begin
       fence_time[sc]    = NEVER;
       fence_certain[sc] = NEVER;
+      dram_lost_at[sc]  = LONG_AGO;
     end
   endfunction
 
@@ -29,7 +32,10 @@ class tmc_tb_ref_model;
     foreach (history[line][i]) if (history[line][i].uid == uid) history[line][i].t_done = t_done;
     if (mask_full_write(uid, line)) begin
       if (uncorrectable.exists(line)) uncorrectable.delete(line);
-      if (unknown.exists(line)) unknown.delete(line);
+      if (unknown.exists(line) && accepted_after_loss(uid, line)) begin
+        unknown.delete(line);
+        defined_from[line] = t_done;
+      end
     end
     prune(line, t_done);
   endfunction
@@ -170,6 +176,33 @@ class tmc_tb_ref_model;
     end
   endfunction
 
+  // A DRAM reset of the subchannel in cycle t leaves the content of every line undefined. A
+  // write accepted before t may have reached the DRAM before the reset, so only a full write
+  // accepted later defines the line again.
+  function void dram_reset(int sc, longint t);
+    longint lines[$];
+    dram_lost_at[sc] = t;
+    foreach (history[line]) lines.push_back(line);
+    foreach (base[line]) lines.push_back(line);
+    foreach (uncorrectable[line]) lines.push_back(line);
+    foreach (lines[i]) begin
+      dram_loc_t loc = cfg.decode(lines[i]);
+      if (loc.sc != sc) continue;
+      history.delete(lines[i]);
+      uncorrectable.delete(lines[i]);
+      base[lines[i]]    = '0;
+      unknown[lines[i]] = 1;
+      defined_from.delete(lines[i]);
+    end
+  endfunction
+
+  function bit accepted_after_loss(longint uid, longint line);
+    dram_loc_t loc = cfg.decode(line);
+    longint    lost = dram_lost_at[loc.sc];
+    foreach (history[line][i]) if (history[line][i].uid == uid) return history[line][i].t_start > lost;
+    return 0;
+  endfunction
+
   // After a reset the queues are gone and the DRAM content is the memory image.
   function void reseed(longint line, line_data_t data, bit valid);
     history.delete(line);
@@ -190,6 +223,7 @@ class tmc_tb_ref_model;
     if (t_ar > fence_certain[sc]) return 1;
     if (uncorrectable.exists(line)) return 1;
     if (unknown.exists(line)) return 2;
+    if (defined_from.exists(line) && t_ar <= defined_from[line]) return 2;
     if (fence_time[sc] != NEVER) return 3;
     return 0;
   endfunction
