@@ -742,8 +742,8 @@ a bank read.
 
 The burst table keeps only what the pick needs in flops: the state bits, the ID for the
 same-ID link and the successor link. Everything read only at the pick (address, length, size,
-WRAP shape, response, visit count, ID and first-line ring position) sits in a 32-entry RAM
-per port, written at AR accept (two fakeregfile_32x46 in layout). The pick is registered and
+WRAP shape, response, visit count, ID and first-line ring position) sits in a 64-entry RAM
+per port, written at AR accept (one fakeregfile_64x64 in layout). The pick is registered and
 reads the record in the same cycle, so the record reaches the beat side and the line walker
 one cycle after the pick. A burst can be picked every cycle. The walker takes records through
 a two-entry queue, and the beat side keeps a four-entry start queue that signals ready while
@@ -752,7 +752,7 @@ is marked, and its same-ID successor released, in the cycle after the pick, and 
 that cycle skips it.
 
 The queue of bursts waiting for slots keeps its two oldest entries in flops and the rest in a
-32-entry RAM (one fakeregfile_32x46). The RAM refills the flops one cycle after its read, and
+64-entry RAM (one fakeregfile_64x64). The RAM refills the flops one cycle after its read, and
 a push goes straight to the flops while the RAM is empty, so a burst can take its first slot
 in the cycle after its push.
 
@@ -766,7 +766,7 @@ cycle it is read.
 Limit                                                            Value
 ================================================================ ========
 Slots per port in each bank (``o_quota_ok`` low at the limit)    32
-Outstanding bursts per port (``o_ar_desc_ready`` low when full)  32
+Outstanding bursts per port (``o_ar_desc_ready`` low when full)  64
 Lines allocated but not yet fetched per port (line ring)         64
 Forward buffer per bank                                          4 lines
 ================================================================ ========

@@ -312,6 +312,12 @@ module tmc_rob_beat
   a_line_belongs :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> cur_valid)
   else $error("line buffered with no burst to take it");
+
+  // The head select and the beat half read entries 0 and 1 by name.
+  a_two_line_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (LINE_DEPTH == 2) && (32'(lf_rd_r) < 2) && (32'(lf_wr_r) < 2))
+  else $error("line buffer is not the two entries that the head select reads");
 `endif
 
 endmodule

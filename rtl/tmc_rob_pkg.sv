@@ -6,8 +6,8 @@ package tmc_rob_pkg;
   localparam int SC_W = 1;
 
   // outstanding bursts per port
-  localparam int BURSTS = 32;
-  localparam int BURST_IDX_W = 5;
+  localparam int BURSTS = 64;
+  localparam int BURST_IDX_W = 6;
 
   // line ring per port, one entry per allocated line in allocation order
   localparam int RING_DEPTH = 64;

@@ -7,6 +7,9 @@ module tb_rob;
   localparam int ID_W = 8;
   localparam int NUM_IDS = 1 << ID_W;
 
+  // outstanding bursts per port, as the interface specifies them
+  localparam int TABLE_BURSTS = 64;
+
   logic                                         clk;
   logic                                         rst_n;
   tmc_cfg_t                                     cfg;
@@ -678,6 +681,93 @@ module tb_rob;
     check_idle();
   endtask
 
+  // A burst that pushes no lines, as a decode error or FIXED burst does.
+  function automatic tb_burst error_burst(int port, int id, int len);
+    tb_burst b = new();
+    b.port   = port;
+    b.id     = id;
+    b.serial = serial++;
+    b.resp   = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    b.wrap   = 1'b0;
+    b.size   = 5;
+    b.len    = len;
+    b.addr   = 64 * rnd(64);
+    b.plan();
+    return b;
+  endfunction
+
+  // Port 0 holds R while its burst table fills, and ports 1 to 3 keep their random traffic
+  // going. With the table full, exactly 64 descriptors are in, the next one waits, and the
+  // other ports still finish bursts.
+  task automatic fill_table(int phase, bit quota_full);
+    int done_other;
+    int base = total_bursts[0];
+    int held;
+    int bank = 0;
+    port_hold[0] = 1'b1;
+    for (int i = 0; i < TABLE_BURSTS + 4; i++) begin
+      if (!quota_full && (i % 4 == 3)) begin
+        directed_q[0].push_back(error_burst(0, i % num_ids, rnd(4)));
+      end else begin
+        directed_q[0].push_back(directed_burst(0, i % num_ids, 64 * (i % 64), 1, 5, 1'b0, bank));
+        bank = 1 - bank;
+      end
+    end
+    traffic_on = 1'b1;
+    while (total_bursts[0] - base < TABLE_BURSTS) begin
+      automatic int accepted = total_bursts[0];
+      repeat (2000) begin
+        @(posedge clk);
+        last_progress = cycle;
+      end
+      if (total_bursts[0] == accepted)
+        fail($sformatf(
+             "port 0 stopped at %0d bursts with R stalled, table is %0d",
+             total_bursts[0] - base,
+             TABLE_BURSTS
+             ));
+    end
+
+    // hold long enough for every line of port 0 to come back and wait in its bank
+    done_other = done_bursts[1] + done_bursts[2] + done_bursts[3];
+    repeat (600) begin
+      @(posedge clk);
+      last_progress = cycle;
+    end
+    held = total_bursts[0] - base;
+    if (held != TABLE_BURSTS)
+      fail($sformatf("port 0 holds %0d bursts with R stalled, table is %0d", held, TABLE_BURSTS));
+    if (ar_desc_ready[0] || ar_cur[0] == null) fail("descriptor accepted into a full table");
+    if (done_bursts[0] != base) fail("port 0 sent R while held");
+    if (line_q[0].size() != 0) fail("port 0 lines still waiting for slots");
+    if (quota_full && (quota_ok[0] != '0)) fail("port 0 quota not taken by its one-line bursts");
+    if (!quota_full && (quota_ok[0] != '1)) fail("port 0 quota taken by a table of 48 lines");
+    if (done_bursts[1] + done_bursts[2] + done_bursts[3] == done_other)
+      fail("ports 1 to 3 stalled behind a full table on port 0");
+    $display("phase %0d: port 0 table full at %0d bursts, ports 1 to 3 sent %0d bursts meanwhile",
+             phase, held, done_bursts[1] + done_bursts[2] + done_bursts[3] - done_other);
+
+    while (to_push[1] + to_push[2] + to_push[3] != 0 || done_bursts[1] != total_bursts[1] ||
+           done_bursts[2] != total_bursts[2] || done_bursts[3] != total_bursts[3]) begin
+      @(posedge clk);
+      last_progress = cycle;
+      if (cycle > cycle_limit) fail("ports 1 to 3 did not finish behind port 0");
+    end
+    if (total_bursts[0] - base != TABLE_BURSTS) fail("port 0 table grew while held");
+    port_hold[0] = 1'b0;
+    wait_done();
+    check_idle();
+  endtask
+
+  // First the table and both quotas full at once (32 lines per bank), then the table alone
+  // with quota to spare.
+  task automatic run_table_full();
+    for (int p = 1; p < NUM_PORTS; p++) to_push[p] = bursts_per_port;
+    fill_table(1, 1'b1);
+    for (int p = 1; p < NUM_PORTS; p++) to_push[p] = bursts_per_port;
+    fill_table(2, 1'b0);
+  endtask
+
   // an idle single-line read leaves R one cycle after its DRAM return, and so does each line of
   // a burst whose lines return one at a time
   task automatic run_latency();
@@ -1059,6 +1149,7 @@ module tb_rob;
       "random", "smoke", "errors", "narrow", "backpressure": run_random();
       "deadlock": run_deadlock();
       "isolation": run_isolation();
+      "table_full": run_table_full();
       "latency": run_latency();
       "drain": run_drain();
       "reset": run_reset();
