@@ -775,6 +775,13 @@ Forward buffer per bank                                          4 lines
 line. That happens only while an older burst holds lines not yet fetched, and it clears as
 that burst drains.
 
+Table entries are taken and freed in AR order. The oldest entry is freed once its burst has
+sent its last beat, at one entry per cycle, and a finished burst behind an unfinished one
+keeps its entry until the older one is freed. The count that ``o_ar_desc_ready`` compares is
+therefore the span from the oldest unfinished burst to the newest. For example, an ID 3 burst
+that waits on a row miss while 63 younger bursts of other IDs finish keeps the table full
+until it finishes.
+
 Returns and beats
 ~~~~~~~~~~~~~~~~~
 
