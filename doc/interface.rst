@@ -519,10 +519,10 @@ Handshakes
   taken and freed in AR order. The burst at the head of the port's two-entry AR queue takes
   the next entry, and an entry is free again once its burst and every older burst of the port
   have had the handshake of their last R beat. A burst leaves the AR queue once it holds an
-  entry and its last line has been handed to the arbiter, and ARREADY is low while the AR
-  queue is full. A port therefore holds at most 66 accepted read bursts from its oldest burst
-  still waiting for R onward (64 in the table and two in the AR queue), and one port's
-  stalled R channel never holds up another port.
+  entry and has been split into lines, and ARREADY is low while the AR queue is full. A port
+  therefore holds at most 66 accepted read bursts from its oldest burst still waiting for R
+  onward (64 in the table and two in the AR queue), and one port's stalled R channel never
+  holds up another port.
 * Insert arbitration takes the highest QoS class first and is round-robin within a class.
   Class 3 requests are also picked first by the scheduler, after requests past the age cap.
 
