@@ -178,7 +178,8 @@ class tmc_tb_ref_model;
 
   // A DRAM reset of the subchannel in cycle t leaves the content of every line undefined. A
   // write accepted before t may have reached the DRAM before the reset, so only a full write
-  // accepted later defines the line again.
+  // accepted later defines the line again. A write still without its B may be applied on
+  // either side of the reset, so its record stays.
   function void dram_reset(int sc, longint t);
     longint lines[$];
     dram_lost_at[sc] = t;
@@ -188,7 +189,9 @@ class tmc_tb_ref_model;
     foreach (lines[i]) begin
       dram_loc_t loc = cfg.decode(lines[i]);
       if (loc.sc != sc) continue;
-      history.delete(lines[i]);
+      if (history.exists(lines[i]))
+        for (int k = history[lines[i]].size() - 1; k >= 0; k--)
+        if (history[lines[i]][k].t_done != NEVER) history[lines[i]].delete(k);
       uncorrectable.delete(lines[i]);
       base[lines[i]]    = '0;
       unknown[lines[i]] = 1;

@@ -134,7 +134,18 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     low_at = env.cycle;
     tmc_tb_log::info($sformatf("DRAM reset asserted in cycle %0d, %0d bursts pending", low_at,
                                env.pending()));
+
+    // A cold start while the register still holds the reset is rejected and changes nothing.
+    apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_SEQ_REJECTED_LSB);
+    apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
+    expect_rejected(1, "cold start with DRAM_RESET at 0");
+    apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_SEQ_REJECTED_LSB);
     wait_cycles(DRAM_RESET_CYCLES);
+    foreach (env.phys[sc])
+    if (!env.phys[sc].dram_reset_low || env.phys[sc].last_command_cycle >= low_at)
+      tmc_tb_log::fail($sformatf("subchannel %0d: pin released or a command issued while parked",
+                                 sc));
+
     foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0, 1);
 
     // Zero wait states: the access phase that follows the setup is the write's cycle w, the
