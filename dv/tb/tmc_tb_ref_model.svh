@@ -114,7 +114,11 @@ class tmc_tb_ref_model;
   // reason when the returned bytes (seen) break that.
   function string torn(longint line, longint t_ar, longint now, line_data_t data,
                        line_mask_t seen);
+    dram_loc_t loc = cfg.decode(line);
     if (!history.exists(line)) return "";
+
+    // A DRAM reset since the AR replaced the records that the read may have seen.
+    if (dram_lost_at[loc.sc] > t_ar) return "";
     foreach (history[line][w]) begin
       tmc_tb_write_record record = history[line][w];
       int                 witness = -1;

@@ -79,6 +79,19 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
                        ));
   endfunction
 
+  // bursts accepted before the given cycle and not yet completed
+  function void outstanding_before(longint cycle, ref tmc_tb_axi_txn bursts[$]);
+    bursts.delete();
+    foreach (env.masters[p]) begin
+      foreach (env.masters[p].reads_out[id])
+      foreach (env.masters[p].reads_out[id][i])
+      if (env.masters[p].reads_out[id][i].t_start < cycle)
+        bursts.push_back(env.masters[p].reads_out[id][i]);
+      foreach (env.masters[p].writes_out[i])
+      if (env.masters[p].writes_out[i].t_start < cycle) bursts.push_back(env.masters[p].writes_out[i]);
+    end
+  endfunction
+
   // Port 3 is kept free for the accesses in the first cycle after a reset.
   task traffic_but_last_port(int bursts_per_port);
     for (int n = 0; n < bursts_per_port; n++)
@@ -112,6 +125,7 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     longint        low_at;
     longint        written_at;
     bit     [31:0] status;
+    tmc_tb_axi_txn accepted[$];
     wait_reset_release();
     program_registers();
     fork
@@ -123,17 +137,28 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     wait_completed(300, 600);
     traffic_running("DRAM reset");
 
-    // The queues drain and the sequencer parks with init_done low before the pin falls.
+    // The queues drain and the sequencer parks with init_done low before the pin falls. Every
+    // burst accepted before the write completes first.
     apb_write(DRAM_RESET_OFFSET, 32'h0);
     written_at = env.cycle;
+    outstanding_before(written_at, accepted);
     do apb_read(SEQ_STATUS_OFFSET, status);
     while (status[SEQ_STATUS_INIT_DONE_LSB] && env.cycle - written_at < 40000);
     if (status[SEQ_STATUS_INIT_DONE_LSB] || status[SEQ_STATUS_BUSY_LSB])
       tmc_tb_log::fail($sformatf("SEQ_STATUS %08h after DRAM_RESET was cleared", status));
     wait_dram_reset(1, 4, "sequencer parked");
-    low_at = env.cycle;
+    low_at = env.phys[0].dram_reset_first;
     tmc_tb_log::info($sformatf("DRAM reset asserted in cycle %0d, %0d bursts pending", low_at,
                                env.pending()));
+    foreach (accepted[i])
+    if (accepted[i].t_done < 0 || accepted[i].t_done >= low_at)
+      tmc_tb_log::fail($sformatf(
+                       "burst accepted in cycle %0d, before the DRAM_RESET write in cycle %0d, not completed before the pin fell in cycle %0d: %s",
+                       accepted[i].t_start,
+                       written_at,
+                       low_at,
+                       accepted[i].describe()
+                       ));
 
     // A cold start while the register still holds the reset is rejected and changes nothing.
     apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_SEQ_REJECTED_LSB);
