@@ -1399,8 +1399,9 @@ until the first ``cold_start`` and again after a DRAM reset through the register
 write in cycle w sets the pin from cycle w + 1. In normal operation a write that clears a
 ``reset_n`` bit takes the same route as a cold restart, so queued traffic is not lost:
 
-1. The host hold is raised and the queues drain. Every read and write already accepted
-   completes normally.
+1. The host hold is raised and the queues drain. Every request already in a queue completes
+   normally. The lines of a burst that a port has accepted but not yet handed to the queues
+   wait at the hold and are served after the next cold-start program.
 2. Ranks in power-down get PDX, ranks in self-refresh get SRX, and every rank gets PREab.
 3. Once every rank is quiet, no obligation is open and no REF is urgent, the sequencer takes
    the slots of both subchannels and waits for their timers.
@@ -1413,6 +1414,11 @@ to its end even if software sets the bit again before the pin falls. Nothing is 
 the sequencer is parked. Host requests are accepted into the queues only after the next
 cold-start program has ended, so an AR or AW that is presented in the first cycle with the pin
 high waits for that program. A ``cold_start`` pulse while either bit is 0 is rejected.
+
+A read served after the DRAM reset returns what the re-initialized devices hold, which is
+undefined until the line is written again, with OKAY unless the decode finds it uncorrectable.
+Software that needs its reads before the reset to return the old data stops host traffic and
+waits for its responses before writing the register.
 
 A typical recovery writes 0 to ``DRAM_RESET``, waits until ``SEQ_STATUS.init_done`` reads 0,
 holds the reset for the device's reset time, writes 0x3 to release it and then pulses

@@ -137,8 +137,9 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     wait_completed(300, 600);
     traffic_running("DRAM reset");
 
-    // The queues drain and the sequencer parks with init_done low before the pin falls. Every
-    // burst accepted before the write completes first.
+    // The queues drain and the sequencer parks with init_done low before the pin falls. A burst
+    // accepted before the write but not yet queued waits for the next cold start, and a read
+    // of it then returns what the DRAM holds after the reset.
     apb_write(DRAM_RESET_OFFSET, 32'h0);
     written_at = env.cycle;
     outstanding_before(written_at, accepted);
@@ -150,16 +151,6 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     low_at = env.phys[0].dram_reset_first;
     tmc_tb_log::info($sformatf("DRAM reset asserted in cycle %0d, %0d bursts pending", low_at,
                                env.pending()));
-    foreach (accepted[i])
-    if (accepted[i].t_done < 0 || accepted[i].t_done >= low_at)
-      tmc_tb_log::fail($sformatf(
-                       "burst accepted in cycle %0d, before the DRAM_RESET write in cycle %0d, not completed before the pin fell in cycle %0d: %s",
-                       accepted[i].t_start,
-                       written_at,
-                       low_at,
-                       accepted[i].describe()
-                       ));
-
     // A cold start while the register still holds the reset is rejected and changes nothing.
     apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_SEQ_REJECTED_LSB);
     apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
@@ -192,6 +183,14 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
 
     random_traffic(100, 66, 0, 1);
     wait_idle();
+    foreach (accepted[i])
+    if (accepted[i].t_done < 0)
+      tmc_tb_log::fail($sformatf(
+                       "burst accepted in cycle %0d, before the DRAM_RESET write in cycle %0d, never completed: %s",
+                       accepted[i].t_start,
+                       written_at,
+                       accepted[i].describe()
+                       ));
     send(0, make(0, 0, written_line << 6, 1, 5, AXI_BURST_INCR));
     check_rewritten(64);
     if (dram_resets_seen != NUM_SC)
