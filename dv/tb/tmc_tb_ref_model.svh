@@ -114,7 +114,11 @@ class tmc_tb_ref_model;
   // reason when the returned bytes (seen) break that.
   function string torn(longint line, longint t_ar, longint now, line_data_t data,
                        line_mask_t seen);
+    dram_loc_t loc = cfg.decode(line);
     if (!history.exists(line)) return "";
+
+    // A DRAM reset since the AR replaced the records that the read may have seen.
+    if (dram_lost_at[loc.sc] > t_ar) return "";
     foreach (history[line][w]) begin
       tmc_tb_write_record record = history[line][w];
       int                 witness = -1;
@@ -178,7 +182,8 @@ class tmc_tb_ref_model;
 
   // A DRAM reset of the subchannel in cycle t leaves the content of every line undefined. A
   // write accepted before t may have reached the DRAM before the reset, so only a full write
-  // accepted later defines the line again.
+  // accepted later defines the line again. A write still without its B may be applied on
+  // either side of the reset, so its record stays.
   function void dram_reset(int sc, longint t);
     longint lines[$];
     dram_lost_at[sc] = t;
@@ -188,7 +193,9 @@ class tmc_tb_ref_model;
     foreach (lines[i]) begin
       dram_loc_t loc = cfg.decode(lines[i]);
       if (loc.sc != sc) continue;
-      history.delete(lines[i]);
+      if (history.exists(lines[i]))
+        for (int k = history[lines[i]].size() - 1; k >= 0; k--)
+        if (history[lines[i]][k].t_done != NEVER) history[lines[i]].delete(k);
       uncorrectable.delete(lines[i]);
       base[lines[i]]    = '0;
       unknown[lines[i]] = 1;
