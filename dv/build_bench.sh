@@ -33,8 +33,17 @@ esac
 # minutes on the coverage set-up function of a large bench, one call per point. The full
 # coverage build compiles everything at -O0, because its files are three times larger.
 fast=-O1
-[ $mode = coverage ] && fast=-O0
-make_flags="OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast"
+global=-O1
+[ $mode = coverage ] && fast=-O0 global=-O0
+
+# Most unit benches run each test in a second or less, so gcc at -O1 costs them far more than
+# it saves (tb_prac's stimulus coroutine alone takes four minutes). They compile their model
+# at -O0. The top level and the timing bench run long tests and keep -O1.
+case $top in
+  tb_top | tb_timing) ;;
+  *) fast=-O0 ;;
+esac
+make_flags="OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$global"
 
 # One .cpp per object and ccache let a rebuild after a one-line RTL change compile only the
 # generated files whose text changed. A copy of the tree in another folder finds them too,

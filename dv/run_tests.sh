@@ -2,7 +2,8 @@
 # Build every testbench once and run every listed test; the last line is the tally.
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
 # Each test writes its line, branch and covergroup data to BUILD_DIR/dat/<bench>.<test>.dat, and
-# with COVERAGE=1 the benches carry expression and toggle points as well.
+# with COVERAGE=1 the benches carry expression and toggle points as well. The user, system and
+# wall seconds of every build and test go to BUILD_DIR/times.txt (see dv/ci_estimate.py).
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/test}
@@ -43,6 +44,8 @@ is_known() { local t; for t in "${known[@]}"; do [ "$t" = "$1" ] && return 0; do
 
 results=$build/results.txt
 : > "$results"
+mkdir -p "$build/times"
+: > "$build/times.txt"
 
 # A build takes one core, except the top level, which compiles with all of them
 build_bench() {
@@ -120,6 +123,20 @@ queue_tests() {
 start() {
   local kind rest
   IFS=$'\t' read -r kind rest <<< "$1"
+  # user, system and wall seconds of every item
+  local TIMEFORMAT="%U %S %R" label=${rest%%[:$'\t']*} spent rc
+  local record=$build/times/$BASHPID
+  [ "$kind" = build ] && label="$label/build"
+  { time start_item "$kind" "$rest" 2>&3; } 3>&2 2> "$record"
+  rc=$?
+  spent=$(tail -1 "$record")
+  rm -f "$record"
+  echo "$label $spent" >> "$build/times.txt"
+  return $rc
+}
+
+start_item() {
+  local kind=$1 rest=$2
   case "$kind" in
     build)
       IFS=: read -r name flist top list <<< "$rest"

@@ -3,9 +3,12 @@
 import argparse
 import concurrent.futures
 import pathlib
+import os
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -70,19 +73,41 @@ def bench_tests(work, tests, only):
     return specs
 
 
-def run_test(work, args, timeout):
+def run_timed(command, cwd, timeout=None, shell=False):
+    """Exit status (None after a time-out), output, and the processor seconds of the command
+    and its children."""
+    process = subprocess.Popen(command, cwd=cwd, shell=shell, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if timer:
+        timer.cancel()
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), output, seconds
+
+
+def run_test(work, args, timeout, spent):
     """True if the test passes, False if it fails, None on a wall-clock time-out."""
-    try:
-        result = subprocess.run([str(work / "obj" / "sim")] + args, cwd=work,
-                                capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    status, output, seconds = run_timed([str(work / "obj" / "sim")] + args, work, timeout)
+    spent["test"] += seconds
+    if status is None:
         return None
-    output = result.stdout + result.stderr
-    return (result.returncode == 0 and "\nTEST PASSED" in "\n" + output
+    return (status == 0 and "\nTEST PASSED" in "\n" + output
             and "TEST FAILED" not in output)
 
 
-def run_row(row, build, timeout, skip, whole):
+def run_row(row, build, timeout, skip, whole, spent):
     ident, unit, kind, rel, number, bench, old, new, killer = row
     work = build / ident
     if work.exists():
@@ -112,15 +137,16 @@ def run_row(row, build, timeout, skip, whole):
 
     # The build takes the flags of make test, so that every generated file the fault leaves
     # unchanged is found in the compiler cache that make test filled.
-    built = subprocess.run(["bash", "dv/build_bench.sh", "--lines", flist, top, "obj"], cwd=work,
-                           capture_output=True, text=True)
-    if built.returncode != 0:
-        return "NOBUILD", (built.stdout + built.stderr)[-400:]
+    status, output, seconds = run_timed(["bash", "dv/build_bench.sh", "--lines", flist, top, "obj"],
+                                        work)
+    spent["build"] += seconds
+    if status != 0:
+        return "NOBUILD", output[-400:]
     for name, args in specs:
         # a test that already fails on the real design cannot kill a mutant
         if f"{bench_name}/{name}" in skip:
             continue
-        passed = run_test(work, args, timeout)
+        passed = run_test(work, args, timeout, spent)
         if passed is None:
             if whole:
                 continue
@@ -182,25 +208,30 @@ def main():
 
     def task(row):
         start = time.monotonic()
+        spent = {"build": 0.0, "test": 0.0, "proof": 0.0}
         if row[8] == NO_TEST and not whole_row(row):
             status, detail = "SURVIVED", "no killing test named"
         else:
-            status, detail = run_row(row, build, args.timeout, skip, whole_row(row))
+            status, detail = run_row(row, build, args.timeout, skip, whole_row(row), spent)
         if status == "SURVIVED" and row[0] in proofs and (row[8] == NO_TEST or whole_row(row)):
-            try:
-                proved = subprocess.run(proofs[row[0]], shell=True, cwd=ROOT, capture_output=True,
-                                        text=True, timeout=args.timeout * 3).returncode == 0
-            except subprocess.TimeoutExpired:
-                proved = False
+            result, _, spent["proof"] = run_timed(proofs[row[0]], ROOT, args.timeout * 3, shell=True)
+            proved = result == 0
             status, detail = ("EQUIVALENT", proofs[row[0]]) if proved else ("SURVIVED", "proof failed")
         elif status == "SURVIVED" and row[0] in waivers and (row[8] == NO_TEST or whole_row(row)):
             status, detail = "WAIVED", waivers[row[0]]
         seconds = time.monotonic() - start
         print(f"  {row[0]} {status} {detail} [{seconds:.0f} s]".rstrip(), flush=True)
+        times.write(f"{row[0]} {row[5]} {spent['build']:.1f} {spent['test']:.1f} "
+                    f"{spent['proof']:.1f} {seconds:.1f}\n")
+        times.flush()
         return row[0], status, detail, seconds
 
+    # processor seconds of each row's build, test and proof, and its wall seconds
+    build.mkdir(parents=True, exist_ok=True)
+    times = open(build / "times.txt", "w")
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(task, rows))
+    times.close()
     print()
 
     killed = failed = 0
