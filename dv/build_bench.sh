@@ -36,11 +36,12 @@ fast=-O1
 global=-O1
 [ $mode = coverage ] && fast=-O0 global=-O0
 
-# Most unit benches run each test in a second or less, so gcc at -O1 costs them far more than
-# it saves (tb_prac's stimulus coroutine alone takes four minutes). They compile their model
-# at -O0. The top level and the timing bench run long tests and keep -O1.
+# Most unit benches run each test in about a second, so gcc at -O1 costs them more than it
+# saves (on tb_prac's stimulus coroutine alone it spends four minutes), and they compile their
+# model at -O0, where their tests run three to seven times slower. A bench whose tests take more
+# than a tenth of its -O1 build keeps -O1.
 case $top in
-  tb_top | tb_timing) ;;
+  tb_top | tb_timing | tb_regs | tb_refresh | tb_rob) ;;
   *) fast=-O0 ;;
 esac
 make_flags="OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$global"
