@@ -3,7 +3,7 @@
 # Usage: dv/run_tests.sh [BUILD_DIR] [FILTER]
 # Each test writes its line, branch and covergroup data to BUILD_DIR/dat/<bench>.<test>.dat, and
 # with COVERAGE=1 the benches carry expression and toggle points as well. The user, system and
-# wall seconds of every build and test go to BUILD_DIR/times.txt (see dv/ci_estimate.py).
+# wall seconds of every build and test go to BUILD_DIR/times.txt.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/test}
