@@ -187,24 +187,68 @@ Commands are chosen by a three-stage pipeline.
 2. **Pick.** Stage 2 takes the highest non-empty class and picks its oldest entry with an age
    matrix. The classes, highest first, are entries past the age cap, QoS class 3, row-hit
    column commands and row commands (ACT or PRE). Column candidates come only from the queue
-   of the current batch, while row commands serve either queue. We pick one column and one
-   row candidate per cycle and mask both entries from stage 2 until stage 3 has decided. The
-   bank of each possible candidate (read queue, write queue, bypass) is decoded to one-hot
-   before the choice between them, and the chosen one-hot is registered with the candidate.
-3. **Issue.** Stage 3 ANDs the registered bank select with the timing masks, so the masks of
-   the candidate's bank come out of a 64-way AND-OR. It checks the live bank table and takes
-   the first legal phase for the column slot. The row slot goes to a maintenance request, the
-   row candidate or an idle precharge, at the first phase that does not overlap the column
-   command on the CA bus. For each of these we work out that phase for all eight column
-   phases and for no column command, next to the column's own choice, which then selects
-   one. Only the valid bits of the two slots wait for these decisions, because the other
-   fields of an empty slot have no meaning (Interface document, section PHY command slots).
-   A candidate that fails is dropped and picked again later. The masks lack the commands of
-   the previous cycle, which stage 3 covers itself (see `Registered slots`_).
+   of the current batch, while row commands serve either queue. We register two candidates
+   per slot (see `Second candidate`_) and mask all four entries from stage 2 until stage 3
+   has decided. The bank of each possible candidate (read queue, write queue, bypass) is
+   decoded to one-hot before the choice between them, and the chosen one-hots are registered
+   with the candidates.
+3. **Issue.** Stage 3 ANDs each registered bank select with the timing masks, so the masks
+   of a candidate's bank come out of a 64-way AND-OR. It checks the live bank table and
+   takes the first legal phase for the column slot. The row slot goes to a maintenance
+   request, a row candidate or an idle precharge, at the first phase that does not overlap
+   the column command on the CA bus. For each of these we work out that phase for all eight
+   column phases and for no column command, next to the column's own choice, which then
+   selects one. Only the valid bits of the two slots wait for these decisions, because the
+   other fields of an empty slot have no meaning (Interface document, section PHY command
+   slots). A candidate that neither it nor its second can replace is dropped and picked
+   again later. The masks lack the commands of the previous cycle, which stage 3 covers
+   itself (see `Registered slots`_).
 
-Within the column class, stage 2 prefers entries outside the bank group of the column
-command in stage 3, so tCCD_S applies rather than tCCD_L. Within the row class it prefers
-entries outside the bank group of the ACT in stage 3, which tRRD_L would hold back.
+Within the column class, stage 2 prefers entries outside the bank groups of both column
+candidates in stage 3, since either of them may issue, so tCCD_S applies rather than tCCD_L.
+Within the row class it prefers entries outside the bank groups of both row candidates in
+stage 3, which tRRD_L would hold back.
+
+Second candidate
+~~~~~~~~~~~~~~~~
+
+A candidate that fails stage 3 costs its slot, and at DDR5-3200 tFAW allows one ACT per
+cycle, which is what a random mix needs, so an empty row slot is lost bandwidth. Stage 2
+therefore registers a second candidate per slot, and stage 3 issues the first of the two
+that passes.
+
+The bank groups are split into two fixed halves by bank-group bit 0 (even and odd groups,
+in either rank). For each slot the age matrix takes three requests side by side: the class
+select over all candidates, and the same class select over the candidates of each half. The
+overall winner lies in one half and is also that half's winner, because that half holds an
+entry of the winning class. The first candidate is that half's winner, and the second is the
+other half's winner, which may come from a lower class. So the two are never the same entry
+or bank group, and no pick waits for another. We do the field select only for the two half
+winners and swap them by one bit, the half of the overall winner. Both candidates of a slot
+come from the same queue, and a bypassed read has no second.
+
+In stage 3 both candidates of a slot are checked side by side, each with its own bank
+select, correction and bank state, and a 2-to-1 select by the first one's result follows.
+For example, stage 3 holds a RD to bank group 2 whose tCCD_L has not run out after the
+previous cycle's RD to that group, and a second RD to bank group 5. The first has no legal
+phase, so the second issues in this cycle rather than leaving the column slot empty.
+
+A few rules follow the candidate that issued:
+
+* A row candidate to the bank of the column command issued in the same cycle is dropped, and
+  the other row candidate can take the slot. The bank compares between every row and column
+  candidate are made on the registered fields, beside the column re-check.
+* The column command's phase sets the CA window of the row slot. A first candidate without a
+  phase leaves its bits clear, so only the second one's bits wait for the first's result.
+* The write-buffer read, the forward credit, the tie and the entry that completes
+  (``o_col_done``) are those of the issued column candidate. The port and scrub bits of an
+  ACT, the queue that claims the bank and the close of an aged row are those of the issued
+  row candidate. Our own ACT is counted against tFAW, the PRAC ACT limit and the port's
+  budget from the registered slots, so it counts once whichever candidate issued it.
+* The candidate that did not issue needs no release. The in-flight mask lasts exactly the
+  cycle in stage 3, so the entry is back in stage 1 and 2 in the next cycle, and merges into
+  a write entry wait while any of the four candidates holds it.
+* Each row candidate sets its own blocked bit when its PRE is refused for waiting hits.
 
 Only one column command fits per cycle, because two bursts cannot share eight CK. A read
 inserted while stage 2 has no column candidate goes straight to stage 3, so an idle page hit
@@ -267,9 +311,9 @@ its own registered copy of the previous cycle's slots:
   its own tFAW term when the previous cycle had an ACT to that rank. A row-slot command other
   than ACT and PREpb closes its rank for a cycle, because only the engine knows what it did
   there. A maintenance command waits a cycle after any command to its rank, so the sleep,
-  refresh and quiet rules never need a correction. There are four instances, for the column
-  candidate, the row candidate, the idle bank and the maintenance rank, and they share one
-  table. The masks all come from registers, so the correction is ready early in the cycle.
+  refresh and quiet rules never need a correction. There are six instances, for the two
+  column candidates, the two row candidates, the idle bank and the maintenance rank, and
+  they share one table. The masks all come from registers, so the correction is ready early in the cycle.
   The table lags the engine's delay table by a cycle, which matters only after a change of
   the active timing set (see `Timing set change`_).
 * **ACT gates.** The PRAC manager gives each ACT gate twice, as it stands and after one more

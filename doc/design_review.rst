@@ -349,6 +349,71 @@ plan looked for failures in that rule.
        Top-level batch_refresh (writes to rank 0 issue while rank 1 is in tRFC or tRFM)
 
 
+Review of the second candidate
+------------------------------
+
+The random mix at the CI seeds left the read queues a quarter full, because each port's
+reorder table of 32 outstanding bursts was full in most cycles, and it lost ACT slots in
+stage 3 and stage 2. The plan then gave each port 64 outstanding bursts and let stage 2
+register a second candidate per slot. One reviewer with only the requirements and the revised
+plan found no fault in the burst table. It noted that the per-port quota of 32 lines per
+bank, rather than the table, will usually be the next limit. Its findings on the second
+candidate follow.
+
+.. list-table:: Review of the second candidate
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - Bank X is open on row r. Stage 2 picks a first column candidate in bank group 0, a
+       second that hits r in bank group 1, and as row candidate an aged entry's PRE of X,
+       which only had to avoid the first column candidate's bank group. The first column
+       candidate fails stage 3 and the second issues RD to X beside the PRE. The RD reaches a
+       precharged bank, or the PRE breaks tRTP.
+     - High
+     - Stage 3 drops a row candidate whose bank is that of the column command it issues, from
+       the registered fields, and the other row candidate may take the slot.
+     - Scheduler unit second_col_row_bank (no row and column command to one bank in a cycle,
+       checked by the testbench)
+   * - 42
+     - The plan said the masks lack two cycles of commands while the engine exports tFAW
+       masks for one and two more ACTs, so a third ACT in three cycles could break tFAW by
+       one CK.
+     - High as stated in the plan
+     - The engine folds the slots it receives into the masks it registers, so only one cycle
+       is unseen and at most one own ACT. The plan now says so.
+     - Scheduler unit faw_run (ACTs to one rank in three consecutive cycles, tFAW binding on
+       the third, every command checked against the testbench model)
+   * - 43
+     - A second row candidate that must avoid the first one's bank group puts two 64-entry
+       picks with their field selects in series, where one is already marginal at 2.08 ns.
+     - Medium
+     - Two fixed halves of the bank groups. The overall winner and each half's winner are
+       picked in parallel from one age matrix, and the second candidate is the other half's
+       winner.
+     - Linked ``make synth``, issue stage and pick slack
+   * - 44
+     - Stage 2 picks the next column candidate while stage 3 decides between the two, so it
+       can avoid only the first candidate's bank group. When the second issues, the next pick
+       can be in its bank group and fail tCCD_L at DDR5-7600.
+     - Low
+     - The column pick avoids the bank groups of both column candidates in stage 3.
+     - ACT-slot and idle-cause tables of the mix tests (top-level perf_mix_7600,
+       perf_mix_3200). Scheduler unit second_col
+   * - 45
+     - Hits to an open row keep coming from the current batch and tRTP never passes between
+       them, so the PRE of an aged entry to another row of that bank never issues.
+     - Medium, before the revision
+     - Once the aged entry's PRE is picked, no new column command to the old row is picked.
+       The design did this already and the plan now states it.
+     - Scheduler unit aged_stream (the miss completes within its age cap)
+
+
 Findings from tests and known issues
 ------------------------------------
 

@@ -137,45 +137,55 @@ module tmc_sched
   logic                                               drain_valid;
   logic             [     RANK_W-1:0]                 drain_rank;
 
-  tmc_col_cand_t                                      rq_col;
-  tmc_row_cand_t                                      rq_row;
+  tmc_col_cand_t    [   NUM_CAND-1:0]                 rq_col;
+  tmc_row_cand_t    [   NUM_CAND-1:0]                 rq_row;
   tmc_col_cand_t                                      rq_bypass;
-  tmc_col_cand_t                                      wq_col;
-  tmc_row_cand_t                                      wq_row;
-  tmc_col_cand_t                                      col_nxt;
-  tmc_row_cand_t                                      row_nxt;
-  logic             [  NUM_BANKS-1:0]                 rq_col_oh;
-  logic             [  NUM_BANKS-1:0]                 wq_col_oh;
+  tmc_col_cand_t    [   NUM_CAND-1:0]                 wq_col;
+  tmc_row_cand_t    [   NUM_CAND-1:0]                 wq_row;
+  tmc_col_cand_t    [   NUM_CAND-1:0]                 col_nxt;
+  tmc_row_cand_t    [   NUM_CAND-1:0]                 row_nxt;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] rq_col_oh;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] wq_col_oh;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] rq_row_oh;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] wq_row_oh;
   logic             [  NUM_BANKS-1:0]                 bypass_oh;
-  logic             [  NUM_BANKS-1:0]                 col_oh_nxt;
-  logic             [  NUM_BANKS-1:0]                 row_oh_nxt;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] col_oh_nxt;
+  logic             [   NUM_CAND-1:0][ NUM_BANKS-1:0] row_oh_nxt;
   // only the bank and index fields of the stage 3 candidates feed the queue checks
   /* verilator lint_off UNUSEDSIGNAL */
+  tmc_col_cand_t    [   NUM_CAND-1:0]                 col_cand;
+  tmc_row_cand_t    [   NUM_CAND-1:0]                 row_cand;
   tmc_col_cand_t                                      col_cur;
   tmc_row_cand_t                                      row_cur;
+  tmc_col_cand_t                                      col_second;
+  tmc_row_cand_t                                      row_second;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                               rq_col_take;
   logic                                               wq_col_take;
   logic                                               bypass_take;
+  logic                                               rq_row_wins;
   logic                                               rq_row_take;
   logic                                               wq_row_take;
-  logic                                               avoid_valid;
+  logic             [   NUM_CAND-1:0]                 avoid_valid;
+  logic             [   NUM_CAND-1:0][    RANK_W-1:0] avoid_rank;
+  logic             [   NUM_CAND-1:0][      BG_W-1:0] avoid_bg;
 
   tmc_col_done_t                                      col_done;
-  logic                                               block_valid;
-  logic                                               block_wq;
-  logic             [   RQ_IDX_W-1:0]                 block_idx;
+  logic             [   NUM_CAND-1:0]                 block_valid;
+  logic             [   NUM_CAND-1:0]                 block_wq;
+  logic             [   NUM_CAND-1:0][  RQ_IDX_W-1:0] block_idx;
+  logic             [   NUM_CAND-1:0][  WQ_IDX_W-1:0] wq_block_idx;
   logic             [    NUM_CHK-1:0][BANK_IDX_W-1:0] chk_bank;
-  logic             [            1:0]                 chk_busy;
+  logic             [    NUM_CHK-1:0]                 chk_busy;
   logic             [    NUM_CHK-1:0]                 rq_chk_self;
   logic             [    NUM_CHK-1:0]                 wq_chk_self;
   logic             [    NUM_CHK-1:0][  RQ_IDX_W-1:0] rq_chk_idx;
   logic             [    NUM_CHK-1:0][  WQ_IDX_W-1:0] wq_chk_idx;
   logic             [    NUM_CHK-1:0]                 rq_chk_hit;
   logic             [    NUM_CHK-1:0]                 wq_chk_hit;
-  logic                                               rq_aged_hit;
-  logic                                               wq_aged_hit;
-  logic                                               rmw_stale;
+  logic             [   NUM_CAND-1:0]                 rq_aged_hit;
+  logic             [   NUM_CAND-1:0]                 wq_aged_hit;
+  logic             [   NUM_CAND-1:0]                 rmw_stale;
   logic             [ BANK_IDX_W-1:0]                 idle_bank;
 
   logic             [   RQ_CNT_W-1:0]                 rq_count;
@@ -277,72 +287,73 @@ module tmc_sched
   end
 
   tmc_sched_rq u_rq (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .i_age_cap       (i_cfg.age_cap),
-    .i_now           (now_r),
-    .i_age_due       (age_due),
-    .i_ins_valid     (rq_ins_valid),
-    .i_ins           (rq_ins),
-    .i_ins_scrub     (!rd_ins),
-    .o_ready         (rq_ready),
-    .i_wq_pending    (wq_pending),
-    .i_wq_line       (o_wq_line),
-    .i_wins_valid    (wins_valid),
-    .i_wins_idx      (wins_idx),
-    .i_wins_line     (wins_line),
-    .i_fwd_ok        (wq_fwd_ok),
-    .o_late_tie      (late_tie),
-    .i_event         (sched_event),
-    .i_rd_soon       (i_rd_soon),
-    .i_miss_ok       (miss_ok),
-    .i_act_ok        (act_ok),
-    .i_credit_ok     (credit_ok),
-    .i_fence         (i_fence),
-    .i_close_valid   (close_valid),
-    .i_close_bank    (close_bank),
-    .i_drain_valid   (drain_valid),
-    .i_drain_rank    (drain_rank),
-    .i_row_allow     (rq_row_allow),
-    .i_rd_block      (i_gate.rd_block),
-    .i_port_act_block(i_gate.port_act_block),
-    .i_avoid_valid   (avoid_valid),
-    .i_avoid_rank    (col_cur.addr.rank),
-    .i_avoid_bg      (col_cur.addr.bg),
-    .o_bypass        (rq_bypass),
-    .i_col_take      (rq_col_take),
-    .i_row_take      (rq_row_take),
-    .i_bypass_take   (bypass_take),
-    .o_alloc_oh      (rq_alloc_oh),
-    .o_col_base      (rq_col_base),
-    .o_row_base      (rq_row_base),
-    .o_aged          (rq_aged_entries),
-    .o_qos_high      (rq_qos_high),
-    .o_same_bg       (rq_same_bg),
-    .o_row_same_bg   (rq_row_same_bg),
-    .o_tied          (rq_tied),
-    .o_scrub         (rq_scrub),
-    .o_addr          (rq_addr),
-    .o_port          (rq_port),
-    .o_slot          (rq_slot),
-    .o_tie           (rq_tie),
-    .i_pick          (rq_pick),
-    .i_col_done      (col_done),
-    .i_block_valid   (block_valid && !block_wq),
-    .i_block_idx     (block_idx),
-    .i_chk_bank      (chk_bank),
-    .i_chk_busy      (chk_busy),
-    .i_chk_self      (rq_chk_self),
-    .i_chk_idx       (rq_chk_idx),
-    .o_chk_hit       (rq_chk_hit),
-    .o_chk_aged_hit  (rq_aged_hit),
-    .o_count         (rq_count),
-    .o_aged_any      (rq_aged),
-    .o_soon_any      (rq_soon),
-    .o_rank_busy     (rq_rank_busy),
-    .o_err_valid     (o_err_valid),
-    .o_err_slot      (o_err_slot),
-    .i_err_ready     (i_err_ready)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .i_age_cap            (i_cfg.age_cap),
+    .i_now                (now_r),
+    .i_age_due            (age_due),
+    .i_ins_valid          (rq_ins_valid),
+    .i_ins                (rq_ins),
+    .i_ins_scrub          (!rd_ins),
+    .o_ready              (rq_ready),
+    .i_wq_pending         (wq_pending),
+    .i_wq_line            (o_wq_line),
+    .i_wins_valid         (wins_valid),
+    .i_wins_idx           (wins_idx),
+    .i_wins_line          (wins_line),
+    .i_fwd_ok             (wq_fwd_ok),
+    .o_late_tie           (late_tie),
+    .i_event              (sched_event),
+    .i_rd_soon            (i_rd_soon),
+    .i_miss_ok            (miss_ok),
+    .i_act_ok             (act_ok),
+    .i_credit_ok          (credit_ok),
+    .i_fence              (i_fence),
+    .i_close_valid        (close_valid),
+    .i_close_bank         (close_bank),
+    .i_drain_valid        (drain_valid),
+    .i_drain_rank         (drain_rank),
+    .i_row_allow          (rq_row_allow),
+    .i_rd_block           (i_gate.rd_block),
+    .i_port_act_block     (i_gate.port_act_block),
+    .i_avoid_valid        (avoid_valid),
+    .i_avoid_rank         (avoid_rank),
+    .i_avoid_bg           (avoid_bg),
+    .o_bypass             (rq_bypass),
+    .i_col_take           (rq_col_take),
+    .i_row_take           (rq_row_take),
+    .i_bypass_take        (bypass_take),
+    .o_alloc_oh           (rq_alloc_oh),
+    .o_col_base           (rq_col_base),
+    .o_row_base           (rq_row_base),
+    .o_aged               (rq_aged_entries),
+    .o_qos_high           (rq_qos_high),
+    .o_same_bg            (rq_same_bg),
+    .o_row_same_bg        (rq_row_same_bg),
+    .o_tied               (rq_tied),
+    .o_scrub              (rq_scrub),
+    .o_addr               (rq_addr),
+    .o_port               (rq_port),
+    .o_slot               (rq_slot),
+    .o_tie                (rq_tie),
+    .i_pick               (rq_pick),
+    .i_col_done           (col_done),
+    .i_block_valid        (block_valid & ~block_wq),
+    .i_block_idx          (block_idx),
+    .i_chk_bank           (chk_bank),
+    .i_chk_busy           (chk_busy),
+    .i_chk_self           (rq_chk_self),
+    .i_chk_idx            (rq_chk_idx),
+    .o_chk_hit            (rq_chk_hit),
+    .o_chk_aged_hit       (rq_aged_hit[0]),
+    .o_chk_aged_hit_second(rq_aged_hit[1]),
+    .o_count              (rq_count),
+    .o_aged_any           (rq_aged),
+    .o_soon_any           (rq_soon),
+    .o_rank_busy          (rq_rank_busy),
+    .o_err_valid          (o_err_valid),
+    .o_err_slot           (o_err_slot),
+    .i_err_ready          (i_err_ready)
   );
 
   tmc_sched_rq_pick u_rq_pick (
@@ -368,80 +379,89 @@ module tmc_sched
   );
 
   tmc_sched_wq u_wq (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .i_age_cap       (i_cfg.age_cap),
-    .i_now           (now_r),
-    .i_age_due       (age_due),
-    .i_ins_valid     (i_wr_ins_valid),
-    .i_ins           (i_wr_ins),
-    .i_scrub_valid   (i_scrub_wr_valid),
-    .i_scrub         (scrub_wr_req),
-    .o_ready         (o_wr_ins_ready),
-    .o_scrub_ready   (o_scrub_wr_ready),
-    .o_scrub_drop    (o_scrub_wr_drop),
-    .o_wbuf_ins_valid(o_wbuf_ins_valid),
-    .o_wbuf_ins_idx  (o_wbuf_ins_idx),
-    .o_wbuf_ins_merge(o_wbuf_ins_merge),
-    .o_wbuf_ins_scrub(o_wbuf_ins_scrub),
-    .o_wins_valid    (wins_valid),
-    .o_wins_idx      (wins_idx),
-    .o_wins_line     (wins_line),
-    .o_discard       (wq_discard),
-    .o_line          (o_wq_line),
-    .o_pending       (wq_pending),
-    .o_fwd_ok        (wq_fwd_ok),
-    .i_full          (i_wbuf_full),
-    .i_wbuf_ins_hold (i_wbuf_ins_hold),
-    .i_fill_valid    (i_fill_valid),
-    .i_fill_idx      (i_fill_idx),
-    .i_fill_ue       (i_fill_ue),
-    .i_event         (sched_event),
-    .i_rd_soon       (i_rd_soon),
-    .i_wr_soon       (i_wr_soon),
-    .i_miss_ok       (miss_ok),
-    .i_act_ok        (act_ok),
-    .i_fence         (i_fence),
-    .i_close_valid   (close_valid),
-    .i_close_bank    (close_bank),
-    .i_drain_valid   (drain_valid),
-    .i_drain_rank    (drain_rank),
-    .i_row_allow     (wq_row_allow),
-    .i_rd_block      (i_gate.rd_block),
-    .i_wr_block      (i_gate.wr_block),
-    .i_port_act_block(i_gate.port_act_block),
-    .i_write_mode    (write_mode_r),
-    .i_avoid_valid   (avoid_valid),
-    .i_avoid_rank    (col_cur.addr.rank),
-    .i_avoid_bg      (col_cur.addr.bg),
-    .o_col           (wq_col),
-    .o_row           (wq_row),
-    .i_col_take      (wq_col_take),
-    .i_row_take      (wq_row_take),
-    .i_col_done      (col_done),
-    .i_block_valid   (block_valid && block_wq),
-    .i_block_idx     (block_idx[WQ_IDX_W-1:0]),
-    .i_chk_bank      (chk_bank),
-    .i_chk_busy      (chk_busy),
-    .i_chk_self      (wq_chk_self),
-    .i_chk_idx       (wq_chk_idx),
-    .o_chk_hit       (wq_chk_hit),
-    .o_chk_aged_hit  (wq_aged_hit),
-    .o_rmw_stale     (rmw_stale),
-    .o_count         (wq_count),
-    .o_aged_any      (wq_aged),
-    .o_soon_any      (wq_soon),
-    .o_rank_busy     (wq_rank_busy),
-    .o_empty         (wq_empty)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .i_age_cap            (i_cfg.age_cap),
+    .i_now                (now_r),
+    .i_age_due            (age_due),
+    .i_ins_valid          (i_wr_ins_valid),
+    .i_ins                (i_wr_ins),
+    .i_scrub_valid        (i_scrub_wr_valid),
+    .i_scrub              (scrub_wr_req),
+    .o_ready              (o_wr_ins_ready),
+    .o_scrub_ready        (o_scrub_wr_ready),
+    .o_scrub_drop         (o_scrub_wr_drop),
+    .o_wbuf_ins_valid     (o_wbuf_ins_valid),
+    .o_wbuf_ins_idx       (o_wbuf_ins_idx),
+    .o_wbuf_ins_merge     (o_wbuf_ins_merge),
+    .o_wbuf_ins_scrub     (o_wbuf_ins_scrub),
+    .o_wins_valid         (wins_valid),
+    .o_wins_idx           (wins_idx),
+    .o_wins_line          (wins_line),
+    .o_discard            (wq_discard),
+    .o_line               (o_wq_line),
+    .o_pending            (wq_pending),
+    .o_fwd_ok             (wq_fwd_ok),
+    .i_full               (i_wbuf_full),
+    .i_wbuf_ins_hold      (i_wbuf_ins_hold),
+    .i_fill_valid         (i_fill_valid),
+    .i_fill_idx           (i_fill_idx),
+    .i_fill_ue            (i_fill_ue),
+    .i_event              (sched_event),
+    .i_rd_soon            (i_rd_soon),
+    .i_wr_soon            (i_wr_soon),
+    .i_miss_ok            (miss_ok),
+    .i_act_ok             (act_ok),
+    .i_fence              (i_fence),
+    .i_close_valid        (close_valid),
+    .i_close_bank         (close_bank),
+    .i_drain_valid        (drain_valid),
+    .i_drain_rank         (drain_rank),
+    .i_row_allow          (wq_row_allow),
+    .i_rd_block           (i_gate.rd_block),
+    .i_wr_block           (i_gate.wr_block),
+    .i_port_act_block     (i_gate.port_act_block),
+    .i_write_mode         (write_mode_r),
+    .i_avoid_valid        (avoid_valid),
+    .i_avoid_rank         (avoid_rank),
+    .i_avoid_bg           (avoid_bg),
+    .o_col                (wq_col),
+    .o_row                (wq_row),
+    .i_col_take           (wq_col_take),
+    .i_row_take           (wq_row_take),
+    .i_col_done           (col_done),
+    .i_block_valid        (block_valid & block_wq),
+    .i_block_idx          (wq_block_idx),
+    .i_chk_bank           (chk_bank),
+    .i_chk_busy           (chk_busy),
+    .i_chk_self           (wq_chk_self),
+    .i_chk_idx            (wq_chk_idx),
+    .o_chk_hit            (wq_chk_hit),
+    .o_chk_aged_hit       (wq_aged_hit[0]),
+    .o_chk_aged_hit_second(wq_aged_hit[1]),
+    .o_rmw_stale          (rmw_stale),
+    .o_count              (wq_count),
+    .o_aged_any           (wq_aged),
+    .o_soon_any           (wq_soon),
+    .o_rank_busy          (wq_rank_busy),
+    .o_empty              (wq_empty)
   );
 
   assign o_wq_pending = wq_pending;
 
-  // stage 2: the batch queue owns the column slot; RMW reads and the bypass fill in. The bank
-  // of each source is decoded before the take, so the decode is not behind the pick.
-  assign rq_col_oh    = NUM_BANKS'(1) << bank_index(rq_col.addr);
-  assign wq_col_oh    = NUM_BANKS'(1) << bank_index(wq_col.addr);
-  assign bypass_oh    = NUM_BANKS'(1) << bank_index(rq_bypass.addr);
+  // Stage 2: the batch queue owns the column slot; RMW reads and the bypass fill in. Both
+  // candidates of a slot come from one queue. The bank of each source is decoded before the
+  // take, so the decode is not behind the pick.
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      rq_col_oh[k] = NUM_BANKS'(1) << bank_index(rq_col[k].addr);
+      wq_col_oh[k] = NUM_BANKS'(1) << bank_index(wq_col[k].addr);
+      rq_row_oh[k] = NUM_BANKS'(1) << bank_index(rq_row[k].addr);
+      wq_row_oh[k] = NUM_BANKS'(1) << bank_index(wq_row[k].addr);
+    end
+  end
+
+  assign bypass_oh = NUM_BANKS'(1) << bank_index(rq_bypass.addr);
 
   always_comb begin
     rq_col_take = 1'b0;
@@ -450,21 +470,27 @@ module tmc_sched
     col_nxt     = '0;
     col_oh_nxt  = '0;
     if (write_mode_r) begin
-      wq_col_take = wq_col.valid;
+      wq_col_take = wq_col[0].valid;
       col_nxt     = wq_col;
-      col_oh_nxt  = wq_col.valid ? wq_col_oh : '0;
-    end else if (rq_col.valid) begin
+      for (int k = 0; k < NUM_CAND; k++) begin
+        col_oh_nxt[k] = wq_col[k].valid ? wq_col_oh[k] : '0;
+      end
+    end else if (rq_col[0].valid) begin
       rq_col_take = 1'b1;
       col_nxt     = rq_col;
-      col_oh_nxt  = rq_col_oh;
-    end else if (wq_col.valid) begin
+      for (int k = 0; k < NUM_CAND; k++) begin
+        col_oh_nxt[k] = rq_col[k].valid ? rq_col_oh[k] : '0;
+      end
+    end else if (wq_col[0].valid) begin
       wq_col_take = 1'b1;
       col_nxt     = wq_col;
-      col_oh_nxt  = wq_col_oh;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        col_oh_nxt[k] = wq_col[k].valid ? wq_col_oh[k] : '0;
+      end
     end else if (rq_bypass.valid) begin
-      bypass_take = 1'b1;
-      col_nxt     = rq_bypass;
-      col_oh_nxt  = bypass_oh;
+      bypass_take   = 1'b1;
+      col_nxt[0]    = rq_bypass;
+      col_oh_nxt[0] = bypass_oh;
     end
   end
 
@@ -478,18 +504,26 @@ module tmc_sched
     end
   end
 
-  // stage 2: the row slot goes to the higher class, on a tie to the batch queue
+  // stage 2: the row slot goes to the higher class of the first candidates, on a tie to the
+  // batch queue
+  assign rq_row_wins = rq_row[0].prio > wq_row[0].prio ||
+    (rq_row[0].prio == wq_row[0].prio && !write_mode_r);
+
   always_comb begin
     rq_row_take = 1'b0;
     wq_row_take = 1'b0;
-    if (rq_row.prio > wq_row.prio || (rq_row.prio == wq_row.prio && !write_mode_r)) begin
-      rq_row_take = rq_row.valid;
+    if (rq_row_wins) begin
+      rq_row_take = rq_row[0].valid;
       row_nxt     = rq_row;
-      row_oh_nxt  = rq_row.valid ? NUM_BANKS'(1) << bank_index(rq_row.addr) : '0;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        row_oh_nxt[k] = rq_row[k].valid ? rq_row_oh[k] : '0;
+      end
     end else begin
-      wq_row_take = wq_row.valid;
+      wq_row_take = wq_row[0].valid;
       row_nxt     = wq_row;
-      row_oh_nxt  = wq_row.valid ? NUM_BANKS'(1) << bank_index(wq_row.addr) : '0;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        row_oh_nxt[k] = wq_row[k].valid ? wq_row_oh[k] : '0;
+      end
     end
   end
 
@@ -504,8 +538,8 @@ module tmc_sched
     .i_col_drop     (bypass_cur_r && late_tie),
     .i_row          (row_nxt),
     .i_row_oh       (row_oh_nxt),
-    .o_col          (col_cur),
-    .o_row          (row_cur),
+    .o_col          (col_cand),
+    .o_row          (row_cand),
     .i_act_mask     (i_act_mask),
     .i_rd_mask      (i_rd_mask),
     .i_wr_mask      (i_wr_mask),
@@ -518,7 +552,7 @@ module tmc_sched
     .o_miss_ok      (miss_ok),
     .i_rq_chk_hit   (rq_chk_hit),
     .i_wq_chk_hit   (wq_chk_hit),
-    .i_aged_hit     (rq_aged_hit || wq_aged_hit),
+    .i_aged_hit     (rq_aged_hit | wq_aged_hit),
     .i_rmw_stale    (rmw_stale),
     .i_wq_pending   (wq_pending),
     .i_fence        (i_fence),
@@ -556,15 +590,48 @@ module tmc_sched
   );
 
   // stage 3 checks run against the registered candidates
-  assign avoid_valid = col_cur.valid && col_cur.kind != COL_FWD;
+  assign col_cur    = col_cand[0];
+  assign row_cur    = row_cand[0];
+  assign col_second = col_cand[1];
+  assign row_second = row_cand[1];
+
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      avoid_valid[k]  = col_cand[k].valid && col_cand[k].kind != COL_FWD;
+      avoid_rank[k]   = col_cand[k].addr.rank;
+      avoid_bg[k]     = col_cand[k].addr.bg;
+      wq_block_idx[k] = block_idx[k][WQ_IDX_W-1:0];
+    end
+  end
+
   assign chk_bank[CHK_COL] = bank_index(col_cur.addr);
   assign chk_bank[CHK_ROW] = bank_index(row_cur.addr);
   assign chk_bank[CHK_IDLE] = idle_bank;
-  assign chk_busy = {row_cur.valid, avoid_valid};
-  assign rq_chk_self = {1'b0, row_cur.valid && !row_cur.wq, col_cur.valid && !col_cur.wq};
-  assign wq_chk_self = {1'b0, row_cur.valid && row_cur.wq, col_cur.valid && col_cur.wq};
-  assign rq_chk_idx = {RQ_IDX_W'(0), row_cur.idx, col_cur.idx};
-  assign wq_chk_idx = {WQ_IDX_W'(0), row_cur.idx[WQ_IDX_W-1:0], col_cur.idx[WQ_IDX_W-1:0]};
+  assign chk_bank[CHK_COL2] = bank_index(col_second.addr);
+  assign chk_bank[CHK_ROW2] = bank_index(row_second.addr);
+  assign chk_busy = {row_second.valid, avoid_valid[1], 1'b0, row_cur.valid, avoid_valid[0]};
+  assign rq_chk_self = {
+    row_second.valid && !row_second.wq,
+    col_second.valid && !col_second.wq,
+    1'b0,
+    row_cur.valid && !row_cur.wq,
+    col_cur.valid && !col_cur.wq
+  };
+  assign wq_chk_self = {
+    row_second.valid && row_second.wq,
+    col_second.valid && col_second.wq,
+    1'b0,
+    row_cur.valid && row_cur.wq,
+    col_cur.valid && col_cur.wq
+  };
+  assign rq_chk_idx = {row_second.idx, col_second.idx, RQ_IDX_W'(0), row_cur.idx, col_cur.idx};
+  assign wq_chk_idx = {
+    row_second.idx[WQ_IDX_W-1:0],
+    col_second.idx[WQ_IDX_W-1:0],
+    WQ_IDX_W'(0),
+    row_cur.idx[WQ_IDX_W-1:0],
+    col_cur.idx[WQ_IDX_W-1:0]
+  };
 
   // an ACT to a closed bank could issue soon
   assign act_ok = miss_ok & ~o_bank_open;
@@ -706,6 +773,17 @@ module tmc_sched
     {rq_col_take, wq_col_take, bypass_take}
   ) && !(rq_row_take && wq_row_take))
   else $error("two candidates for one slot");
+
+  // the two candidates of a slot never share an entry or a bank group
+  a_two_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!col_second.valid || (col_cur.valid && col_cur.wq == col_second.wq &&
+      col_cur.idx != col_second.idx &&
+      col_cur.addr.bg[HALF_BIT] != col_second.addr.bg[HALF_BIT])) &&
+    (!row_second.valid || (row_cur.valid && row_cur.wq == row_second.wq &&
+      row_cur.idx != row_second.idx &&
+      row_cur.addr.bg[HALF_BIT] != row_second.addr.bg[HALF_BIT])))
+  else $error("the second candidate shares the first one's entry or half");
 
 `endif
 

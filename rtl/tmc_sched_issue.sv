@@ -1,12 +1,13 @@
 // Scheduler stage 3: re-check the two candidates, choose phases and fill the slots
 //
-// Stage 2 registers a column and a row candidate with a one-hot bank select, so the timing
-// masks of the candidate's bank come out of a 64-way AND-OR. Those masks lack the commands of
-// the previous cycle, which every other unit sees only from the PHY interface's register, so
-// we AND in our own correction from a registered copy of that cycle's slots, and we count our
-// unseen ACT against the PRAC manager's gates. The column slot takes its first legal phase,
-// then the row slot (maintenance first, then the row candidate, then an idle precharge) takes
-// the first legal phase that does not overlap it on the CA bus. This stage also owns the bank
+// Stage 2 registers two column and two row candidates, each with a one-hot bank select, so
+// the timing masks of a candidate's bank come out of a 64-way AND-OR. Those masks lack the
+// commands of the previous cycle, which every other unit sees only from the PHY interface's
+// register, so we AND in our own correction from a registered copy of that cycle's slots, and
+// we count our unseen ACT against the PRAC manager's gates. Both candidates of a slot are
+// checked side by side and the first that passes issues. The column slot takes its first legal
+// phase, then the row slot (maintenance first, then a row candidate, then an idle precharge)
+// takes the first legal phase that does not overlap it on the CA bus. This stage also owns the bank
 // table, the forward credits, the write recovery counters and the open-page idle timers.
 module tmc_sched_issue
   import tmc_pkg::*;
@@ -25,13 +26,13 @@ module tmc_sched_issue
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic             [     AGE_W-1:0]                 i_now,
   // stage 2 candidates with their banks decoded
-  input  tmc_col_cand_t                                     i_col,
-  input  logic             [ NUM_BANKS-1:0]                 i_col_oh,
+  input  tmc_col_cand_t    [  NUM_CAND-1:0]                 i_col,
+  input  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] i_col_oh,
   input  logic                                              i_col_drop,
-  input  tmc_row_cand_t                                     i_row,
-  input  logic             [ NUM_BANKS-1:0]                 i_row_oh,
-  output tmc_col_cand_t                                     o_col,
-  output tmc_row_cand_t                                     o_row,
+  input  tmc_row_cand_t    [  NUM_CAND-1:0]                 i_row,
+  input  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] i_row_oh,
+  output tmc_col_cand_t    [  NUM_CAND-1:0]                 o_col,
+  output tmc_row_cand_t    [  NUM_CAND-1:0]                 o_row,
   // timing engine
   input  logic             [ NUM_BANKS-1:0][NUM_PHASES-1:0] i_act_mask,
   input  logic             [ NUM_BANKS-1:0][NUM_PHASES-1:0] i_rd_mask,
@@ -46,8 +47,8 @@ module tmc_sched_issue
   // queue checks against the registered candidates
   input  logic             [   NUM_CHK-1:0]                 i_rq_chk_hit,
   input  logic             [   NUM_CHK-1:0]                 i_wq_chk_hit,
-  input  logic                                              i_aged_hit,
-  input  logic                                              i_rmw_stale,
+  input  logic             [  NUM_CAND-1:0]                 i_aged_hit,
+  input  logic             [  NUM_CAND-1:0]                 i_rmw_stale,
   input  logic             [  WQ_DEPTH-1:0]                 i_wq_pending,
   input  logic                                              i_fence,
   // forward credits
@@ -73,9 +74,9 @@ module tmc_sched_issue
   output logic                                              o_wbuf_rd_fwd,
   output logic             [ ROB_IDX_W-1:0]                 o_wbuf_rd_slot,
   output tmc_col_done_t                                     o_col_done,
-  output logic                                              o_block_valid,
-  output logic                                              o_block_wq,
-  output logic             [  RQ_IDX_W-1:0]                 o_block_idx,
+  output logic             [  NUM_CAND-1:0]                 o_block_valid,
+  output logic             [  NUM_CAND-1:0]                 o_block_wq,
+  output logic             [  NUM_CAND-1:0][  RQ_IDX_W-1:0] o_block_idx,
   output tmc_sched_event_t [ NUM_SLOTS-1:0]                 o_event,
   output logic                                              o_close_valid,
   output logic             [BANK_IDX_W-1:0]                 o_close_bank,
@@ -87,121 +88,142 @@ module tmc_sched_issue
 );
 
   // candidate registers
-  tmc_col_cand_t                                    col_r;
-  tmc_row_cand_t                                    row_r;
-  logic             [ NUM_BANKS-1:0]                col_rd_sel_r;
-  logic             [ NUM_BANKS-1:0]                col_wr_sel_r;
-  logic             [ NUM_BANKS-1:0]                row_sel_r;
+  tmc_col_cand_t    [  NUM_CAND-1:0]                 col_r;
+  tmc_row_cand_t    [  NUM_CAND-1:0]                 row_r;
+  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_rd_sel_r;
+  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_wr_sel_r;
+  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] row_sel_r;
 
   // bank table, credits, timers
-  logic             [ NUM_BANKS-1:0]                open_r;
-  logic             [ NUM_BANKS-1:0]                open_nxt;
-  logic             [ NUM_BANKS-1:0][    ROW_W-1:0] row_of_r;
-  logic             [ FWD_CNT_W-1:0]                credit_r;
-  logic             [    IDLE_W-1:0]                idle_due;
-  logic             [    IDLE_W-1:0]                idle_due_r        [NUM_BANKS];
-  logic             [ NUM_BANKS-1:0]                idle_zero_r;
-  logic             [ NUM_BANKS-1:0]                idle_reload;
-  logic                                             idle_valid_r;
-  logic             [BANK_IDX_W-1:0]                idle_bank_r;
-  logic             [ NUM_BANKS-1:0]                idle_sel_r;
-  logic                                             close_valid_r;
-  logic             [BANK_IDX_W-1:0]                close_bank_r;
-  logic             [ NUM_BANKS-1:0]                claim_r;
-  logic             [ NUM_BANKS-1:0]                claim_wq_r;
-  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] slot_oh;
-  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] rank_oh;
-  logic             [ NUM_BANKS-1:0]                act_oh;
-  logic             [ NUM_BANKS-1:0]                claim_nxt;
-  logic             [     AGE_W-1:0]                override_wait_r;
-  tmc_sched_event_t [ NUM_SLOTS-1:0]                event_r;
-  logic             [     TIM_W+1:0]                recovery_span;
-  logic             [     TIM_W-1:0]                recovery_load_r;
-  logic             [     TIM_W-1:0]                recovery_due;
-  logic             [     TIM_W-1:0]                recovery_due_r    [NUM_BANKS];
-  logic             [ NUM_BANKS-1:0]                recovery_done_r;
-  logic             [ NUM_BANKS-1:0]                recovery_load;
+  logic             [ NUM_BANKS-1:0]                 open_r;
+  logic             [ NUM_BANKS-1:0]                 open_nxt;
+  logic             [ NUM_BANKS-1:0][     ROW_W-1:0] row_of_r;
+  logic             [ FWD_CNT_W-1:0]                 credit_r;
+  logic             [    IDLE_W-1:0]                 idle_due;
+  logic             [    IDLE_W-1:0]                 idle_due_r        [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                 idle_zero_r;
+  logic             [ NUM_BANKS-1:0]                 idle_reload;
+  logic                                              idle_valid_r;
+  logic             [BANK_IDX_W-1:0]                 idle_bank_r;
+  logic             [ NUM_BANKS-1:0]                 idle_sel_r;
+  logic                                              close_valid_r;
+  logic             [BANK_IDX_W-1:0]                 close_bank_r;
+  logic             [ NUM_BANKS-1:0]                 claim_r;
+  logic             [ NUM_BANKS-1:0]                 claim_wq_r;
+  logic             [ NUM_SLOTS-1:0][ NUM_BANKS-1:0] slot_oh;
+  logic             [ NUM_SLOTS-1:0][ NUM_BANKS-1:0] rank_oh;
+  logic             [ NUM_BANKS-1:0]                 act_oh;
+  logic             [ NUM_BANKS-1:0]                 claim_nxt;
+  logic             [     AGE_W-1:0]                 override_wait_r;
+  tmc_sched_event_t [ NUM_SLOTS-1:0]                 event_r;
+  logic             [     TIM_W+1:0]                 recovery_span;
+  logic             [     TIM_W-1:0]                 recovery_load_r;
+  logic             [     TIM_W-1:0]                 recovery_due;
+  logic             [     TIM_W-1:0]                 recovery_due_r    [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                 recovery_done_r;
+  logic             [ NUM_BANKS-1:0]                 recovery_load;
 
-  logic             [ MAX_RANKS-1:0]                act_gate;
-  logic             [ MAX_RANKS-1:0]                pre_gate;
-  logic             [ NUM_BANKS-1:0]                bank_gate;
-  logic             [ NUM_PORTS-1:0]                port_gate;
+  logic             [ MAX_RANKS-1:0]                 act_gate;
+  logic             [ MAX_RANKS-1:0]                 pre_gate;
+  logic             [ NUM_BANKS-1:0]                 bank_gate;
+  logic             [ NUM_PORTS-1:0]                 port_gate;
 
   // commands of the previous cycle and the correction they need
-  tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                prev_r;
-  logic                                             prev_act;
-  logic             [    PORT_W-1:0]                act_port_r;
-  logic                                             act_scrub_r;
-  logic             [NUM_PHASES-1:0]                col_corr_rd;
-  logic             [NUM_PHASES-1:0]                col_corr_wr;
-  logic             [NUM_PHASES-1:0]                row_corr_act;
-  logic             [NUM_PHASES-1:0]                row_corr_pre;
-  logic             [NUM_PHASES-1:0]                idle_corr_pre;
-  logic             [NUM_PHASES-1:0]                maint_corr;
-  logic             [NUM_PHASES-1:0]                maint_corr_mrr;
-  logic             [NUM_PHASES-1:0]                col_corr;
-  logic             [NUM_PHASES-1:0]                maint_corr_sel;
+  tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                 prev_r;
+  logic                                              prev_act;
+  logic             [    PORT_W-1:0]                 act_port_r;
+  logic                                              act_scrub_r;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_rd;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_wr;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_act;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_pre;
+  logic             [NUM_PHASES-1:0]                 idle_corr_pre;
+  logic             [NUM_PHASES-1:0]                 maint_corr;
+  logic             [NUM_PHASES-1:0]                 maint_corr_mrr;
+  logic             [NUM_PHASES-1:0]                 maint_corr_sel;
 
   // maintenance grant hold and late drops
-  logic             [           1:0]                maint_hold_r;
-  tmc_cmd_e                                         maint_last_cmd_r;
-  logic             [    RANK_W-1:0]                maint_last_rank_r;
-  logic                                             maint_repeat;
-  logic                                             maint_valid;
-  logic                                             maint_stale;
-  logic             [ NUM_BANKS-1:0]                col_sel;
-  logic                                             col_gated;
-  logic                                             row_act_gated;
+  logic             [           1:0]                 maint_hold_r;
+  tmc_cmd_e                                          maint_last_cmd_r;
+  logic             [    RANK_W-1:0]                 maint_last_rank_r;
+  logic                                              maint_repeat;
+  logic                                              maint_valid;
+  logic                                              maint_stale;
+  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_sel;
+  logic             [  NUM_CAND-1:0]                 col_gated;
+  logic             [  NUM_CAND-1:0]                 row_act_gated;
 
-  // column slot
-  logic             [NUM_PHASES-1:0]                col_mask;
-  logic                                             col_open;
-  logic             [     ROW_W-1:0]                col_bank_row;
-  logic                                             col_live;
-  logic             [NUM_PHASES-1:0]                col_phases;
-  logic             [NUM_PHASES-1:0]                col_phase_oh;
-  logic                                             col_go;
-  logic                                             col_cmd_go;
-  logic                                             col_static;
-  logic             [  NUM_PHASES:0]                busy;
-  logic                                             col_auto_pre;
-  logic                                             col_recovering;
-  logic             [  NUM_PHASES:0]                col_slot;
-  tmc_cmd_e                                         col_cmd;
+  // Column slot, per candidate and then for the one that issues. The first candidate that
+  // passes issues, and col_second selects the second.
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_mask;
+  logic             [  NUM_CAND-1:0]                 col_open;
+  logic             [  NUM_CAND-1:0][     ROW_W-1:0] col_bank_row;
+  logic             [  NUM_CAND-1:0]                 col_live;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_phases;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_phase_oh;
+  logic             [  NUM_CAND-1:0]                 col_pass;
+  logic             [  NUM_CAND-1:0]                 col_cmd_pass;
+  logic             [  NUM_CAND-1:0]                 col_static;
+  logic             [  NUM_CAND-1:0]                 col_recovering;
+  logic             [  NUM_CAND-1:0]                 col_auto_pre;
+  logic             [  NUM_CAND-1:0]                 col_wbuf;
+  tmc_cmd_e         [  NUM_CAND-1:0]                 col_kind_cmd;
+  logic                                              col_second;
+  // only the fields of a command are read from the candidate that issues
+  /* verilator lint_off UNUSEDSIGNAL */
+  tmc_col_cand_t                                     col_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [BANK_IDX_W-1:0]                 col_issued_bank;
+  logic                                              col_go;
+  logic                                              col_cmd_go;
+  logic             [NUM_PHASES-1:0]                 col_phase_sel;
+  logic             [  NUM_PHASES:0]                 busy;
+  logic             [  NUM_PHASES:0]                 col_slot;
+  tmc_cmd_e                                          col_cmd;
 
-  // row slot
-  logic             [NUM_PHASES-1:0]                act_sel_mask;
-  logic             [NUM_PHASES-1:0]                pre_sel_mask;
-  logic             [NUM_PHASES-1:0]                idle_mask;
-  logic                                             row_open;
-  logic             [     ROW_W-1:0]                row_bank_row;
-  logic                                             row_same_bank;
-  logic                                             row_hit_wait;
-  logic                                             row_need_pre;
-  logic                                             row_need_act;
-  logic             [NUM_PHASES-1:0]                row_mask;
-  logic             [NUM_PHASES-1:0]                row_first;
-  logic                                             row_go;
-  logic                                             row_ok;
-  logic                                             row_blocked;
-  logic                                             row_claimed;
-  logic                                             row_protected;
-  logic                                             row_override;
-  logic                                             idle_blocked;
+  // Row slot, per candidate and then for the one that issues
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] act_sel_mask;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] pre_sel_mask;
+  logic             [NUM_PHASES-1:0]                 idle_mask;
+  logic             [  NUM_CAND-1:0]                 row_open;
+  logic             [  NUM_CAND-1:0][     ROW_W-1:0] row_bank_row;
+  logic             [  NUM_CAND-1:0][  NUM_CAND-1:0] row_col_bank;
+  logic             [  NUM_CAND-1:0]                 row_same_bank;
+  logic             [  NUM_CAND-1:0]                 row_hit_wait;
+  logic             [  NUM_CAND-1:0]                 row_need_pre;
+  logic             [  NUM_CAND-1:0]                 row_need_act;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_mask;
+  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_first;
+  logic             [  NUM_CAND-1:0]                 row_pass;
+  logic             [  NUM_CAND-1:0]                 row_blocked;
+  logic             [  NUM_CAND-1:0]                 row_claimed;
+  logic             [  NUM_CAND-1:0]                 row_protected;
+  logic             [  NUM_CAND-1:0]                 row_override;
+  logic                                              row_ok;
+  logic                                              row_go;
+  logic                                              row_second;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tmc_row_cand_t                                     row_issued;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              row_issued_act;
+  logic                                              close_load;
+  logic             [BANK_IDX_W-1:0]                 close_load_bank;
+  logic                                              idle_blocked;
 
-  logic                                             maint_rank_open;
-  logic                                             maint_ready;
-  logic                                             maint_pre;
-  logic             [NUM_PHASES-1:0]                maint_mask;
-  logic             [NUM_PHASES-1:0]                maint_first;
-  logic                                             maint_go;
-  tmc_cmd_e                                         maint_cmd;
+  logic                                              maint_rank_open;
+  logic                                              maint_ready;
+  logic                                              maint_pre;
+  logic             [NUM_PHASES-1:0]                 maint_mask;
+  logic             [NUM_PHASES-1:0]                 maint_first;
+  logic                                              maint_go;
+  tmc_cmd_e                                          maint_cmd;
 
-  logic                                             idle_go;
-  logic             [NUM_PHASES-1:0]                idle_first;
+  logic                                              idle_go;
+  logic             [NUM_PHASES-1:0]                 idle_first;
 
-  tmc_issue_t       [ NUM_SLOTS-1:0]                issue;
-  logic             [ NUM_BANKS-1:0]                idle_expired;
+  tmc_issue_t       [ NUM_SLOTS-1:0]                 issue;
+  logic             [ NUM_BANKS-1:0]                 idle_expired;
 
   // phases free for a command of one or two CK after the column command
   function automatic logic [NUM_PHASES-1:0] fit(logic [NUM_PHASES-1:0] mask,
@@ -250,11 +272,14 @@ module tmc_sched_issue
       col_wr_sel_r <= '0;
       row_sel_r    <= '0;
     end else begin
-      col_r        <= i_col;
-      row_r        <= i_row;
-      col_rd_sel_r <= (i_col.valid && i_col.kind inside {COL_RD, COL_RMW}) ? i_col_oh : '0;
-      col_wr_sel_r <= (i_col.valid && i_col.kind == COL_WR) ? i_col_oh : '0;
-      row_sel_r    <= i_row_oh;
+      col_r <= i_col;
+      row_r <= i_row;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        col_rd_sel_r[k] <= (i_col[k].valid && i_col[k].kind inside {COL_RD, COL_RMW}) ?
+          i_col_oh[k] : '0;
+        col_wr_sel_r[k] <= (i_col[k].valid && i_col[k].kind == COL_WR) ? i_col_oh[k] : '0;
+      end
+      row_sel_r <= i_row_oh;
     end
   end
 
@@ -273,8 +298,8 @@ module tmc_sched_issue
         prev_r[s] <= issue[s].cmd;
       end
       if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) begin
-        act_port_r  <= row_r.port;
-        act_scrub_r <= row_r.scrub;
+        act_port_r  <= row_issued.port;
+        act_scrub_r <= row_issued.scrub;
       end
     end
   end
@@ -293,35 +318,37 @@ module tmc_sched_issue
 
   // verilator lint_off PINCONNECTEMPTY
   // each candidate needs the masks of its own commands only
-  tmc_sched_corr u_col_corr (
-    .i_prev    (prev_r),
-    .i_block   (corr_block),
-    .i_faw_next(i_faw_next_mask),
-    .i_rank    (col_r.addr.rank),
-    .i_bg      (col_r.addr.bg),
-    .i_ba      (col_r.addr.ba),
-    .o_act     (),
-    .o_rd      (col_corr_rd),
-    .o_wr      (col_corr_wr),
-    .o_pre     (),
-    .o_maint   (),
-    .o_mrr     ()
-  );
+  for (genvar k = 0; k < NUM_CAND; k++) begin : g_corr
+    tmc_sched_corr u_col_corr (
+      .i_prev    (prev_r),
+      .i_block   (corr_block),
+      .i_faw_next(i_faw_next_mask),
+      .i_rank    (col_r[k].addr.rank),
+      .i_bg      (col_r[k].addr.bg),
+      .i_ba      (col_r[k].addr.ba),
+      .o_act     (),
+      .o_rd      (col_corr_rd[k]),
+      .o_wr      (col_corr_wr[k]),
+      .o_pre     (),
+      .o_maint   (),
+      .o_mrr     ()
+    );
 
-  tmc_sched_corr u_row_corr (
-    .i_prev    (prev_r),
-    .i_block   (corr_block),
-    .i_faw_next(i_faw_next_mask),
-    .i_rank    (row_r.addr.rank),
-    .i_bg      (row_r.addr.bg),
-    .i_ba      (row_r.addr.ba),
-    .o_act     (row_corr_act),
-    .o_rd      (),
-    .o_wr      (),
-    .o_pre     (row_corr_pre),
-    .o_maint   (),
-    .o_mrr     ()
-  );
+    tmc_sched_corr u_row_corr (
+      .i_prev    (prev_r),
+      .i_block   (corr_block),
+      .i_faw_next(i_faw_next_mask),
+      .i_rank    (row_r[k].addr.rank),
+      .i_bg      (row_r[k].addr.bg),
+      .i_ba      (row_r[k].addr.ba),
+      .o_act     (row_corr_act[k]),
+      .o_rd      (),
+      .o_wr      (),
+      .o_pre     (row_corr_pre[k]),
+      .o_maint   (),
+      .o_mrr     ()
+    );
+  end
 
   tmc_sched_corr u_idle_corr (
     .i_prev    (prev_r),
@@ -381,66 +408,91 @@ module tmc_sched_issue
   assign o_drain_valid = i_maint.valid && i_maint.drain;
   assign o_drain_rank  = i_maint.rank;
 
-  // column slot: masks and bank state of the candidate's bank
+  // column slot: masks and bank state of each candidate's bank
   always_comb begin
-    col_mask       = '0;
-    col_open       = 1'b0;
-    col_bank_row   = '0;
-    col_recovering = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      col_mask |= (col_rd_sel_r[b] ? i_rd_mask[b] : '0) | (col_wr_sel_r[b] ? i_wr_mask[b] : '0);
-      col_open |= col_sel[b] && open_r[b];
-      col_bank_row |= col_sel[b] ? row_of_r[b] : '0;
-      col_recovering |= col_rd_sel_r[b] && !recovery_done_r[b];
+    for (int k = 0; k < NUM_CAND; k++) begin
+      col_mask[k]       = '0;
+      col_open[k]       = 1'b0;
+      col_bank_row[k]   = '0;
+      col_recovering[k] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        col_mask[k] |= (col_rd_sel_r[k][b] ? i_rd_mask[b] : '0) |
+          (col_wr_sel_r[k][b] ? i_wr_mask[b] : '0);
+        col_open[k] |= col_sel[k][b] && open_r[b];
+        col_bank_row[k] |= col_sel[k][b] ? row_of_r[b] : '0;
+        col_recovering[k] |= col_rd_sel_r[k][b] && !recovery_done_r[b];
+      end
     end
   end
 
+  // Only the first candidate can be a bypassed read, which i_col_drop names.
   always_comb begin
-    unique case (col_r.kind)
-      COL_WR:  col_gated = i_gate.wr_block[col_r.addr.rank];
-      COL_FWD: col_gated = 1'b0;
-      default: col_gated = i_gate.rd_block[col_r.addr.rank];
-    endcase
-    col_live = 1'b0;
-    if (col_r.kind == COL_FWD) begin
-      col_live = i_wq_pending[col_r.tie] && credit_r != '0 && !i_wbuf_rd_hold;
-    end else begin
-      col_live = col_open && col_bank_row == col_r.addr.row && !col_gated && !i_col_drop &&
-        !(o_drain_valid && col_r.addr.rank == o_drain_rank) &&
-        !(col_r.kind == COL_RMW && i_rmw_stale) && !(col_r.kind == COL_WR && i_wbuf_rd_hold);
+    for (int k = 0; k < NUM_CAND; k++) begin
+      unique case (col_r[k].kind)
+        COL_WR:  col_gated[k] = i_gate.wr_block[col_r[k].addr.rank];
+        COL_FWD: col_gated[k] = 1'b0;
+        default: col_gated[k] = i_gate.rd_block[col_r[k].addr.rank];
+      endcase
+      col_live[k] = 1'b0;
+      if (col_r[k].kind == COL_FWD) begin
+        col_live[k] = i_wq_pending[col_r[k].tie] && credit_r != '0 && !i_wbuf_rd_hold;
+      end else begin
+        col_live[k] = col_open[k] && col_bank_row[k] == col_r[k].addr.row && !col_gated[k] &&
+          !(k == 0 && i_col_drop) && !(o_drain_valid && col_r[k].addr.rank == o_drain_rank) &&
+          !(col_r[k].kind == COL_RMW && i_rmw_stale[k]) &&
+          !(col_r[k].kind == COL_WR && i_wbuf_rd_hold);
+      end
+
+      col_corr[k]     = col_r[k].kind == COL_WR ? col_corr_wr[k] : col_corr_rd[k];
+      col_phases[k]   = col_r[k].kind == COL_FWD ? '1 : (col_mask[k] & col_corr[k]);
+      col_pass[k]     = col_r[k].valid && !i_fence && col_live[k] && |col_phases[k];
+      // A column command that fails only for want of a phase has no first phase either, so the
+      // CA window of the row slot is formed without waiting for the OR of the phases.
+      col_static[k]   = col_r[k].valid && !i_fence && col_live[k] && col_r[k].kind != COL_FWD;
+      col_cmd_pass[k] = col_static[k] && |col_phases[k];
+      col_phase_oh[k] = first_phase(col_phases[k]);
     end
   end
 
-  assign col_corr = col_r.kind == COL_WR ? col_corr_wr : col_corr_rd;
-  assign col_phases = col_r.kind == COL_FWD ? '1 : (col_mask & col_corr);
-  assign col_go = col_r.valid && !i_fence && col_live && |col_phases;
-  // A column command that fails only for want of a phase has no first phase either, so the CA
-  // window of the row slot is formed without waiting for the OR of the phases.
-  assign col_static = col_r.valid && !i_fence && col_live && col_r.kind != COL_FWD;
-  assign col_cmd_go = col_static && |col_phases;
-  assign col_phase_oh = first_phase(col_phases);
+  // the first candidate that passes issues
+  assign col_second = !col_pass[0];
+  assign col_go = col_pass[0] || col_pass[1];
+  assign col_cmd_go = col_second ? col_cmd_pass[1] : col_cmd_pass[0];
+  assign col_issued = col_second ? col_r[1] : col_r[0];
+  assign col_issued_bank = bank_index(col_issued.addr);
+  assign col_phase_sel = col_second ? col_phase_oh[1] : col_phase_oh[0];
 
-  assign col_slot[NUM_PHASES-1:0] = col_static ? col_phase_oh : '0;
-  assign col_slot[NUM_PHASES] = !(col_static && |col_phase_oh);
+  // The CA window of the row slot. A static first candidate without a phase leaves its bits
+  // clear, so only the second candidate's bits wait for the first one's result.
+  assign col_slot[NUM_PHASES-1:0] = (col_static[0] ? col_phase_oh[0] : '0) |
+    (col_second && col_static[1] ? col_phase_oh[1] : '0);
+  assign col_slot[NUM_PHASES] = !col_cmd_go;
   assign busy = {col_slot[NUM_PHASES-1:0], 1'b0} | {1'b0, col_slot[NUM_PHASES-1:0]};
 
   // page policy for the column command
   // A read inside its bank's write recovery goes out as RD, because the internal precharge of
   // an RDA at T + tRTP would cut tWR of the earlier WR short. The row is closed later by PRE.
   always_comb begin
-    unique case (i_cfg.page_policy)
-      PAGE_CLOSED:   col_auto_pre = 1'b1;
-      PAGE_ADAPTIVE: col_auto_pre = col_r.kind != COL_RMW && !i_rq_chk_hit[0] && !i_wq_chk_hit[0];
-      default:       col_auto_pre = 1'b0;
-    endcase
-    if (col_r.kind != COL_WR && col_recovering) begin
-      col_auto_pre = 1'b0;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      unique case (i_cfg.page_policy)
+        PAGE_CLOSED: col_auto_pre[k] = 1'b1;
+        PAGE_ADAPTIVE: begin
+          col_auto_pre[k] = col_r[k].kind != COL_RMW && !i_rq_chk_hit[k == 0 ? CHK_COL : CHK_COL2]
+            && !i_wq_chk_hit[k == 0 ? CHK_COL : CHK_COL2];
+        end
+        default:     col_auto_pre[k] = 1'b0;
+      endcase
+      if (col_r[k].kind != COL_WR && col_recovering[k]) begin
+        col_auto_pre[k] = 1'b0;
+      end
+      unique case (col_r[k].kind)
+        COL_WR:  col_kind_cmd[k] = col_auto_pre[k] ? CMD_WRA : CMD_WR;
+        default: col_kind_cmd[k] = col_auto_pre[k] ? CMD_RDA : CMD_RD;
+      endcase
     end
-    unique case (col_r.kind)
-      COL_WR:  col_cmd = col_auto_pre ? CMD_WRA : CMD_WR;
-      default: col_cmd = col_auto_pre ? CMD_RDA : CMD_RD;
-    endcase
   end
+
+  assign col_cmd = col_second ? col_kind_cmd[1] : col_kind_cmd[0];
 
   // maintenance request
   always_comb begin
@@ -496,7 +548,7 @@ module tmc_sched_issue
   );
   assign maint_go = rst_n && maint_valid && (maint_pre || maint_ready) && |fit(
     maint_mask & maint_corr_sel, busy, is_two_ck(maint_cmd)
-  ) && !(col_cmd_go && col_r.addr.rank == i_maint.rank);
+  ) && !(col_cmd_go && col_issued.addr.rank == i_maint.rank);
   assign o_maint_ack = maint_go && !maint_pre;
 
   always_ff @(posedge clk) begin
@@ -513,58 +565,80 @@ module tmc_sched_issue
     end
   end
 
-  // row candidate: ACT or PRE from the live bank state
+  // row candidates: ACT or PRE from the live bank state
   always_comb begin
-    act_sel_mask = '0;
-    pre_sel_mask = '0;
-    idle_mask    = '0;
-    row_open     = 1'b0;
-    row_claimed  = 1'b0;
-    row_bank_row = '0;
+    idle_mask = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      row_claimed |= row_sel_r[b] && claim_r[b];
-      act_sel_mask |= row_sel_r[b] ? i_act_mask[b] : '0;
-      pre_sel_mask |= row_sel_r[b] ? i_pre_mask[b] : '0;
       idle_mask |= idle_sel_r[b] && open_r[b] ? i_pre_mask[b] & idle_corr_pre : '0;
-      row_open |= row_sel_r[b] && open_r[b];
-      row_bank_row |= row_sel_r[b] ? row_of_r[b] : '0;
+    end
+    for (int k = 0; k < NUM_CAND; k++) begin
+      act_sel_mask[k] = '0;
+      pre_sel_mask[k] = '0;
+      row_open[k]     = 1'b0;
+      row_claimed[k]  = 1'b0;
+      row_bank_row[k] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        row_claimed[k] |= row_sel_r[k][b] && claim_r[b];
+        act_sel_mask[k] |= row_sel_r[k][b] ? i_act_mask[b] : '0;
+        pre_sel_mask[k] |= row_sel_r[k][b] ? i_pre_mask[b] : '0;
+        row_open[k] |= row_sel_r[k][b] && open_r[b];
+        row_bank_row[k] |= row_sel_r[k][b] ? row_of_r[b] : '0;
+      end
     end
   end
 
-  assign row_same_bank = col_cmd_go && bank_index(col_r.addr) == bank_index(row_r.addr);
-  assign row_hit_wait = i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW];
-  assign row_act_gated = act_gate[row_r.addr.rank] || |(row_sel_r & bank_gate) ||
-    (port_gate[row_r.port] && !row_r.scrub);
-  assign row_need_act = !row_open && !row_act_gated;
-  // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
-  assign row_need_pre  = row_open && row_bank_row != row_r.addr.row &&
-    !(i_gate.port_act_block[row_r.port] && !row_r.scrub);
-  // A row is kept open while a queued entry of either queue hits it, or while the entry that
-  // opened it has not issued its column command yet (its hit bit is two cycles late). An aged
-  // entry may still close it, unless an aged entry hits it too, but only once per sixteenth of
-  // the age cap, so a backlog of aged entries cannot close rows back to back.
-  assign row_protected = row_hit_wait || row_claimed;
-  assign row_override = row_r.prio == CLASS_AGED && override_wait_r == '0 && !i_aged_hit &&
-    !row_claimed;
-  assign row_blocked = row_need_pre && row_protected && !row_override;
+  // A row candidate to the bank of the column command that issues beside it is dropped. The
+  // bank compares run on the registered fields, beside the column's own re-check.
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        row_col_bank[k][c] = bank_index(col_r[c].addr) == bank_index(row_r[k].addr);
+      end
+      row_same_bank[k] = col_second ? col_cmd_pass[1] && row_col_bank[k][1] :
+        col_cmd_pass[0] && row_col_bank[k][0];
+    end
+  end
 
   always_comb begin
-    if (row_need_act) begin
-      row_mask = act_sel_mask & row_corr_act;
-    end else if (row_need_pre) begin
-      row_mask = pre_sel_mask & row_corr_pre;
-    end else begin
-      row_mask = '0;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      row_hit_wait[k] = k == 0 ? i_rq_chk_hit[CHK_ROW] || i_wq_chk_hit[CHK_ROW] :
+        i_rq_chk_hit[CHK_ROW2] || i_wq_chk_hit[CHK_ROW2];
+      row_act_gated[k] = act_gate[row_r[k].addr.rank] || |(row_sel_r[k] & bank_gate) ||
+        (port_gate[row_r[k].port] && !row_r[k].scrub);
+      row_need_act[k] = !row_open[k] && !row_act_gated[k];
+      // A throttled port neither opens nor closes a row, so it cannot waste another entry's row.
+      row_need_pre[k] = row_open[k] && row_bank_row[k] != row_r[k].addr.row &&
+        !(i_gate.port_act_block[row_r[k].port] && !row_r[k].scrub);
+      // A row is kept open while a queued entry of either queue hits it, or while the entry that
+      // opened it has not issued its column command yet (its hit bit is two cycles late). An
+      // aged entry may still close it, unless an aged entry hits it too, but only once per
+      // sixteenth of the age cap, so a backlog of aged entries cannot close rows back to back.
+      row_protected[k] = row_hit_wait[k] || row_claimed[k];
+      row_override[k] = row_r[k].prio == CLASS_AGED && override_wait_r == '0 &&
+        !i_aged_hit[k] && !row_claimed[k];
+      row_blocked[k] = row_need_pre[k] && row_protected[k] && !row_override[k];
+
+      if (row_need_act[k]) begin
+        row_mask[k] = act_sel_mask[k] & row_corr_act[k];
+      end else if (row_need_pre[k]) begin
+        row_mask[k] = pre_sel_mask[k] & row_corr_pre[k];
+      end else begin
+        row_mask[k] = '0;
+      end
+
+      row_first[k] = select_fit(first_fits(row_mask[k], row_need_act[k]), col_slot);
+      row_pass[k] = row_r[k].valid && !row_same_bank[k] && !row_blocked[k] &&
+        !(row_need_pre[k] && pre_gate[row_r[k].addr.rank]) && |fit(row_mask[k], busy,
+                                                                   row_need_act[k]);
     end
   end
 
-  assign row_first = select_fit(first_fits(row_mask, row_need_act), col_slot);
-
-  assign row_ok = row_r.valid && !row_same_bank && !row_blocked &&
-    !(row_need_pre && pre_gate[row_r.addr.rank]) && |fit(
-    row_mask, busy, row_need_act
-  );
+  // the first row candidate that passes issues
+  assign row_second = !row_pass[0];
+  assign row_ok = row_pass[0] || row_pass[1];
   assign row_go = row_ok && !maint_go;
+  assign row_issued = row_second ? row_r[1] : row_r[0];
+  assign row_issued_act = row_second ? row_need_act[1] : row_need_act[0];
 
   // open page: close an idle bank when the row slot is free
   assign idle_first = select_fit(first_fits(idle_mask, 1'b0), col_slot);
@@ -572,9 +646,7 @@ module tmc_sched_issue
   assign idle_go = idle_valid_r && !idle_blocked && !pre_gate[idle_bank_r[BANK_IDX_W-1-:RANK_W]] &&
     !maint_go && !row_go && |fit(
     idle_mask, busy, 1'b0
-  ) && !(col_cmd_go && bank_index(
-    col_r.addr
-  ) == idle_bank_r);
+  ) && !(col_cmd_go && col_issued_bank == idle_bank_r);
 
   // Slot contents. The fields of an empty slot have no meaning, so only the valid bits wait
   // for the go decisions, which come last in the cycle.
@@ -582,16 +654,16 @@ module tmc_sched_issue
     issue              = '0;
 
     issue[0].cmd.valid = col_cmd_go;
-    issue[0].cmd.phase = phase_index(col_phase_oh);
+    issue[0].cmd.phase = phase_index(col_phase_sel);
     issue[0].cmd.cmd   = col_cmd;
-    issue[0].cmd.rank  = col_r.addr.rank;
-    issue[0].cmd.bg    = col_r.addr.bg;
-    issue[0].cmd.ba    = col_r.addr.ba;
-    issue[0].cmd.col   = {col_r.addr.col, 4'b0000};
-    unique case (col_r.kind)
-      COL_RMW: issue[0].tag = '{kind: RD_RMW, idx: ROB_IDX_W'(col_r.idx)};
-      COL_WR:  issue[0].tag = '{kind: RD_HOST, idx: ROB_IDX_W'(col_r.idx)};
-      default: issue[0].tag = '{kind: col_r.scrub ? RD_SCRUB : RD_HOST, idx: col_r.slot};
+    issue[0].cmd.rank  = col_issued.addr.rank;
+    issue[0].cmd.bg    = col_issued.addr.bg;
+    issue[0].cmd.ba    = col_issued.addr.ba;
+    issue[0].cmd.col   = {col_issued.addr.col, 4'b0000};
+    unique case (col_issued.kind)
+      COL_RMW: issue[0].tag = '{kind: RD_RMW, idx: ROB_IDX_W'(col_issued.idx)};
+      COL_WR:  issue[0].tag = '{kind: RD_HOST, idx: ROB_IDX_W'(col_issued.idx)};
+      default: issue[0].tag = '{kind: col_issued.scrub ? RD_SCRUB : RD_HOST, idx: col_issued.slot};
     endcase
 
     issue[1].cmd.valid = maint_go || row_go || idle_go;
@@ -610,12 +682,12 @@ module tmc_sched_issue
         issue[1].tag.kind = RD_MRR;
       end
     end else if (row_ok) begin
-      issue[1].cmd.phase = phase_index(row_first);
-      issue[1].cmd.cmd   = row_need_act ? CMD_ACT : CMD_PREPB;
-      issue[1].cmd.rank  = row_r.addr.rank;
-      issue[1].cmd.bg    = row_r.addr.bg;
-      issue[1].cmd.ba    = row_r.addr.ba;
-      issue[1].cmd.row   = row_need_act ? row_r.addr.row : '0;
+      issue[1].cmd.phase = phase_index(row_second ? row_first[1] : row_first[0]);
+      issue[1].cmd.cmd   = row_issued_act ? CMD_ACT : CMD_PREPB;
+      issue[1].cmd.rank  = row_issued.addr.rank;
+      issue[1].cmd.bg    = row_issued.addr.bg;
+      issue[1].cmd.ba    = row_issued.addr.ba;
+      issue[1].cmd.row   = row_issued_act ? row_issued.addr.row : '0;
     end else begin
       issue[1].cmd.phase                                    = phase_index(idle_first);
       issue[1].cmd.cmd                                      = CMD_PREPB;
@@ -630,29 +702,37 @@ module tmc_sched_issue
   // write buffer read and queue results
   // The write-buffer read needs only the WR masks, so it skips the combined column mask.
   always_comb begin
-    logic [NUM_PHASES-1:0] wr_mask;
-    wr_mask = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      wr_mask |= col_wr_sel_r[b] ? i_wr_mask[b] : '0;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      logic [NUM_PHASES-1:0] wr_mask;
+      wr_mask = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        wr_mask |= col_wr_sel_r[k][b] ? i_wr_mask[b] : '0;
+      end
+      col_wbuf[k] = col_r[k].valid && !i_fence && col_live[k] && (col_r[k].kind == COL_FWD ||
+        (col_r[k].kind == COL_WR && |(wr_mask & col_corr_wr[k])));
     end
-    o_wbuf_rd_valid = col_r.valid && !i_fence && col_live &&
-      (col_r.kind == COL_FWD || (col_r.kind == COL_WR && |(wr_mask & col_corr_wr)));
   end
-  assign o_wbuf_rd_idx  = col_r.kind == COL_FWD ? col_r.tie : col_r.idx[WQ_IDX_W-1:0];
-  assign o_wbuf_rd_fwd  = col_r.kind == COL_FWD;
-  assign o_wbuf_rd_slot = col_r.slot;
+
+  assign o_wbuf_rd_valid = col_second ? col_wbuf[1] : col_wbuf[0];
+  assign o_wbuf_rd_idx = col_issued.kind == COL_FWD ? col_issued.tie : col_issued.idx[WQ_IDX_W-1:0];
+  assign o_wbuf_rd_fwd = col_issued.kind == COL_FWD;
+  assign o_wbuf_rd_slot = col_issued.slot;
 
   always_comb begin
     o_col_done       = '0;
     o_col_done.valid = col_go;
-    o_col_done.wq    = col_r.wq;
-    o_col_done.kind  = col_r.kind;
-    o_col_done.idx   = col_r.idx;
+    o_col_done.wq    = col_issued.wq;
+    o_col_done.kind  = col_issued.kind;
+    o_col_done.idx   = col_issued.idx;
   end
 
-  assign o_block_valid = row_r.valid && row_blocked;
-  assign o_block_wq    = row_r.wq;
-  assign o_block_idx   = row_r.idx;
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      o_block_valid[k] = row_r[k].valid && row_blocked[k];
+      o_block_wq[k]    = row_r[k].wq;
+      o_block_idx[k]   = row_r[k].idx;
+    end
+  end
 
   // banks of the two issued commands, decoded once
   always_comb begin
@@ -717,7 +797,7 @@ module tmc_sched_issue
     if (!rst_n) begin
       claim_wq_r <= '0;
     end else if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT) begin
-      claim_wq_r[{issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba}] <= row_r.wq;
+      claim_wq_r[{issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba}] <= row_issued.wq;
     end
   end
 
@@ -785,7 +865,8 @@ module tmc_sched_issue
     if (!rst_n) begin
       credit_r <= FWD_CNT_W'(FWD_DEPTH);
     end else begin
-      credit_r <= credit_r + FWD_CNT_W'(i_fwd_credit) - FWD_CNT_W'(col_go && col_r.kind == COL_FWD);
+      credit_r <= credit_r + FWD_CNT_W'(i_fwd_credit) -
+        FWD_CNT_W'(col_go && col_issued.kind == COL_FWD);
     end
   end
 
@@ -802,9 +883,22 @@ module tmc_sched_issue
       if (!open_r[close_bank_r] || i_fence) begin
         close_valid_r <= 1'b0;
       end
-    end else if (row_r.valid && row_override && row_need_pre && !row_go) begin
+    end else if (close_load) begin
       close_valid_r <= 1'b1;
-      close_bank_r  <= bank_index(row_r.addr);
+      close_bank_r  <= close_load_bank;
+    end
+  end
+
+  // an aged row candidate that did not issue its PRE, the first one before the second
+  always_comb begin
+    close_load      = 1'b0;
+    close_load_bank = '0;
+    for (int k = NUM_CAND - 1; k >= 0; k--) begin
+      if (row_r[k].valid && row_override[k] && row_need_pre[k] &&
+          !(row_go && row_second == (k == 1))) begin
+        close_load      = 1'b1;
+        close_load_bank = bank_index(row_r[k].addr);
+      end
     end
   end
 
@@ -814,7 +908,8 @@ module tmc_sched_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       override_wait_r <= '0;
-    end else if (row_go && row_need_pre && row_protected) begin
+    end else if (row_go && !row_issued_act && (row_second ? row_protected[1] : row_protected[0]))
+        begin
       override_wait_r <= i_cfg.age_cap >> 4;
     end else if (override_wait_r != '0) begin
       override_wait_r <= override_wait_r - 1'b1;
@@ -837,7 +932,7 @@ module tmc_sched_issue
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      idle_reload[b] = (issue[0].cmd.valid && bank_index(col_r.addr) == BANK_IDX_W'(b)) ||
+      idle_reload[b] = (issue[0].cmd.valid && col_issued_bank == BANK_IDX_W'(b)) ||
         (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
          {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba} == BANK_IDX_W'(b)) ||
         (idle_valid_r && idle_blocked && idle_bank_r == BANK_IDX_W'(b));
@@ -888,7 +983,7 @@ module tmc_sched_issue
 
   a_credit_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-    col_go && col_r.kind == COL_FWD |-> credit_r != '0)
+    col_go && col_issued.kind == COL_FWD |-> credit_r != '0)
   else $error("forward without a credit");
 
   a_slot_kinds :
@@ -935,8 +1030,19 @@ module tmc_sched_issue
     issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT |-> !act_gate[issue[1].cmd.rank] &&
       !bank_gate[{
     issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
-  }] && !(port_gate[row_r.port] && !row_r.scrub))
+  }] && !(port_gate[row_issued.port] && !row_issued.scrub))
   else $error("ACT through a closed gate");
+
+  a_second_col :
+  assert property (@(posedge clk) disable iff (!rst_n) col_pass[1] |-> col_r[0].valid)
+  else $error("a second column candidate without a first");
+
+  a_row_col_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue[0].cmd.valid && issue[1].cmd.valid && issue[1].cmd.cmd inside {CMD_ACT, CMD_PREPB} |->
+      {issue[0].cmd.rank, issue[0].cmd.bg, issue[0].cmd.ba} !=
+      {issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba})
+  else $error("a row and a column command to one bank in one cycle");
 
   a_pre_gate :
   assert property (@(posedge clk) disable iff (!rst_n)

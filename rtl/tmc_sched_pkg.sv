@@ -12,11 +12,18 @@ package tmc_sched_pkg;
   localparam int STALL_W = 5;
   localparam int STALL_LIMIT = 16;
 
-  // bank checks of stage 3: column candidate, row candidate, idle-close bank
-  localparam int NUM_CHK = 3;
+  // bank checks of stage 3: the first and second column and row candidates, idle-close bank
+  localparam int NUM_CHK = 5;
   localparam int CHK_COL = 0;
   localparam int CHK_ROW = 1;
   localparam int CHK_IDLE = 2;
+  localparam int CHK_COL2 = 3;
+  localparam int CHK_ROW2 = 4;
+
+  // Stage 2 registers two candidates per slot, the second from the other half of the bank
+  // groups. The half is bank-group bit HALF_BIT, so it splits 4 and 8 bank groups alike.
+  localparam int NUM_CAND = 2;
+  localparam int HALF_BIT = 0;
 
   // priority classes of stage 2, highest first
   typedef enum logic [1:0] {

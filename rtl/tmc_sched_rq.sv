@@ -46,9 +46,9 @@ module tmc_sched_rq
   input  logic             [  MAX_RANKS-1:0]                  i_rd_block,
   input  logic             [  NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
-  input  logic                                                i_avoid_valid,
-  input  logic             [     RANK_W-1:0]                  i_avoid_rank,
-  input  logic             [       BG_W-1:0]                  i_avoid_bg,
+  input  logic             [   NUM_CAND-1:0]                  i_avoid_valid,
+  input  logic             [   NUM_CAND-1:0][     RANK_W-1:0] i_avoid_rank,
+  input  logic             [   NUM_CAND-1:0][       BG_W-1:0] i_avoid_bg,
   output tmc_col_cand_t                                       o_bypass,
   input  logic                                                i_col_take,
   input  logic                                                i_row_take,
@@ -64,24 +64,25 @@ module tmc_sched_rq
   output logic             [   RQ_DEPTH-1:0]                  o_row_same_bg,
   output logic             [   RQ_DEPTH-1:0]                  o_tied,
   output logic             [   RQ_DEPTH-1:0]                  o_scrub,
-  output tmc_daddr_t                                          o_addr          [RQ_DEPTH],
-  output logic             [     PORT_W-1:0]                  o_port          [RQ_DEPTH],
-  output logic             [  ROB_IDX_W-1:0]                  o_slot          [RQ_DEPTH],
-  output logic             [   WQ_IDX_W-1:0]                  o_tie           [RQ_DEPTH],
+  output tmc_daddr_t                                          o_addr               [RQ_DEPTH],
+  output logic             [     PORT_W-1:0]                  o_port               [RQ_DEPTH],
+  output logic             [  ROB_IDX_W-1:0]                  o_slot               [RQ_DEPTH],
+  output logic             [   WQ_IDX_W-1:0]                  o_tie                [RQ_DEPTH],
   input  logic             [            1:0][   RQ_DEPTH-1:0] i_pick,
   // stage 3 results
   // the kind of a finished read does not matter here
   /* verilator lint_off UNUSEDSIGNAL */
   input  tmc_col_done_t                                       i_col_done,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                                i_block_valid,
-  input  logic             [   RQ_IDX_W-1:0]                  i_block_idx,
+  input  logic             [   NUM_CAND-1:0]                  i_block_valid,
+  input  logic             [   NUM_CAND-1:0][   RQ_IDX_W-1:0] i_block_idx,
   input  logic             [    NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
-  input  logic             [            1:0]                  i_chk_busy,
+  input  logic             [    NUM_CHK-1:0]                  i_chk_busy,
   input  logic             [    NUM_CHK-1:0]                  i_chk_self,
   input  logic             [    NUM_CHK-1:0][   RQ_IDX_W-1:0] i_chk_idx,
   output logic             [    NUM_CHK-1:0]                  o_chk_hit,
   output logic                                                o_chk_aged_hit,
+  output logic                                                o_chk_aged_hit_second,
   // status
   output logic             [   RQ_CNT_W-1:0]                  o_count,
   output logic                                                o_aged_any,
@@ -278,14 +279,19 @@ module tmc_sched_rq
     for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
       assign chk_match[k][e] = bank == i_chk_bank[k];
     end
-    assign row_bank_busy[e] = i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e];
-    assign col_bank_busy[e] = i_chk_busy[CHK_COL] && chk_match[CHK_COL][e];
+    assign row_bank_busy[e] = (i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e]) ||
+      (i_chk_busy[CHK_ROW2] && chk_match[CHK_ROW2][e]);
+    assign col_bank_busy[e] = (i_chk_busy[CHK_COL] && chk_match[CHK_COL][e]) ||
+      (i_chk_busy[CHK_COL2] && chk_match[CHK_COL2][e]);
 
-    // the row pick avoids the bank group of the ACT in stage 3, which tRRD_L would hold back
-    assign same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank &&
-      addr_r[e].bg == i_avoid_bg;
-    assign row_same_bg[e] = i_chk_busy[CHK_ROW] &&
-      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W];
+    // The column pick avoids the bank groups of both column candidates in stage 3, as either
+    // may issue, and the row pick those of both row candidates, which tRRD_L would hold back.
+    assign same_bg[e] = (i_avoid_valid[0] && addr_r[e].rank == i_avoid_rank[0] &&
+      addr_r[e].bg == i_avoid_bg[0]) || (i_avoid_valid[1] && addr_r[e].rank == i_avoid_rank[1] &&
+      addr_r[e].bg == i_avoid_bg[1]);
+    assign row_same_bg[e] = (i_chk_busy[CHK_ROW] &&
+      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W]) ||
+      (i_chk_busy[CHK_ROW2] && bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW2][BANK_IDX_W-1:BA_W]);
 
     // stage 1: ready soon
     assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
@@ -324,7 +330,8 @@ module tmc_sched_rq
         end else if (ev.wr_valid && ev.wr_idx == tie_r[e]) begin
           tied_r[e] <= 1'b0;
         end
-        if (i_block_valid && i_block_idx == RQ_IDX_W'(e)) begin
+        if ((i_block_valid[0] && i_block_idx[0] == RQ_IDX_W'(e)) ||
+            (i_block_valid[1] && i_block_idx[1] == RQ_IDX_W'(e))) begin
           blocked_r[e] <= 1'b1;
         end else if (unblock[e]) begin
           blocked_r[e] <= 1'b0;
@@ -429,9 +436,11 @@ module tmc_sched_rq
     end
   end
 
-  assign o_count    = count_r;
-  assign o_aged_any = |(valid_r & aged_r);
-  assign o_soon_any = |soon_r;
+  assign o_chk_aged_hit_second = |(hit_waiting & aged_r & chk_match[CHK_ROW2]);
+
+  assign o_count               = count_r;
+  assign o_aged_any            = |(valid_r & aged_r);
+  assign o_soon_any            = |soon_r;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin

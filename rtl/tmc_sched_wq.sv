@@ -59,24 +59,25 @@ module tmc_sched_wq
   input  logic             [  NUM_PORTS-1:0]                  i_port_act_block,
   // stage 2
   input  logic                                                i_write_mode,
-  input  logic                                                i_avoid_valid,
-  input  logic             [     RANK_W-1:0]                  i_avoid_rank,
-  input  logic             [       BG_W-1:0]                  i_avoid_bg,
-  output tmc_col_cand_t                                       o_col,
-  output tmc_row_cand_t                                       o_row,
+  input  logic             [   NUM_CAND-1:0]                  i_avoid_valid,
+  input  logic             [   NUM_CAND-1:0][     RANK_W-1:0] i_avoid_rank,
+  input  logic             [   NUM_CAND-1:0][       BG_W-1:0] i_avoid_bg,
+  output tmc_col_cand_t    [   NUM_CAND-1:0]                  o_col,
+  output tmc_row_cand_t    [   NUM_CAND-1:0]                  o_row,
   input  logic                                                i_col_take,
   input  logic                                                i_row_take,
   // stage 3 results
   input  tmc_col_done_t                                       i_col_done,
-  input  logic                                                i_block_valid,
-  input  logic             [   WQ_IDX_W-1:0]                  i_block_idx,
+  input  logic             [   NUM_CAND-1:0]                  i_block_valid,
+  input  logic             [   NUM_CAND-1:0][   WQ_IDX_W-1:0] i_block_idx,
   input  logic             [    NUM_CHK-1:0][ BANK_IDX_W-1:0] i_chk_bank,
-  input  logic             [            1:0]                  i_chk_busy,
+  input  logic             [    NUM_CHK-1:0]                  i_chk_busy,
   input  logic             [    NUM_CHK-1:0]                  i_chk_self,
   input  logic             [    NUM_CHK-1:0][   WQ_IDX_W-1:0] i_chk_idx,
   output logic             [    NUM_CHK-1:0]                  o_chk_hit,
   output logic                                                o_chk_aged_hit,
-  output logic                                                o_rmw_stale,
+  output logic                                                o_chk_aged_hit_second,
+  output logic             [   NUM_CAND-1:0]                  o_rmw_stale,
   // status
   output logic             [   WQ_CNT_W-1:0]                  o_count,
   output logic                                                o_aged_any,
@@ -166,9 +167,41 @@ module tmc_sched_wq
   logic              [    NUM_CHK-1:0][WQ_DEPTH-1:0] chk_self_oh;
   logic              [   WQ_DEPTH-1:0]               hit_waiting;
   logic              [   WQ_DEPTH-1:0]               merged_r;
-  logic              [            1:0][WQ_DEPTH-1:0] pick_req;
-  logic              [            1:0][WQ_DEPTH-1:0] pick_oh;
-  tmc_class_e                                        row_prio;
+  logic              [   WQ_DEPTH-1:0]               upper;
+  logic              [            5:0][WQ_DEPTH-1:0] pick_req;
+  logic              [            5:0][WQ_DEPTH-1:0] pick_oh;
+  logic              [            1:0][WQ_DEPTH-1:0] pick_any;
+  tmc_class_e        [            1:0]               row_prio;
+  tmc_col_cand_t     [            1:0]               col_half;
+  tmc_row_cand_t     [            1:0]               row_half;
+  logic                                              col_upper_first;
+  logic                                              row_upper_first;
+
+  // class select: aged, high QoS, another bank group than stage 3's candidates, the rest
+  function automatic logic [WQ_DEPTH-1:0] class_select(
+    logic [WQ_DEPTH-1:0] base, logic [WQ_DEPTH-1:0] aged, logic [WQ_DEPTH-1:0] qos_high,
+    logic [WQ_DEPTH-1:0] other_bg);
+    if (|(base & aged)) begin
+      return base & aged;
+    end else if (|(base & qos_high)) begin
+      return base & qos_high;
+    end else if (|(base & ~other_bg)) begin
+      return base & ~other_bg;
+    end
+    return base;
+  endfunction
+
+  function automatic tmc_class_e class_of(logic [WQ_DEPTH-1:0] base, logic [WQ_DEPTH-1:0] aged,
+                                          logic [WQ_DEPTH-1:0] qos_high);
+    if (|(base & aged)) begin
+      return CLASS_AGED;
+    end else if (|(base & qos_high)) begin
+      return CLASS_QOS;
+    end else if (|base) begin
+      return CLASS_NORM;
+    end
+    return CLASS_NONE;
+  endfunction
 
   // allocation
   always_comb begin
@@ -193,7 +226,9 @@ module tmc_sched_wq
   assign lookup_ok = i_ins.wq_hit && !(wr_prev_r && wr_prev_idx_r == i_ins.wq_idx);
   assign lookup_closed =
     (i_chk_self[CHK_COL] && i_chk_idx[CHK_COL] == i_ins.wq_idx) ||
-    (i_chk_self[CHK_ROW] && i_chk_idx[CHK_ROW] == i_ins.wq_idx);
+    (i_chk_self[CHK_ROW] && i_chk_idx[CHK_ROW] == i_ins.wq_idx) ||
+    (i_chk_self[CHK_COL2] && i_chk_idx[CHK_COL2] == i_ins.wq_idx) ||
+    (i_chk_self[CHK_ROW2] && i_chk_idx[CHK_ROW2] == i_ins.wq_idx);
   assign prev_match = wins_prev_valid_r && wins_prev_line_r == i_ins.line;
   assign merge_hit = lookup_ok || prev_match;
   assign merge_idx = lookup_ok ? i_ins.wq_idx : wins_prev_idx_r;
@@ -296,13 +331,17 @@ module tmc_sched_wq
     for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
       assign chk_match[k][e] = bank == i_chk_bank[k];
     end
-    assign row_bank_busy[e] = i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e];
-    assign col_bank_busy[e] = i_chk_busy[CHK_COL] && chk_match[CHK_COL][e];
+    assign row_bank_busy[e] = (i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e]) ||
+      (i_chk_busy[CHK_ROW2] && chk_match[CHK_ROW2][e]);
+    assign col_bank_busy[e] = (i_chk_busy[CHK_COL] && chk_match[CHK_COL][e]) ||
+      (i_chk_busy[CHK_COL2] && chk_match[CHK_COL2][e]);
 
-    assign same_bg[e] = i_avoid_valid && addr_r[e].rank == i_avoid_rank &&
-      addr_r[e].bg == i_avoid_bg;
-    assign row_same_bg[e] = i_chk_busy[CHK_ROW] &&
-      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W];
+    assign same_bg[e] = (i_avoid_valid[0] && addr_r[e].rank == i_avoid_rank[0] &&
+      addr_r[e].bg == i_avoid_bg[0]) || (i_avoid_valid[1] && addr_r[e].rank == i_avoid_rank[1] &&
+      addr_r[e].bg == i_avoid_bg[1]);
+    assign row_same_bg[e] = (i_chk_busy[CHK_ROW] &&
+      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W]) ||
+      (i_chk_busy[CHK_ROW2] && bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW2][BANK_IDX_W-1:BA_W]);
 
     // stage 1: ready soon
     assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
@@ -337,7 +376,8 @@ module tmc_sched_wq
         aged_r[e]     <= i_age_cap == '0;
         qos_high_r[e] <= alloc_req.qos == QOS_W'(NUM_QOS - 1);
       end else begin
-        if (i_block_valid && i_block_idx == WQ_IDX_W'(e)) begin
+        if ((i_block_valid[0] && i_block_idx[0] == WQ_IDX_W'(e)) ||
+            (i_block_valid[1] && i_block_idx[1] == WQ_IDX_W'(e))) begin
           blocked_r[e] <= 1'b1;
         end else if (unblock[e]) begin
           blocked_r[e] <= 1'b0;
@@ -392,7 +432,7 @@ module tmc_sched_wq
       full_kind_r       <= i_full;
       merged_r          <= merge_oh;
 
-      inflight_r        <= (i_col_take ? pick_oh[0] : '0) | (i_row_take ? pick_oh[1] : '0);
+      inflight_r        <= (i_col_take ? pick_any[0] : '0) | (i_row_take ? pick_any[1] : '0);
       col_rdy_r         <= col_rdy_nxt;
       row_rdy_r         <= row_rdy_nxt;
       soon_r            <= soon_nxt;
@@ -440,36 +480,28 @@ module tmc_sched_wq
     (i_write_mode ? '1 : ~full_kind_r);
   assign row_base = row_rdy_r & valid_r & pending_r & ~inflight_r & ~row_bank_busy;
 
-  // stage 2: reads of the RMW kind also run outside a write batch
-  always_comb begin
-    if (|(col_base & aged_r)) begin
-      pick_req[0] = col_base & aged_r;
-    end else if (|(col_base & qos_high_r)) begin
-      pick_req[0] = col_base & qos_high_r;
-    end else if (|(col_base & ~same_bg)) begin
-      pick_req[0] = col_base & ~same_bg;
-    end else begin
-      pick_req[0] = col_base;
-    end
+  // Stage 2: reads of the RMW kind also run outside a write batch. As in the read queue's pick,
+  // each slot's first candidate is the winner of the half that holds the overall winner, and
+  // the second is the other half's winner.
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_half
+    assign upper[e] = addr_r[e].bg[HALF_BIT];
+  end
 
-    if (|(row_base & aged_r)) begin
-      pick_req[1] = row_base & aged_r;
-      row_prio    = CLASS_AGED;
-    end else if (|(row_base & qos_high_r)) begin
-      pick_req[1] = row_base & qos_high_r;
-      row_prio    = CLASS_QOS;
-    end else if (|(row_base & ~row_same_bg)) begin
-      pick_req[1] = row_base & ~row_same_bg;
-      row_prio    = CLASS_NORM;
-    end else begin
-      pick_req[1] = row_base;
-      row_prio    = |row_base ? CLASS_NORM : CLASS_NONE;
+  always_comb begin
+    pick_req[0] = class_select(col_base, aged_r, qos_high_r, same_bg);
+    pick_req[1] = class_select(row_base, aged_r, qos_high_r, row_same_bg);
+    for (int h = 0; h < 2; h++) begin
+      logic [WQ_DEPTH-1:0] half;
+      half            = h == 1 ? upper : ~upper;
+      pick_req[2+2*h] = class_select(col_base & half, aged_r, qos_high_r, same_bg);
+      pick_req[3+2*h] = class_select(row_base & half, aged_r, qos_high_r, row_same_bg);
+      row_prio[h]     = class_of(row_base & half, aged_r, qos_high_r);
     end
   end
 
   tmc_age_matrix #(
     .N      (WQ_DEPTH),
-    .NUM_REQ(2)
+    .NUM_REQ(6)
   ) u_age (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -479,51 +511,65 @@ module tmc_sched_wq
     .o_oldest      (pick_oh)
   );
 
-  // field select of the picked entries
+  assign pick_any[0] = pick_oh[2] | pick_oh[4];
+  assign pick_any[1] = pick_oh[3] | pick_oh[5];
+
+  // field select of each half's winners
   always_comb begin
-    logic       [WQ_IDX_W-1:0] idx;
-    tmc_daddr_t                addr;
-    idx  = '0;
-    addr = '0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      idx |= pick_oh[0][e] ? WQ_IDX_W'(e) : '0;
-      addr |= pick_oh[0][e] ? addr_r[e] : '0;
+    for (int h = 0; h < 2; h++) begin
+      logic       [WQ_DEPTH-1:0] col_oh;
+      logic       [WQ_DEPTH-1:0] row_oh;
+      logic       [WQ_IDX_W-1:0] col_idx;
+      logic       [WQ_IDX_W-1:0] row_idx;
+      tmc_daddr_t                col_addr;
+      tmc_daddr_t                row_addr;
+      logic       [  PORT_W-1:0] port;
+      col_oh   = pick_oh[2+2*h];
+      row_oh   = pick_oh[3+2*h];
+      col_idx  = '0;
+      row_idx  = '0;
+      col_addr = '0;
+      row_addr = '0;
+      port     = '0;
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        col_idx |= col_oh[e] ? WQ_IDX_W'(e) : '0;
+        col_addr |= col_oh[e] ? addr_r[e] : '0;
+        row_idx |= row_oh[e] ? WQ_IDX_W'(e) : '0;
+        row_addr |= row_oh[e] ? addr_r[e] : '0;
+        port |= row_oh[e] ? port_r[e] : '0;
+      end
+
+      col_half[h]          = '0;
+      col_half[h].valid    = |col_oh;
+      col_half[h].wq       = 1'b1;
+      col_half[h].kind     = |(col_oh & full_kind_r) ? COL_WR : COL_RMW;
+      col_half[h].idx      = RQ_IDX_W'(col_idx);
+      col_half[h].addr     = col_addr;
+      col_half[h].aged     = |(col_oh & aged_r);
+
+      // the row candidate needs no column address
+      row_half[h]          = '0;
+      row_half[h].valid    = |row_oh;
+      row_half[h].wq       = 1'b1;
+      row_half[h].idx      = RQ_IDX_W'(row_idx);
+      row_half[h].addr     = row_addr;
+      row_half[h].addr.col = '0;
+      row_half[h].port     = port;
+      row_half[h].scrub    = |(row_oh & scrub_r);
+      row_half[h].prio     = row_prio[h];
     end
-    o_col       = '0;
-    o_col.valid = |pick_oh[0];
-    o_col.wq    = 1'b1;
-    o_col.kind  = |(pick_oh[0] & full_kind_r) ? COL_WR : COL_RMW;
-    o_col.idx   = RQ_IDX_W'(idx);
-    o_col.addr  = addr;
-    o_col.aged  = |(pick_oh[0] & aged_r);
   end
 
-  // The row candidate needs no column address.
-  always_comb begin
-    logic       [WQ_IDX_W-1:0] idx;
-    tmc_daddr_t                addr;
-    logic       [  PORT_W-1:0] port;
-    idx  = '0;
-    addr = '0;
-    port = '0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      idx |= pick_oh[1][e] ? WQ_IDX_W'(e) : '0;
-      addr |= pick_oh[1][e] ? addr_r[e] : '0;
-      port |= pick_oh[1][e] ? port_r[e] : '0;
-    end
-    o_row          = '0;
-    o_row.valid    = |pick_oh[1];
-    o_row.wq       = 1'b1;
-    o_row.idx      = RQ_IDX_W'(idx);
-    o_row.addr     = addr;
-    o_row.addr.col = '0;
-    o_row.port     = port;
-    o_row.scrub    = |(pick_oh[1] & scrub_r);
-    o_row.prio     = row_prio;
-  end
+  assign col_upper_first = |(pick_oh[0] & upper);
+  assign row_upper_first = |(pick_oh[1] & upper);
+
+  assign o_col[0]        = col_upper_first ? col_half[1] : col_half[0];
+  assign o_col[1]        = col_upper_first ? col_half[0] : col_half[1];
+  assign o_row[0]        = row_upper_first ? row_half[1] : row_half[0];
+  assign o_row[1]        = row_upper_first ? row_half[0] : row_half[1];
 
   // stage 3 checks: another write waits for the open row of a candidate's bank
-  assign hit_waiting = valid_r & pending_r & hit_r;
+  assign hit_waiting     = valid_r & pending_r & hit_r;
 
   always_comb begin
     for (int k = 0; k < NUM_CHK; k++) begin
@@ -533,16 +579,18 @@ module tmc_sched_wq
     end
   end
 
-  // The column candidate was picked for an RMW read in the cycle a merge went into its entry.
-  assign o_rmw_stale    = i_chk_self[CHK_COL] && merged_r[i_chk_idx[CHK_COL]];
+  // A column candidate was picked for an RMW read in the cycle a merge went into its entry.
+  assign o_rmw_stale[0]        = i_chk_self[CHK_COL] && merged_r[i_chk_idx[CHK_COL]];
+  assign o_rmw_stale[1]        = i_chk_self[CHK_COL2] && merged_r[i_chk_idx[CHK_COL2]];
 
-  // an aged entry waits for the open row of the row candidate's bank
-  assign o_chk_aged_hit = |(hit_waiting & aged_r & chk_match[CHK_ROW]);
+  // an aged entry waits for the open row of either row candidate's bank
+  assign o_chk_aged_hit        = |(hit_waiting & aged_r & chk_match[CHK_ROW]);
+  assign o_chk_aged_hit_second = |(hit_waiting & aged_r & chk_match[CHK_ROW2]);
 
-  assign o_count        = count_r;
-  assign o_aged_any     = |(valid_r & pending_r & aged_r);
-  assign o_soon_any     = |soon_r;
-  assign o_empty        = valid_r == '0;
+  assign o_count               = count_r;
+  assign o_aged_any            = |(valid_r & pending_r & aged_r);
+  assign o_soon_any            = |soon_r;
+  assign o_empty               = valid_r == '0;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -597,6 +645,11 @@ module tmc_sched_wq
   assert property (@(posedge clk) disable iff (!rst_n)
     i_fill_valid && !i_fence |-> fill_wait_r[i_fill_idx])
   else $error("fill for an entry with no RMW read outstanding");
+
+  a_first_overall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_oh[0] & ~pick_any[0]) == '0 && (pick_oh[1] & ~pick_any[1]) == '0)
+  else $error("the overall winner is not the winner of its half");
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) count_r == WQ_CNT_W'($countones(

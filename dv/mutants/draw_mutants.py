@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults per unit with shuf and add them to mutants.tsv (never rewrite rows)."""
+"""Draw one-line RTL faults per unit with shuf and add them to mutants.tsv (never rewrite rows).
+
+With --since REV --count N UNIT it draws N more rows for UNIT, from the lines added since the
+git revision REV only, so that a later change to a unit gets faults on its own lines.
+"""
+import argparse
 import glob
 import pathlib
 import re
@@ -54,7 +59,23 @@ def mutate(text):
     return None
 
 
+def added_lines(since, rel):
+    """Line numbers of the working file that are new since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--since", help="draw from the lines added since this git revision")
+    parser.add_argument("--count", type=int, default=0, help="rows to add with --since")
+    args = parser.parse_args()
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
     header = "id\tunit\tkind\tfile\tline\tbench\told\tnew\ttest"
     if not rows:
@@ -66,17 +87,20 @@ def main():
         if not spec.strip() or spec.startswith("#"):
             continue
         unit, share, bench, *globs = spec.split()
-        if len(sys.argv) > 1 and unit not in sys.argv[1:]:
+        if args.units and unit not in args.units:
             continue
         have = sum(1 for r in rows[1:] if r.split("\t")[1] == unit)
-        want = int(share) - have
+        want = args.count if args.since else int(share) - have
         if want <= 0:
             continue
         files = sorted({f for g in globs for f in glob.glob(str(ROOT / g))})
         candidates = []
         for f in files:
             rel = str(pathlib.Path(f).relative_to(ROOT))
+            fresh = added_lines(args.since, rel) if args.since else None
             for number, text in body_lines(pathlib.Path(f)):
+                if fresh is not None and number not in fresh:
+                    continue
                 new = mutate(text)
                 if new is not None and new != text and (rel, str(number)) not in taken:
                     kind = "control" if CONTROL.search(text) else "data"
@@ -84,7 +108,7 @@ def main():
         if not candidates:
             sys.exit(f"draw: no mutable line in unit {unit}")
         with tempfile.NamedTemporaryFile("w", suffix=".seed") as seed:
-            seed.write((SEED + unit) * 65536)
+            seed.write((SEED + unit + (args.since or "")) * 65536)
             seed.flush()
             shuffled = subprocess.run(["shuf", "--random-source=" + seed.name],
                                       input="\n".join(candidates), capture_output=True,

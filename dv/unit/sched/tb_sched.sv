@@ -817,6 +817,154 @@ module tb_sched;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Exact check against the testbench model, whose masks have seen every earlier command,
+  // and the outcome of the two stage 3 candidates of each slot. It runs at the falling edge,
+  // when the slots of the cycle and the model's state before them are settled. The candidates
+  // are read from the issue stage's registers, and the reason a first row candidate was passed
+  // over comes from the model.
+  bit     model_check;
+  longint n_col_second;
+  longint n_col_second_row;
+  longint n_row_second;
+  longint n_row_why[string];
+  longint n_faw_run;
+  longint act_last[MAX_RANKS][2];
+
+  function automatic logic [NUM_PHASES-1:0] model_legal(longint at);
+    logic [NUM_PHASES-1:0] m;
+    for (int p = 0; p < NUM_PHASES; p++) m[p] = 8 * u_model.cycle + p >= at;
+    return m;
+  endfunction
+
+  // phases of a row-slot command that stay clear of the column command of the cycle
+  function automatic logic [NUM_PHASES-1:0] beside_column(logic [NUM_PHASES-1:0] m, bit two_ck);
+    logic [NUM_PHASES:0] used;
+    logic [NUM_PHASES-1:0] r;
+    used = '0;
+    if (issue[0].cmd.valid) begin
+      used[issue[0].cmd.phase]     = 1'b1;
+      used[issue[0].cmd.phase + 1] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PHASES; p++) r[p] = m[p] && !used[p] && !(two_ck && used[p+1]);
+    if (prev_spill) r[0] = 1'b0;
+    return r;
+  endfunction
+
+  function automatic int cmd_bank(tmc_phy_cmd_t c);
+    return int'({c.rank, c.bg, c.ba});
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && cycle > 8) begin
+      tmc_phy_cmd_t c0;
+      tmc_phy_cmd_t c1;
+      c0 = issue[0].cmd;
+      c1 = issue[1].cmd;
+
+      if (c0.valid && c1.valid && c1.cmd inside {CMD_ACT, CMD_PREPB} && cmd_bank(c0) == cmd_bank(c1)) begin
+        fail($sformatf("%s and %s to bank %0d in one cycle", c0.cmd.name(), c1.cmd.name(), cmd_bank(c0)));
+      end
+
+      // Every command against the exact masks, when the design works from the engine's. The
+      // model adds tRP to the refresh and RFM times, which the engine does not, so runs with
+      // maintenance commands skip this check.
+      if (model_check && !use_model && maint_pct == 0) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          tmc_phy_cmd_t c;
+          int b;
+          int p;
+          c = issue[s].cmd;
+          if (!c.valid) continue;
+          b = cmd_bank(c);
+          p = int'(c.phase);
+          case (c.cmd)
+            CMD_RD, CMD_RDA: if (!mdl_rd_mask[b][p]) fail($sformatf("RD to bank %0d phase %0d breaks the model's timing", b, p));
+            CMD_WR, CMD_WRA: if (!mdl_wr_mask[b][p]) fail($sformatf("WR to bank %0d phase %0d breaks the model's timing", b, p));
+            CMD_ACT:         if (!mdl_act_mask[b][p]) fail($sformatf("ACT to bank %0d phase %0d breaks the model's timing", b, p));
+            CMD_PREPB:       if (!mdl_pre_mask[b][p]) fail($sformatf("PRE to bank %0d phase %0d breaks the model's timing", b, p));
+            default: ;
+          endcase
+        end
+      end
+
+      // ACTs to a rank in three consecutive cycles, the last one placed by tFAW
+      if (c1.valid && c1.cmd == CMD_ACT) begin
+        int r;
+        r = int'(c1.rank);
+        if (act_last[r][0] == cycle - 1 && act_last[r][1] == cycle - 2 &&
+            model_legal(u_model.rank_faw_at[r]) != '1) begin
+          n_faw_run++;
+        end
+        act_last[r][1] = act_last[r][0];
+        act_last[r][0] = cycle;
+      end
+
+      // the first column candidate failed and the second issued
+      begin
+        tmc_sched_pkg::tmc_col_cand_t k0;
+        tmc_sched_pkg::tmc_col_cand_t k1;
+        k0 = u_sched.u_issue.col_r[0];
+        k1 = u_sched.u_issue.col_r[1];
+        if (c0.valid && k0.valid && k1.valid && cmd_bank(c0) == int'(bank_index(k1.addr)) &&
+            c0.col == {k1.addr.col, 4'b0000}) begin
+          n_col_second++;
+          for (int k = 0; k < 2; k++) begin
+            if (u_sched.u_issue.row_r[k].valid &&
+                bank_index(u_sched.u_issue.row_r[k].addr) == bank_index(k1.addr)) begin
+              n_col_second_row++;
+            end
+          end
+        end
+      end
+
+      // the first row candidate failed and the second issued: why the first could not go
+      begin
+        tmc_sched_pkg::tmc_row_cand_t k0;
+        tmc_sched_pkg::tmc_row_cand_t k1;
+        k0 = u_sched.u_issue.row_r[0];
+        k1 = u_sched.u_issue.row_r[1];
+        if (c1.valid && c1.cmd inside {CMD_ACT, CMD_PREPB} && k0.valid && k1.valid &&
+            cmd_bank(c1) == int'(bank_index(k1.addr))) begin
+          int b;
+          int r;
+          int g;
+          bit act;
+          logic [NUM_PHASES-1:0] exact;
+          logic [NUM_PHASES-1:0] eng;
+          n_row_second++;
+          b = int'(bank_index(k0.addr));
+          r = int'(k0.addr.rank);
+          g = int'(k0.addr.bg);
+          act = !tb_open[b];
+          if (act) begin
+            exact = model_legal(u_model.act_at[b]) & model_legal(u_model.bg_act_at[r][g]) &
+              model_legal(u_model.rank_rrd_at[r]) & model_legal(u_model.rank_faw_at[r]);
+            eng = eng_act_mask[b];
+            if (model_legal(u_model.bg_act_at[r][g]) == '0) n_row_why["tRRD_L"]++;
+            if (model_legal(u_model.rank_faw_at[r]) == '0) n_row_why["tFAW"]++;
+          end else begin
+            exact = model_legal(u_model.pre_at[b]);
+            eng = eng_pre_mask[b];
+          end
+          if (c0.valid && cmd_bank(c0) == b) n_row_why["column_bank"]++;
+          if (exact != '0 && beside_column(exact, act) == '0) n_row_why["ca_bus"]++;
+          if (beside_column(eng, act) != '0 && beside_column(exact, act) == '0) begin
+            n_row_why["correction"]++;
+          end
+        end
+      end
+    end
+  end
+
+  // The candidate outcomes, printed by every test and checked by the tests written for them.
+  function automatic void report_second();
+    $display("second candidates issued: column %0d (beside a row candidate to its bank %0d), row %0d",
+             n_col_second, n_col_second_row, n_row_second);
+    foreach (n_row_why[why]) $display("  first row candidate passed over for %s: %0d", why, n_row_why[why]);
+    $display("ACTs in the third of three consecutive cycles with tFAW binding: %0d", n_faw_run);
+  endfunction
+
   // queue state for a failing run
   task automatic dump_state();
     $display("write mode %0d, credits ok %0d, close %0d bank %0d, fence %0d",
@@ -867,12 +1015,12 @@ module tb_sched;
     if (trace && cycle >= trace_from && cycle <= trace_to) begin
       $display("[%0d] mode %0d close %0d/%0d col %0d/%0d/%0d row %0d/%0d/p%0d/r%0d s0 %0d %s s1 %0d %s rq0 v%0d a%0d h%0d rr%0d b%0d presoon %0d aged_hit %0d%0d",
                cycle, u_sched.write_mode_r, u_sched.close_valid, u_sched.close_bank,
-               u_sched.u_issue.col_r.valid, u_sched.u_issue.col_r.idx, u_sched.u_issue.col_r.kind,
-               u_sched.u_issue.row_r.valid, u_sched.u_issue.row_r.idx, u_sched.u_issue.row_r.prio,
-               u_sched.u_issue.row_r.addr.row, issue[0].cmd.valid, issue[0].cmd.cmd.name(),
+               u_sched.u_issue.col_r[0].valid, u_sched.u_issue.col_r[0].idx, u_sched.u_issue.col_r[0].kind,
+               u_sched.u_issue.row_r[0].valid, u_sched.u_issue.row_r[0].idx, u_sched.u_issue.row_r[0].prio,
+               u_sched.u_issue.row_r[0].addr.row, issue[0].cmd.valid, issue[0].cmd.cmd.name(),
                issue[1].cmd.valid, issue[1].cmd.cmd.name(), u_sched.u_rq.valid_r[0],
                u_sched.u_rq.aged_r[0], u_sched.u_rq.hit_r[0], u_sched.u_rq.row_rdy_r[0],
-               u_sched.u_rq.blocked_r[0], pre_soon[0], u_sched.rq_aged_hit, u_sched.wq_aged_hit);
+               u_sched.u_rq.blocked_r[0], pre_soon[0], u_sched.rq_aged_hit[0], u_sched.wq_aged_hit[0]);
     end
   end
 
@@ -2300,6 +2448,105 @@ module tb_sched;
     end
   endtask
 
+
+  // Random traffic for the second candidates. Each run must have met the case it was written
+  // for at least once, and every command meets the checker and the model throughout.
+  task automatic second_traffic(int ops, int banks, int rows, int cols, int rd_pct);
+    gap_pct = 0;
+    for (int i = 0; i < ops; i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = pick_line(banks, rows, cols);
+      if ($urandom_range(99) < rd_pct) push_read(line, $urandom_range(3), $urandom_range(3));
+      else push_write(line, '1, $urandom_range(3), $urandom_range(3));
+      if (rd_q.size() > 48 || wr_q.size() > 48) wait_cycles($urandom_range(10));
+    end
+    wait_idle(max_cycles);
+  endtask
+
+  // The first column candidate fails stage 3 and the second issues, and (finding 29) the
+  // second one's bank is that of a row candidate beside it, with no command pair to one bank.
+  task automatic test_second_col();
+    int banks;
+    int rows;
+    banks = 64;
+    rows = 8;
+    void'($value$plusargs("banks=%d", banks));
+    void'($value$plusargs("rows=%d", rows));
+    second_traffic(3000, banks, rows, 16, 70);
+    if (n_col_second == 0) fail("no second column candidate issued after its first failed");
+    if ($test$plusargs("row_bank") && n_col_second_row == 0) begin
+      fail("no second column candidate issued beside a row candidate to its bank");
+    end
+  endtask
+
+  // The first row candidate fails stage 3 for the reason named by +why and the second issues in
+  // the same cycle. The reason comes from the model's own state.
+  task automatic test_second_row();
+    string why;
+    int banks;
+    int rows;
+    if (!$value$plusargs("why=%s", why)) why = "tRRD_L";
+    banks = 64;
+    rows = 16;
+    void'($value$plusargs("banks=%d", banks));
+    void'($value$plusargs("rows=%d", rows));
+    second_traffic(3000, banks, rows, 4, 70);
+    if (!n_row_why.exists(why)) begin
+      fail($sformatf("the first row candidate was never passed over for %s", why));
+    end
+  endtask
+
+  // Finding 30: reads to closed banks of one rank open a row in nearly every cycle, so ACTs go
+  // out in three consecutive cycles and tFAW places the last of them inside its cycle. The
+  // engine's masks lack the previous cycle's ACT, which the model checks.
+  task automatic test_faw_run();
+    gap_pct = 0;
+    cfg.page_policy = PAGE_CLOSED;
+    for (int i = 0; i < 600; i++) push_read(compose(0, i % 8, i / 8 % 4, 10 + i / 32, i % 16));
+    wait_idle();
+    if (n_faw_run == 0) fail("no ACT in the third of three consecutive cycles was placed by tFAW");
+  endtask
+
+  // Finding 33: reads keep hitting the open row of bank 9 (bank group 2), three in four of them
+  // to bank 9 itself and the rest to bank 10, so tRTP never runs out between them. A read to another row of bank 9 passes its
+  // age cap, its PRE is picked, no new column command to the old row is picked, and the read
+  // completes within its age cap and the time to close and open the row.
+  task automatic test_aged_stream();
+    logic [LINE_ADDR_W-1:0] miss;
+    longint first;
+    longint start;
+    int col;
+    cfg.age_cap = 16'd200;
+    cfg.idle_timer = 16'd60000;
+    tim.t_rtp = 24;
+    gap_pct = 0;
+    col = 0;
+    miss = compose(0, 2, 1, 7, 5);
+    start = cycle + 30;
+    first = -1;
+    while (cycle < start + 800) begin
+      @(negedge clk);
+      if (cycle == start) begin
+        first = rd_pushed;
+        push_read(miss);
+      end
+      if (reads_queued() < 8 && rd_q.size() == 0) begin
+        push_read(compose(0, 2, col % 4 == 3 ? 2 : 1, 3, col % 128), 0, col % 3);
+        col++;
+      end
+    end
+    wait_idle();
+    if (first < 0 || !read_done(first)) begin
+      fail("the aged miss behind the hit stream never completed");
+    end else begin
+      $display("aged miss behind a hit stream completed after %0d cycles (age cap %0d)",
+               seq_latency[first], cfg.age_cap);
+      if (seq_latency[first] > longint'(cfg.age_cap) + 60) begin
+        fail("the miss behind a hit stream waited past its age cap");
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin
     int ops;
@@ -2350,6 +2597,7 @@ module tb_sched;
     if ($value$plusargs("ahead_next=%d", knob)) cfg.ahead_next = AHEAD_W'(knob);
     if ($value$plusargs("idle_timer=%d", knob)) cfg.idle_timer = 16'(knob);
     if ($value$plusargs("policy=%d", policy)) cfg.page_policy = tmc_page_e'(policy);
+    model_check = !$test$plusargs("no_model_check");
 
     // DDR5-3200-like timing set in CK, with short refresh times
     tim = '0;
@@ -2384,6 +2632,11 @@ module tb_sched;
     tim.t_refi = 16'd6240;
     tim.t_abo = 288;
     tim.t_alert_quiet = 8;
+    if ($value$plusargs("t_rrd_s=%d", knob)) tim.t_rrd_s = TIM_W'(knob);
+    if ($value$plusargs("t_rrd_l=%d", knob)) tim.t_rrd_l = TIM_W'(knob);
+    if ($value$plusargs("t_faw=%d", knob)) tim.t_faw = TIM_W'(knob);
+    if ($value$plusargs("t_ccd_l=%d", knob)) tim.t_ccd_l = TIM_W'(knob);
+    if ($value$plusargs("t_rtp=%d", knob)) tim.t_rtp = TIM_W'(knob);
 
     fence         = 1'b0;
     err_ready     = 1'b0;
@@ -2439,6 +2692,10 @@ module tb_sched;
       "batch_hot_row": test_batch_hot_row();
       "batch_full_wq": test_batch_full_wq();
       "batch_ahead": test_batch_ahead();
+      "second_col":  test_second_col();
+      "second_row":  test_second_row();
+      "faw_run":     test_faw_run();
+      "aged_stream": test_aged_stream();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
@@ -2446,6 +2703,7 @@ module tb_sched;
     endcase
 
     if (!no_final_check) final_check();
+    report_second();
     $display("cycles %0d: reads %0d (fwd %0d), writes %0d (WR %0d, merges %0d), RMW %0d, ACT %0d, PRE %0d, auto-pre %0d, maint %0d, errors %0d, scrub reads %0d writes %0d drops %0d",
              cycle, n_rd_done, n_fwd, n_wr_acc, n_wr_cmd, n_wr_merge, n_rmw, n_act, n_pre,
              n_auto_pre, n_maint_ack, n_err_done, n_scrub_rd, n_scrub_wr, n_scrub_drop);

@@ -31,6 +31,9 @@ module tb_sched_timing
   longint bg_rd_at[MAX_RANKS][BGS];
   longint bg_wr_at[MAX_RANKS][BGS];
   longint rank_act_at[MAX_RANKS];
+  // the tRRD_S and tFAW parts of rank_act_at, kept apart to tell which one holds an ACT back
+  longint rank_rrd_at[MAX_RANKS];
+  longint rank_faw_at[MAX_RANKS];
   longint rank_rd_at[MAX_RANKS];
   longint rank_wr_at[MAX_RANKS];
   longint rank_ref_at[MAX_RANKS];
@@ -78,10 +81,14 @@ module tb_sched_timing
         wr_at[b]  = max2(wr_at[b], t + i_tim.t_rcd);
         pre_at[b] = max2(pre_at[b], t + i_tim.t_ras);
         rank_act_at[r] = max2(rank_act_at[r], t + i_tim.t_rrd_s);
+        rank_rrd_at[r] = max2(rank_rrd_at[r], t + i_tim.t_rrd_s);
         bg_act_at[r][g] = max2(bg_act_at[r][g], t + i_tim.t_rrd_l);
         faw[r].push_back(t);
         if (faw[r].size() > 4) void'(faw[r].pop_front());
-        if (faw[r].size() == 4) rank_act_at[r] = max2(rank_act_at[r], faw[r][0] + i_tim.t_faw);
+        if (faw[r].size() == 4) begin
+          rank_act_at[r] = max2(rank_act_at[r], faw[r][0] + i_tim.t_faw);
+          rank_faw_at[r] = max2(rank_faw_at[r], faw[r][0] + i_tim.t_faw);
+        end
       end
       CMD_RD, CMD_RDA: begin
         pre_at[b] = max2(pre_at[b], t + i_tim.t_rtp);
@@ -145,6 +152,8 @@ module tb_sched_timing
       end
       for (int r = 0; r < MAX_RANKS; r++) begin
         rank_act_at[r] = 0;
+        rank_rrd_at[r] = 0;
+        rank_faw_at[r] = 0;
         rank_rd_at[r]  = 0;
         rank_wr_at[r]  = 0;
         rank_ref_at[r] = 0;
