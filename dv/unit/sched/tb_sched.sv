@@ -824,6 +824,7 @@ module tb_sched;
   // are read from the issue stage's registers, and the reason a first row candidate was passed
   // over comes from the model.
   bit     model_check;
+  bit     maint_seen;
   longint n_col_second;
   longint n_col_second_row;
   longint n_row_second;
@@ -867,9 +868,10 @@ module tb_sched;
       end
 
       // Every command against the exact masks, when the design works from the engine's. The
-      // model adds tRP to the refresh and RFM times, which the engine does not, so runs with
-      // maintenance commands skip this check.
-      if (model_check && !use_model && maint_pct == 0) begin
+      // model adds tRP to the refresh and RFM times, which the engine does not, so the check
+      // ends at the first maintenance command of a run.
+      if (c1.valid && !(c1.cmd inside {CMD_ACT, CMD_PREPB})) maint_seen = 1'b1;
+      if (model_check && !use_model && !maint_seen) begin
         for (int s = 0; s < NUM_SLOTS; s++) begin
           tmc_phy_cmd_t c;
           int b;
@@ -2547,6 +2549,38 @@ module tb_sched;
     end
   endtask
 
+
+  // Finding 32: hits to open rows in four bank groups with tCCD_L of two cycles. Stage 2 keeps
+  // the next column pick out of the bank groups of both column candidates in stage 3, so the
+  // first candidate never meets tCCD_L from the previous cycle and never needs its second.
+  task automatic test_col_avoid();
+    gap_pct = 0;
+    cfg.age_cap = 16'd4000;
+    cfg.idle_timer = 16'd60000;
+    for (int g = 0; g < 4; g++) push_read(compose(0, g, 0, 5, 0));
+    wait_idle();
+    for (int i = 0; i < 400; i++) push_read(compose(0, i % 4, 0, 5, 1 + i / 4 % 120));
+    wait_idle();
+    if (n_col_second != 0) begin
+      fail($sformatf("the first column candidate failed %0d times in a hit stream over four bank groups",
+                     n_col_second));
+    end
+  endtask
+
+  // Row commands the same way: misses to closed banks of eight bank groups with tRRD_L of two
+  // cycles. The row pick keeps out of the bank groups of both row candidates in stage 3, so the
+  // first row candidate is never held by tRRD_L.
+  task automatic test_row_avoid();
+    gap_pct = 0;
+    cfg.age_cap = 16'd4000;
+    cfg.page_policy = PAGE_CLOSED;
+    for (int i = 0; i < 512; i++) push_read(compose(0, i % 8, i / 8 % 4, 20 + i / 32, 0));
+    wait_idle();
+    if (n_row_why.exists("tRRD_L")) begin
+      fail($sformatf("the first row candidate was held by tRRD_L %0d times", n_row_why["tRRD_L"]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin
     int ops;
@@ -2696,6 +2730,8 @@ module tb_sched;
       "second_row":  test_second_row();
       "faw_run":     test_faw_run();
       "aged_stream": test_aged_stream();
+      "col_avoid":   test_col_avoid();
+      "row_avoid":   test_row_avoid();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
