@@ -777,15 +777,16 @@ accept: it is the running count of lines pushed so far.
 
 A burst is picked for R once every earlier burst of its ID has been picked, its first line
 (the one holding the start address) is present or hinted, and it either holds slots for all
-its lines or is the oldest burst of its port. We pick the oldest such burst, send it whole and
-fetch its lines in beat order. A burst that starts partly allocated is therefore always its
+its lines or is the oldest burst of its port. The oldest burst goes first when it qualifies.
+Otherwise we take the first one found by searching the table entries as a ring from the oldest
+burst's entry. The burst is sent whole and its lines are fetched in beat order. A burst that starts partly allocated is therefore always its
 port's oldest, and the slots it frees let its own remaining lines in, so a port cannot
 deadlock on itself. Each bank's read port is shared round-robin by the ports, and a port asks
 for a read only while its two-line buffer has room, so R backpressure on one port never holds
 a bank read.
 
 The burst table keeps only what the pick needs in flops: the state bits, the ID for the
-same-ID link and the successor link. Everything read only at the pick (address, length, size,
+same-ID link, the successor link and the links of the AR order list. Everything read only at the pick (address, length, size,
 WRAP shape, response, visit count, ID and first-line ring position) sits in a 64-entry RAM
 per port, written at AR accept (one fakeregfile_64x64 in layout). The pick is registered and
 reads the record in the same cycle, so the record reaches the beat side and the line walker
@@ -800,7 +801,7 @@ The queue of bursts waiting for slots keeps its two oldest entries in flops and 
 a push goes straight to the flops while the RAM is empty, so a burst can take its first slot
 in the cycle after its push.
 
-The line ring is a 64-entry RAM per port (one fakeregfile_64x64). We read it one cycle ahead,
+The line ring is a 128-entry RAM per port (one fakeregfile_128x64). We read it one cycle ahead,
 at the walker's next position, so the walker sees its entry from the RAM's output register.
 When a slot is allocated onto that position in the same cycle, the RAM read is dropped and
 the allocated slot is used instead, because the macro does not return data written in the
@@ -811,20 +812,33 @@ Limit                                                            Value
 ================================================================ ========
 Slots per port in each bank (``o_quota_ok`` low at the limit)    32
 Outstanding bursts per port (``o_ar_desc_ready`` low when full)  64
-Lines allocated but not yet fetched per port (line ring)         64
+Ring positions from the oldest line not yet fetched per port     128
 Forward buffer per bank                                          4 lines
 ================================================================ ========
 
 ``o_quota_ok`` is also low while the port's next ring position is still held by an older
-line. That happens only while an older burst holds lines not yet fetched, and it clears as
-that burst drains.
+line. That happens only when one line has waited while 127 younger lines of the port were
+allocated, and it clears as that line leaves. Positions are taken in order but freed as lines
+leave, which is why the ring has twice as many positions as the port has slots. With 64
+positions, a single-line burst waiting on a row miss would hold back the port's allocation
+after 63 younger lines, as tight a limit as a table freed in AR order.
 
-Table entries are taken and freed in AR order. The oldest entry is freed once its burst has
-sent its last beat, at one entry per cycle, and a finished burst behind an unfinished one
-keeps its entry until the older one is freed. The count that ``o_ar_desc_ready`` compares is
-therefore the span from the oldest unfinished burst to the newest. For example, an ID 3 burst
-that waits on a row miss while 63 younger bursts of other IDs finish keeps the table full
-until it finishes.
+A descriptor takes any free table entry, and the entry is free again one cycle after the
+handshake of its burst's last R beat, whatever the older bursts are doing. The count that
+``o_ar_desc_ready`` compares is therefore the number of unfinished bursts. For example, an ID
+3 burst that waits on a row miss while 100 younger bursts of other IDs finish holds one entry
+throughout, and the port keeps taking bursts as long as fewer than 64 are unfinished. The
+entry for the next descriptor is chosen a cycle ahead and registered. It is the lowest entry
+that is free or retiring in this cycle, leaving out the one on offer, so the choice never
+waits for the descriptor handshake.
+
+Because entry numbers no longer follow AR order, the live entries of a port are kept in a
+doubly linked list in AR order, with a head (the oldest burst) and a tail. A new descriptor is
+appended at the tail. A finished burst is unlinked in one cycle by joining its predecessor to
+its successor, and the head or tail moves on if it was that burst. The unlink uses the
+registered retire, so the head names the finished burst for one more cycle, which can only
+delay a partly allocated start. The oldest-burst rule then needs just a compare of each entry
+with the head.
 
 Returns and beats
 ~~~~~~~~~~~~~~~~~

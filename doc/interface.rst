@@ -515,14 +515,13 @@ Handshakes
   drop between them.
 * The four ports share the reorder buffer, but each port may hold at most 32 of the 128 read
   line slots of each subchannel, so R backpressure on one port never blocks another.
-* The reorder buffer keeps the read bursts of each port in a table of 64 entries, which are
-  taken and freed in AR order. The burst at the head of the port's two-entry AR queue takes
-  the next entry, and an entry is free again once its burst and every older burst of the port
-  have had the handshake of their last R beat. A burst leaves the AR queue once it holds an
-  entry and has been split into lines, and ARREADY is low while the AR queue is full. A port
-  therefore holds at most 66 accepted read bursts from its oldest burst still waiting for R
-  onward (64 in the table and two in the AR queue), and one port's stalled R channel never
-  holds up another port.
+* The reorder buffer keeps the read bursts of each port in a table of 64 entries. The burst
+  at the head of the port's two-entry AR queue takes a free entry, and the entry is free
+  again once its own last R beat has had its handshake, even if older bursts of the port are
+  still waiting. A burst leaves the AR queue once it holds an entry and has been split into
+  lines, and ARREADY is low while the AR queue is full. A port therefore holds at most 66
+  accepted read bursts whose last R beat has not had its handshake (64 in the table and two
+  in the AR queue), and one port's stalled R channel never holds up another port.
 * Insert arbitration takes the highest QoS class first and is round-robin within a class.
   Class 3 requests are also picked first by the scheduler, after requests past the age cap.
 

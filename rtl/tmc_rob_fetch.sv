@@ -1,9 +1,11 @@
 // Burst table and line fetch of one port. Every slot allocated for the port is appended to a
 // ring, so the lines of a burst sit at consecutive ring positions. A burst is picked once the
 // bursts of its ID before it have been picked, its first line is present or hinted, and it is
-// fully allocated or the oldest of the port. The pick is registered and reads the burst record
-// from a RAM, and in the next cycle the record goes to the beat side and the walker, which
-// fetches the lines in beat order.
+// fully allocated or the oldest of the port. Table entries come from a free vector and are
+// freed once their burst has left R, and a linked list keeps the live ones in AR order for the
+// oldest-burst rule. The pick is registered and reads the burst record from a RAM, and in the
+// next cycle the record goes to the beat side and the walker, which fetches the lines in beat
+// order.
 module tmc_rob_fetch
   import tmc_pkg::*;
   import tmc_rob_pkg::*;
@@ -68,10 +70,12 @@ module tmc_rob_fetch
   logic           [     BURSTS-1:0]                  revisit_r;
   logic           [     BURSTS-1:0][BURST_IDX_W-1:0] succ_r;
   logic           [     BURSTS-1:0][       ID_W-1:0] id_r;
-  logic           [BURST_IDX_W-1:0]                  head_r;
-  logic           [BURST_IDX_W-1:0]                  head_nxt;
   logic           [BURST_IDX_W-1:0]                  push_ptr_r;
   logic           [BURST_IDX_W-1:0]                  push_ptr_nxt;
+  logic           [     BURSTS-1:0]                  entry_free;
+  logic           [BURST_IDX_W-1:0]                  entry_first;
+  logic                                              retire_r;
+  logic           [BURST_IDX_W-1:0]                  retire_burst_r;
   logic           [      CNT_W-1:0]                  count_r;
   logic           [      CNT_W-1:0]                  count_nxt;
   logic                                              desc_ready_r;
@@ -79,6 +83,20 @@ module tmc_rob_fetch
   tmc_rob_burst_t                                    rec;
   logic           [       ID_W-1:0]                  rec_id;
   logic           [ RING_IDX_W-1:0]                  push_pos_r;
+
+  // AR order of live entries
+  logic           [     BURSTS-1:0][BURST_IDX_W-1:0] age_prev_r;
+  logic           [     BURSTS-1:0][BURST_IDX_W-1:0] age_next_r;
+  logic           [BURST_IDX_W-1:0]                  head_r;
+  logic           [BURST_IDX_W-1:0]                  head_nxt;
+  logic           [BURST_IDX_W-1:0]                  tail_r;
+  logic           [BURST_IDX_W-1:0]                  tail_nxt;
+  logic           [BURST_IDX_W-1:0]                  unlink_prev;
+  logic           [BURST_IDX_W-1:0]                  unlink_next;
+  logic                                              unlink_head;
+  logic                                              unlink_tail;
+  logic           [BURST_IDX_W-1:0]                  order_tail;
+  logic                                              order_empty;
 
   // line ring
   logic           [ RING_DEPTH-1:0]                  ring_valid_r;
@@ -361,6 +379,57 @@ module tmc_rob_fetch
     walk_done      = !walk_active_r || (walk_fire && walk_last);
   end
 
+  // AR order. A retired entry leaves the list one cycle after its last beat, so the head may
+  // still name it for that cycle, which only delays a partly allocated start.
+  always_comb begin
+    unlink_prev = age_prev_r[retire_burst_r];
+    unlink_next = age_next_r[retire_burst_r];
+    unlink_head = retire_r && (head_r == retire_burst_r);
+    unlink_tail = retire_r && (tail_r == retire_burst_r);
+    order_empty = (count_r == '0) || (retire_r && (count_r == CNT_W'(1)));
+    order_tail  = unlink_tail ? unlink_prev : tail_r;
+    head_nxt    = unlink_head ? unlink_next : head_r;
+    tail_nxt    = order_tail;
+    if (desc_push) begin
+      if (order_empty) begin
+        head_nxt = push_ptr_r;
+      end
+      tail_nxt = push_ptr_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_r && !unlink_head) begin
+      age_next_r[unlink_prev] <= unlink_next;
+    end
+    if (retire_r && !unlink_tail) begin
+      age_prev_r[unlink_next] <= unlink_prev;
+    end
+    if (desc_push && !order_empty) begin
+      age_next_r[order_tail] <= push_ptr_r;
+      age_prev_r[push_ptr_r] <= order_tail;
+    end
+  end
+
+  // Entry allocation. The next entry is chosen from registered state only: the entries free
+  // now or freed this cycle, less the one on offer.
+  always_comb begin
+    entry_free = ~live_r;
+    if (retire_r) begin
+      entry_free[retire_burst_r] = 1'b1;
+    end
+    if (desc_ready_r) begin
+      entry_free[push_ptr_r] = 1'b0;
+    end
+    entry_first = '0;
+    for (int e = BURSTS - 1; e >= 0; e--) begin
+      if (entry_free[e]) begin
+        entry_first = BURST_IDX_W'(e);
+      end
+    end
+    push_ptr_nxt = (desc_push || !desc_ready_r) ? entry_first : push_ptr_r;
+  end
+
   // selection
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
@@ -460,7 +529,6 @@ module tmc_rob_fetch
     walk_visit_nxt   = walk_visit_r;
     walk_visits_nxt  = walk_visits_r;
     walk_revisit_nxt = walk_revisit_r;
-    head_nxt         = head_r;
     count_nxt        = count_r;
 
     // first lines written
@@ -533,13 +601,10 @@ module tmc_rob_fetch
       end
     end
 
-    // retire and head
-    if (i_retire) begin
-      live_nxt[i_retire_burst] = 1'b0;
-    end
-    if ((count_r != '0) && !live_r[head_r]) begin
-      head_nxt  = head_r + 1'b1;
-      count_nxt = count_r - 1'b1;
+    // retire, registered
+    if (retire_r) begin
+      live_nxt[retire_burst_r] = 1'b0;
+      count_nxt                = count_r - 1'b1;
     end
 
     // push
@@ -557,13 +622,12 @@ module tmc_rob_fetch
       end
       count_nxt = count_nxt + 1'b1;
     end
-    push_ptr_nxt = push_ptr_r + BURST_IDX_W'(desc_push);
 
     // The ring RAM is read one cycle ahead at the walker's next position. A slot allocated onto
     // that position in the same cycle is taken from the allocation instead, because the RAM
     // does not return data written in the cycle it is read.
-    ring_raddr   = walk_base_nxt + walk_k_nxt;
-    ring_clash   = alloc_any && (wpos_r == ring_raddr);
+    ring_raddr = walk_base_nxt + walk_k_nxt;
+    ring_clash = alloc_any && (wpos_r == ring_raddr);
   end
 
   tmc_ram_1r1w #(
@@ -606,6 +670,9 @@ module tmc_rob_fetch
       walk_visits_r  <= '0;
       walk_revisit_r <= 1'b0;
       head_r         <= '0;
+      tail_r         <= '0;
+      retire_r       <= 1'b0;
+      retire_burst_r <= '0;
       push_ptr_r     <= '0;
       push_pos_r     <= '0;
       count_r        <= '0;
@@ -635,6 +702,9 @@ module tmc_rob_fetch
       walk_visits_r  <= walk_visits_nxt;
       walk_revisit_r <= walk_revisit_nxt;
       head_r         <= head_nxt;
+      tail_r         <= tail_nxt;
+      retire_r       <= i_retire;
+      retire_burst_r <= i_retire_burst;
       push_ptr_r     <= push_ptr_nxt;
       if (desc_push) begin
         push_pos_r <= push_pos_r + RING_IDX_W'(desc_lines);
@@ -670,9 +740,12 @@ module tmc_rob_fetch
   assign o_ring_ok    = ring_ok_r;
 
 `ifndef SYNTHESIS
-  logic         [BURST_IDX_W-1:0]                 sel_age;
-  tmc_rob_loc_t [ RING_DEPTH-1:0]                 ring_loc_r;
-  logic         [     BURSTS-1:0][RING_IDX_W-1:0] base_r;
+  logic         [          63:0]                 push_seq_r;
+  logic         [    BURSTS-1:0][          63:0] seq_r;
+  logic         [    BURSTS-1:0]                 oldest_or_later;
+  logic         [    BURSTS-1:0]                 newest_or_before;
+  tmc_rob_loc_t [RING_DEPTH-1:0]                 ring_loc_r;
+  logic         [    BURSTS-1:0][RING_IDX_W-1:0] base_r;
 
   // first-line positions as predicted at push
   always_ff @(posedge clk) begin
@@ -698,7 +771,41 @@ module tmc_rob_fetch
     walk_loc_valid |-> walk_loc == ring_loc_r[walk_pos])
   else $error("walker read a stale ring entry");
 
-  assign sel_age = sel - head_r;
+  // AR order kept apart from the list
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_seq_r <= 0;
+    end else if (desc_push) begin
+      push_seq_r        <= push_seq_r + 1;
+      seq_r[push_ptr_r] <= push_seq_r;
+    end
+  end
+
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count_r != '0) |-> live_r[head_r] && live_r[tail_r] && (&oldest_or_later) &&
+      (&newest_or_before))
+  else $error("list ends are not the oldest and newest live bursts");
+
+  a_count_live :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_r) == $countones(live_r))
+  else $error("burst count does not match the live entries");
+
+  // An entry is reused two cycles after its retire at the earliest, and by then the first-line
+  // report of a bypassed line has long arrived.
+  for (genvar b = 0; b < NUM_SC; b++) begin : g_first
+    a_first_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      i_first_done[b] |->
+        live_r[i_first_burst[b]] && !(retire_r && (retire_burst_r == i_first_burst[b])))
+    else $error("first line reported for a freed entry");
+  end
+
+  a_list_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count_r > CNT_W'(1)) |-> live_r[age_next_r[head_r]] &&
+      (seq_r[age_next_r[head_r]] > seq_r[head_r]) && (age_prev_r[age_next_r[head_r]] == head_r))
+  else $error("list successor of the head is out of order");
 
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(i_alloc))
@@ -776,12 +883,13 @@ module tmc_rob_fetch
 
   // per-ID order: no older burst of the same ID is still waiting when one is picked
   for (genvar e = 0; e < BURSTS; e++) begin : g_order
-    logic [BURST_IDX_W-1:0] age;
-    assign age = BURST_IDX_W'(e) - head_r;
     a_id_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sel_valid && live_r[e] && !started_r[e] && (id_r[e] == id_r[sel]) |-> age >= sel_age)
+      sel_valid && live_r[e] && !started_r[e] && (id_r[e] == id_r[sel]) |-> seq_r[e] >= seq_r[sel])
     else $error("burst picked ahead of an older burst of its ID");
+
+    assign oldest_or_later[e]  = !live_r[e] || (seq_r[e] >= seq_r[head_r]);
+    assign newest_or_before[e] = !live_r[e] || (seq_r[e] <= seq_r[tail_r]);
   end
 `endif
 

@@ -9,9 +9,11 @@ package tmc_rob_pkg;
   localparam int BURSTS = 64;
   localparam int BURST_IDX_W = 6;
 
-  // line ring per port, one entry per allocated line in allocation order
-  localparam int RING_DEPTH = 64;
-  localparam int RING_IDX_W = 6;
+  // Line ring per port, one entry per allocated line in allocation order. It has twice the
+  // port's 64 slots because positions are taken in order but freed as lines leave, so one late
+  // line holds back allocation only once the ring has wrapped round to it.
+  localparam int RING_DEPTH = 128;
+  localparam int RING_IDX_W = 7;
 
   // lines buffered between a bank read and the R register, per port
   localparam int LINE_DEPTH = 2;

@@ -759,13 +759,70 @@ module tb_rob;
     check_idle();
   endtask
 
+  // An old burst waits on a late return while younger bursts of other IDs finish around it.
+  // Their entries must come free at once, so the port keeps taking bursts well past 64 from the
+  // waiting one, and with R held it then stops at exactly 64 unfinished bursts.
+  task automatic fill_behind_late_burst();
+    tb_burst late;
+    int      base = total_bursts[0];
+    int      held;
+    late           = directed_burst(0, 7, 0, 1, 5, 1'b0, 0);
+    late.ret_delay = 5000;
+    directed_q[0].push_back(late);
+    for (int i = 0; i < 100; i++) begin
+      directed_q[0].push_back(error_burst(0, 8 + i % 2, rnd(4)));
+    end
+    for (int i = 0; i < 40; i++) begin
+      directed_q[0].push_back(directed_burst(0, 10 + i % 3, 64 * i, 1, 5, 1'b0, i % 2));
+    end
+    traffic_on = 1'b1;
+    while (done_bursts[0] - base < 140) begin
+      @(posedge clk);
+      last_progress = cycle;
+      if (cycle > cycle_limit) fail("younger bursts did not finish around the late burst");
+    end
+    if (late.beats_seen != 0) fail("younger bursts held back until the late burst returned");
+    $display("phase 3: %0d bursts finished behind a burst still waiting for its line",
+             done_bursts[0] - base);
+
+    // Every fourth burst has a line, so the line ring keeps room up to the late burst's line.
+    port_hold[0] = 1'b1;
+    for (int i = 0; i < TABLE_BURSTS + 4; i++) begin
+      if (i % 4 == 0) begin
+        directed_q[0].push_back(directed_burst(0, 12 + i % 3, 64 * i, 1, 5, 1'b0, i % 2));
+      end else begin
+        directed_q[0].push_back(error_burst(0, 8 + i % 2, rnd(4)));
+      end
+    end
+    repeat (600) begin
+      @(posedge clk);
+      last_progress = cycle;
+    end
+    held = total_bursts[0] - done_bursts[0];
+    if (held != TABLE_BURSTS)
+      fail($sformatf(
+           "port 0 holds %0d unfinished bursts with R stalled, table is %0d", held, TABLE_BURSTS));
+    if (ar_desc_ready[0] || ar_cur[0] == null) fail("descriptor accepted into a full table");
+    if (late.beats_seen != 0) fail("late burst sent before its return");
+    $display("phase 3: %0d bursts taken since the late burst, %0d unfinished",
+             total_bursts[0] - base, held);
+    port_hold[0] = 1'b0;
+    while (!all_done()) begin
+      @(posedge clk);
+      last_progress = cycle;
+      if (cycle > cycle_limit) fail("port 0 did not drain after the late return");
+    end
+    check_idle();
+  endtask
+
   // First the table and both quotas full at once (32 lines per bank), then the table alone
-  // with quota to spare.
+  // with quota to spare, then a table of unfinished bursts behind one that finishes last.
   task automatic run_table_full();
     for (int p = 1; p < NUM_PORTS; p++) to_push[p] = bursts_per_port;
     fill_table(1, 1'b1);
     for (int p = 1; p < NUM_PORTS; p++) to_push[p] = bursts_per_port;
     fill_table(2, 1'b0);
+    fill_behind_late_burst();
   endtask
 
   // an idle single-line read leaves R one cycle after its DRAM return, and so does each line of
@@ -974,7 +1031,7 @@ module tb_rob;
     .o_rdata(small_rdata_array)
   );
 
-  // the 64-entry branch on the line ring's width, and a padded 128-entry column
+  // the 64-entry branch at a narrow width, and a padded 128-entry column
   localparam int MID_DEPTH = 64;
   localparam int NARROW_W = 8;
 
