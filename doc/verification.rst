@@ -512,6 +512,66 @@ command, which would make the breakdown wrong. The row-slot line counts the cycl
 window by what the row slot did, and the ACT rate is the ACT count against the tFAW and
 tRRD_S limit.
 
+The same tests account for the row slot in the same window. A controller cycle is open for an
+ACT when tFAW and tRRD_S, counted from the ACTs on the PHY with the programmed timings, allow
+one to some rank at one of its phases. Every open cycle without an ACT gets exactly one cause,
+and the test fails if the causes do not add up to the open cycles less the ACTs of the window,
+or if the probe and the PHY disagree about an ACT. For example::
+
+   METRIC act_slot_7600 6338 of 11162 cycles that allowed an ACT had none (4824 ACT): refresh or maintenance 959, precharge 0, no queued miss 240, every miss to an open bank 799, bank timing 3537, held by a gate 76, no ACT candidate 0, failed at stage 3 727
+   METRIC act_slot_timing_7600 tRP 3531, tRC 0, tRRD_L 6, other 0
+   METRIC act_slot_gate_7600 refresh block 0, PRAC 0, port budget 0, cap of the current batch 0, cap of the next batch 0, re-check 76
+   METRIC act_slot_stage3_7600 no candidate 0, precharge candidate 0, failed on same bank 0, gate 0, tRP 353, tRC 0, tRRD_L 209, other timing 0, CA bus 165
+   METRIC queue_occupancy_7600 subchannel 0 read median 19, 0.005 at 64, write median 29; subchannel 1 read median 15, 0.000 at 64, write median 6; every AR ready low 0.589
+
+The ACT on the PHY in cycle C was decided by stage 3 in C - 1, from a row candidate that
+stage 2 picked in C - 2 from the stage 1 bits of C - 3. The probe therefore reads stage 3 in
+C - 1 and stage 1 in C - 3, and only the ranks that the timings allowed count. A queued miss
+is an entry that needs a row command: valid, not in flight, not tied to a write (reads), with
+its data in the write buffer (writes), and not a row hit. The entry that stage 2 takes for the
+row slot in C - 3 no longer counts as queued, and its bank, like that of an ACT of stage 3 in
+C - 3, counts as open. The cause is the first that applies:
+
+.. list-table:: ACT-slot causes
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Cause
+     - The cycle
+   * - refresh or maintenance
+     - carried a maintenance command in the row slot, or found every rank inside tRFC or tRFM
+       of a REFab or RFMab or drained for maintenance
+   * - precharge
+     - carried a PREpb in the row slot
+   * - failed at stage 3
+     - had an ACT candidate in stage 3 that did not issue, because a column command went to
+       its bank, an ACT gate closed, bank timing held it (named as below), or no CA phase was
+       left beside the column command
+   * - no queued miss
+     - found no queued miss in stage 1
+   * - every miss to an open bank
+     - found every queued miss to an open bank, whose row must be closed first
+   * - bank timing
+     - found every miss to a closed bank without the soon bit of its ACT from the timing
+       engine. The bank that comes free first names the constraint: tRP (from the PREpb, or
+       from tRTP after an RDA and CWL + 8 + tWR after a WRA), tRC, tRRD_L, or another one when
+       the PHY's commands show none of these
+   * - held by a gate
+     - found misses to a closed bank with their ACT timing met, none of them ready for the row
+       pick. Each held entry counts at the first gate that holds it, in the order refresh block
+       (an urgent REF), PRAC (ABO window, ACT limit, RAA bank block), port ACT budget, cap on rows
+       opened ahead of the running batch, the same cap of the next batch, re-check (an entry
+       blocked after a failed stage 3 check, or in the bank of a stage 3 candidate), and the
+       cycle goes to the gate that holds the most entries
+   * - no ACT candidate
+     - had a miss ready for the row pick in stage 1 but no ACT candidate in stage 3. The stage 3
+       line tells the cycles with no row candidate from those whose candidate was a precharge
+       that did not issue
+
+The occupancy line gives the median number of entries of each queue and the fraction of the
+window's cycles with all 64 read entries taken, and the fraction of cycles in which no port
+asserted AR ready.
+
 The PRAC and refresh tests print their worst case over both subchannels, for example::
 
    METRIC abo_acts_7600_l2 2 bound 2 alerts 131 obligations 244

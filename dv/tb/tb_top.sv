@@ -97,6 +97,123 @@ module tb_top;
     assign sched_probe[s].rq_empty   = dut.g_sc[s].u_subch.u_sched.rq_count == '0;
     assign sched_probe[s].wq_empty   = dut.g_sc[s].u_subch.u_sched.wq_count == '0;
     assign sched_probe[s].write_mode = dut.g_sc[s].u_subch.u_sched.write_mode_r;
+    assign sched_probe[s].rq_count   = dut.g_sc[s].u_subch.u_sched.rq_count;
+    assign sched_probe[s].wq_count   = dut.g_sc[s].u_subch.u_sched.wq_count;
+
+    // Stage 1: every queued miss, and the gate that holds it back from the row pick. The entry
+    // that stage 2 takes in this cycle is on its way to stage 3, and its bank, like that of an
+    // ACT of stage 3, counts as open already.
+    always_comb begin
+      tmc_act_gate_t              gate;
+      tmc_maint_req_t             maint;
+      logic                       write_mode;
+      logic           [NUM_BANKS-1:0] opening;
+      gate       = dut.g_sc[s].u_subch.act_gate;
+      opening    = dut.g_sc[s].u_subch.u_sched.o_bank_open |
+        dut.g_sc[s].u_subch.u_sched.u_issue.act_oh | dut.g_sc[s].u_subch.u_sched.row_oh_nxt;
+      maint      = dut.g_sc[s].u_subch.u_sched.i_maint;
+      write_mode = dut.g_sc[s].u_subch.u_sched.write_mode_r;
+      sched_probe[s].miss        = '0;
+      sched_probe[s].miss_closed = '0;
+      sched_probe[s].miss_timed  = '0;
+      sched_probe[s].miss_ready  = '0;
+      sched_probe[s].miss_held   = '0;
+      sched_probe[s].miss_banks  = '0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        sched_probe[s].drain_rank[r] = maint.valid && maint.drain && maint.rank == RANK_W'(r);
+      end
+      for (int e = 0; e < RQ_DEPTH + WQ_DEPTH; e++) begin
+        tmc_daddr_t           addr;
+        logic                 miss;
+        logic                 ready;
+        logic                 aged;
+        logic                 port_blocked;
+        logic                 capped;
+        logic                 wq;
+        int                   bank;
+        int                   rank;
+        int                   held;
+        wq = e >= RQ_DEPTH;
+        if (!wq) begin
+          addr = dut.g_sc[s].u_subch.u_sched.u_rq.addr_r[e];
+          miss = dut.g_sc[s].u_subch.u_sched.u_rq.valid_r[e] &&
+            !dut.g_sc[s].u_subch.u_sched.u_rq.inflight_r[e] &&
+            !dut.g_sc[s].u_subch.u_sched.u_rq.tied_now[e] &&
+            !dut.g_sc[s].u_subch.u_sched.u_rq.hit_r[e] && !dut.g_sc[s].u_subch.u_sched.i_fence &&
+            !(dut.g_sc[s].u_subch.u_sched.rq_row_take &&
+              dut.g_sc[s].u_subch.u_sched.u_rq.pick_oh[1][e]);
+          ready = dut.g_sc[s].u_subch.u_sched.u_rq.row_rdy_nxt[e];
+          aged = dut.g_sc[s].u_subch.u_sched.u_rq.aged_r[e];
+          port_blocked = gate.port_act_block[dut.g_sc[s].u_subch.u_sched.u_rq.port_r[e]] &&
+            !dut.g_sc[s].u_subch.u_sched.u_rq.scrub_r[e];
+          capped = !dut.g_sc[s].u_subch.u_sched.rq_row_allow;
+        end else begin
+          addr = dut.g_sc[s].u_subch.u_sched.u_wq.addr_r[e-RQ_DEPTH];
+          miss = dut.g_sc[s].u_subch.u_sched.u_wq.valid_r[e-RQ_DEPTH] &&
+            dut.g_sc[s].u_subch.u_sched.u_wq.pending_r[e-RQ_DEPTH] &&
+            !dut.g_sc[s].u_subch.u_sched.u_wq.fill_wait_r[e-RQ_DEPTH] &&
+            !dut.g_sc[s].u_subch.u_sched.u_wq.inflight_r[e-RQ_DEPTH] &&
+            !dut.g_sc[s].u_subch.u_sched.u_wq.hit_r[e-RQ_DEPTH] &&
+            !dut.g_sc[s].u_subch.u_sched.i_fence &&
+            !(dut.g_sc[s].u_subch.u_sched.wq_row_take &&
+              dut.g_sc[s].u_subch.u_sched.u_wq.pick_oh[1][e-RQ_DEPTH]);
+          ready = dut.g_sc[s].u_subch.u_sched.u_wq.row_rdy_nxt[e-RQ_DEPTH];
+          aged = dut.g_sc[s].u_subch.u_sched.u_wq.aged_r[e-RQ_DEPTH];
+          port_blocked =
+            gate.port_act_block[dut.g_sc[s].u_subch.u_sched.u_wq.port_r[e-RQ_DEPTH]] &&
+            !dut.g_sc[s].u_subch.u_sched.u_wq.scrub_r[e-RQ_DEPTH];
+          capped = !dut.g_sc[s].u_subch.u_sched.wq_row_allow &&
+            dut.g_sc[s].u_subch.u_sched.i_wbuf_full[e-RQ_DEPTH];
+        end
+        bank = int'(bank_index(addr));
+        rank = int'(addr.rank);
+        if (miss) begin
+          sched_probe[s].miss[rank] = 1'b1;
+          if (!opening[bank]) begin
+            sched_probe[s].miss_closed[rank] = 1'b1;
+            sched_probe[s].miss_banks[bank]  = 1'b1;
+            if (dut.g_sc[s].u_subch.u_sched.i_act_soon[bank]) begin
+              sched_probe[s].miss_timed[rank] = 1'b1;
+              if (ready) begin
+                sched_probe[s].miss_ready[rank] = 1'b1;
+              end else begin
+                // The miss check of the issue stage folds the PRAC gates in beside the refresh
+                // block, so what it refuses beyond the refresh block is charged to PRAC.
+                if (dut.g_sc[s].u_subch.ref_act_block[rank] ||
+                    maint.valid && (maint.block_act || maint.drain) && int'(maint.rank) == rank)
+                  held = GATE_REFRESH;
+                else if (!dut.g_sc[s].u_subch.u_sched.miss_ok[bank]) held = GATE_PRAC;
+                else if (port_blocked) held = GATE_PORT;
+                else if (capped && !aged) held = wq == write_mode ? GATE_CAP_CURRENT : GATE_CAP_NEXT;
+                else held = GATE_RECHECK;
+                if (sched_probe[s].miss_held[rank][held] != '1)
+                  sched_probe[s].miss_held[rank][held] += 8'd1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // stage 3: the row candidate, as an ACT if its bank is closed
+    always_comb begin
+      logic open;
+      open = dut.g_sc[s].u_subch.u_sched.u_issue.row_open;
+      sched_probe[s].act_rank = dut.g_sc[s].u_subch.u_sched.u_issue.row_r.addr.rank;
+      sched_probe[s].act_bank = bank_index(dut.g_sc[s].u_subch.u_sched.u_issue.row_r.addr);
+      sched_probe[s].pre_cand = dut.g_sc[s].u_subch.u_sched.u_issue.row_r.valid && open;
+      if (!dut.g_sc[s].u_subch.u_sched.u_issue.row_r.valid || open)
+        sched_probe[s].act_outcome = ROW_NONE;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_go) sched_probe[s].act_outcome = ROW_ISSUED;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.maint_go) sched_probe[s].act_outcome = ROW_MAINT;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_same_bank)
+        sched_probe[s].act_outcome = ROW_SAME_BANK;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_act_gated)
+        sched_probe[s].act_outcome = ROW_GATE;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_mask == '0)
+        sched_probe[s].act_outcome = ROW_TIMING;
+      else sched_probe[s].act_outcome = ROW_CA;
+    end
   end
 
   // The models sample the cycle that just ended and compute the next inputs, which reach the

@@ -76,6 +76,32 @@ package tmc_tb_types_pkg;
 
   // Scheduler state read by hierarchical reference for the idle-cause statistics. It is a
   // diagnostic probe only: no check of the design's behaviour depends on it.
+  localparam int RQ_COUNT_W = RQ_IDX_W + 1;
+
+  // Gates of stage 1 that hold a queued miss to a closed bank whose ACT timing is met, in the
+  // order in which a held entry is charged to one of them
+  typedef enum int {
+    GATE_REFRESH,
+    GATE_PRAC,
+    GATE_PORT,
+    GATE_CAP_CURRENT,
+    GATE_CAP_NEXT,
+    GATE_RECHECK
+  } tb_act_gate_e;
+
+  localparam int NUM_ACT_GATES = int'(GATE_RECHECK) + 1;
+
+  // outcome of an ACT candidate in stage 3
+  typedef enum logic [2:0] {
+    ROW_NONE,
+    ROW_ISSUED,
+    ROW_MAINT,
+    ROW_SAME_BANK,
+    ROW_GATE,
+    ROW_TIMING,
+    ROW_CA
+  } tb_row_outcome_e;
+
   typedef struct packed {
     logic col_cand;
     logic col_issued;
@@ -87,6 +113,24 @@ package tmc_tb_types_pkg;
     logic rq_empty;
     logic wq_empty;
     logic write_mode;
+    // read queue occupancy
+    logic [RQ_COUNT_W-1:0] rq_count;
+    logic [WQ_CNT_W-1:0] wq_count;
+    // stage 1, per rank: queued misses, those to a closed bank, those whose ACT timing is met,
+    // those ready for the row pick, and the held ones by the first gate that holds them, with
+    // the closed banks that misses wait for
+    logic [MAX_RANKS-1:0] miss;
+    logic [MAX_RANKS-1:0] miss_closed;
+    logic [MAX_RANKS-1:0] miss_timed;
+    logic [NUM_BANKS-1:0] miss_banks;
+    logic [MAX_RANKS-1:0] miss_ready;
+    logic [MAX_RANKS-1:0][NUM_ACT_GATES-1:0][7:0] miss_held;
+    logic [MAX_RANKS-1:0] drain_rank;
+    // stage 3: the ACT candidate and its outcome, or a precharge candidate
+    tb_row_outcome_e act_outcome;
+    logic [RANK_W-1:0] act_rank;
+    logic [BANK_IDX_W-1:0] act_bank;
+    logic pre_cand;
   } tb_sched_probe_t;
 
   typedef logic [LINE_W-1:0] line_data_t;
