@@ -526,11 +526,12 @@ or if the probe and the PHY disagree about an ACT. For example::
 
 The ACT on the PHY in cycle C was decided by stage 3 in C - 1, from a row candidate that
 stage 2 picked in C - 2 from the stage 1 bits of C - 3. The probe therefore reads stage 3 in
-C - 1 and stage 1 in C - 3, and only the ranks that the timings allowed count. A queued miss
+C - 1 and stage 1 in C - 3, and only the ranks that the timings allowed count. The first
+line also counts the ACTs that the second row candidate of stage 3 issued. A queued miss
 is an entry that needs a row command: valid, not in flight, not tied to a write (reads), with
-its data in the write buffer (writes), and not a row hit. The entry that stage 2 takes for the
-row slot in C - 3 no longer counts as queued, and its bank, like that of an ACT of stage 3 in
-C - 3, counts as open. The cause is the first that applies:
+its data in the write buffer (writes), and not a row hit. The two entries that stage 2 takes
+for the row slot in C - 3 no longer count as queued, and their banks, like that of an ACT of
+stage 3 in C - 3, count as open. The cause is the first that applies:
 
 .. list-table:: ACT-slot causes
    :header-rows: 1
@@ -544,9 +545,9 @@ C - 3, counts as open. The cause is the first that applies:
    * - precharge
      - carried a PREpb in the row slot
    * - failed at stage 3
-     - had an ACT candidate in stage 3 that did not issue, because a column command went to
-       its bank, an ACT gate closed, bank timing held it (named as below), or no CA phase was
-       left beside the column command
+     - had a row candidate to a closed bank in stage 3 (the first of the two, if both are)
+       that did not issue, because a column command went to its bank, an ACT gate closed, bank
+       timing held it (named as below), or no CA phase was left beside the column command
    * - no queued miss
      - found no queued miss in stage 1
    * - every miss to an open bank

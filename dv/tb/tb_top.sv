@@ -83,11 +83,13 @@ module tb_top;
   tb_sched_probe_t sched_probe[NUM_SC];
 
   for (genvar s = 0; s < NUM_SC; s++) begin : g_probe
-    assign sched_probe[s].col_cand   = dut.g_sc[s].u_subch.u_sched.col_cur.valid;
+    assign sched_probe[s].col_cand   = dut.g_sc[s].u_subch.u_sched.col_cand[0].valid ||
+      dut.g_sc[s].u_subch.u_sched.col_cand[1].valid;
     assign sched_probe[s].col_issued = dut.g_sc[s].u_subch.u_sched.col_done.valid;
     assign sched_probe[s].col_fwd    =
       dut.g_sc[s].u_subch.u_sched.col_done.kind == tmc_sched_pkg::COL_FWD;
-    assign sched_probe[s].row_cand   = dut.g_sc[s].u_subch.u_sched.row_cur.valid;
+    assign sched_probe[s].row_cand   = dut.g_sc[s].u_subch.u_sched.row_cand[0].valid ||
+      dut.g_sc[s].u_subch.u_sched.row_cand[1].valid;
     assign sched_probe[s].row_issued = dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.valid &&
       dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.cmd inside {CMD_ACT, CMD_PREPB};
     assign sched_probe[s].row_maint  = dut.g_sc[s].u_subch.u_sched.o_issue[1].cmd.valid &&
@@ -100,9 +102,9 @@ module tb_top;
     assign sched_probe[s].rq_count   = dut.g_sc[s].u_subch.u_sched.rq_count;
     assign sched_probe[s].wq_count   = dut.g_sc[s].u_subch.u_sched.wq_count;
 
-    // Stage 1: every queued miss, and the gate that holds it back from the row pick. The entry
-    // that stage 2 takes in this cycle is on its way to stage 3, and its bank, like that of an
-    // ACT of stage 3, counts as open already.
+    // Stage 1: every queued miss, and the gate that holds it back from the row pick. The two
+    // entries that stage 2 takes in this cycle are on their way to stage 3, and their banks,
+    // like that of an ACT of stage 3, count as open already.
     always_comb begin
       tmc_act_gate_t              gate;
       tmc_maint_req_t             maint;
@@ -110,7 +112,8 @@ module tb_top;
       logic           [NUM_BANKS-1:0] opening;
       gate       = dut.g_sc[s].u_subch.act_gate;
       opening    = dut.g_sc[s].u_subch.u_sched.o_bank_open |
-        dut.g_sc[s].u_subch.u_sched.u_issue.act_oh | dut.g_sc[s].u_subch.u_sched.row_oh_nxt;
+        dut.g_sc[s].u_subch.u_sched.u_issue.act_oh | dut.g_sc[s].u_subch.u_sched.row_oh_nxt[0] |
+        dut.g_sc[s].u_subch.u_sched.row_oh_nxt[1];
       maint      = dut.g_sc[s].u_subch.u_sched.i_maint;
       write_mode = dut.g_sc[s].u_subch.u_sched.write_mode_r;
       sched_probe[s].miss        = '0;
@@ -156,7 +159,7 @@ module tb_top;
             !dut.g_sc[s].u_subch.u_sched.u_wq.hit_r[e-RQ_DEPTH] &&
             !dut.g_sc[s].u_subch.u_sched.i_fence &&
             !(dut.g_sc[s].u_subch.u_sched.wq_row_take &&
-              dut.g_sc[s].u_subch.u_sched.u_wq.pick_oh[1][e-RQ_DEPTH]);
+              dut.g_sc[s].u_subch.u_sched.u_wq.pick_any[1][e-RQ_DEPTH]);
           ready = dut.g_sc[s].u_subch.u_sched.u_wq.row_rdy_nxt[e-RQ_DEPTH];
           aged = dut.g_sc[s].u_subch.u_sched.u_wq.aged_r[e-RQ_DEPTH];
           port_blocked =
@@ -195,22 +198,45 @@ module tb_top;
       end
     end
 
-    // stage 3: the row candidate, as an ACT if its bank is closed
+    // Stage 3: the ACT that issued, or the first row candidate to a closed bank and the check
+    // that it failed
     always_comb begin
-      logic open;
-      open = dut.g_sc[s].u_subch.u_sched.u_issue.row_open;
-      sched_probe[s].act_rank = dut.g_sc[s].u_subch.u_sched.u_issue.row_r.addr.rank;
-      sched_probe[s].act_bank = bank_index(dut.g_sc[s].u_subch.u_sched.u_issue.row_r.addr);
-      sched_probe[s].pre_cand = dut.g_sc[s].u_subch.u_sched.u_issue.row_r.valid && open;
-      if (!dut.g_sc[s].u_subch.u_sched.u_issue.row_r.valid || open)
-        sched_probe[s].act_outcome = ROW_NONE;
-      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_go) sched_probe[s].act_outcome = ROW_ISSUED;
-      else if (dut.g_sc[s].u_subch.u_sched.u_issue.maint_go) sched_probe[s].act_outcome = ROW_MAINT;
-      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_same_bank)
+      int  act;
+      int  shown;
+      logic open_any;
+      act      = -1;
+      open_any = 1'b0;
+      for (int k = tmc_sched_pkg::NUM_CAND - 1; k >= 0; k--) begin
+        if (dut.g_sc[s].u_subch.u_sched.u_issue.row_r[k].valid &&
+            !dut.g_sc[s].u_subch.u_sched.u_issue.row_open[k])
+          act = k;
+      end
+      for (int k = 0; k < tmc_sched_pkg::NUM_CAND; k++) begin
+        open_any |= dut.g_sc[s].u_subch.u_sched.u_issue.row_r[k].valid &&
+          dut.g_sc[s].u_subch.u_sched.u_issue.row_open[k];
+      end
+      sched_probe[s].pre_cand   = act < 0 && open_any;
+      sched_probe[s].act_second = 1'b0;
+      if (dut.g_sc[s].u_subch.u_sched.u_issue.row_go &&
+          dut.g_sc[s].u_subch.u_sched.u_issue.row_issued_act) begin
+        act = dut.g_sc[s].u_subch.u_sched.u_issue.row_second ? 1 : 0;
+        sched_probe[s].act_second = act == 1;
+      end
+      shown = act < 0 ? 0 : act;
+      sched_probe[s].act_rank = dut.g_sc[s].u_subch.u_sched.u_issue.row_r[shown].addr.rank;
+      sched_probe[s].act_bank = bank_index(dut.g_sc[s].u_subch.u_sched.u_issue.row_r[shown].addr);
+      if (act < 0) sched_probe[s].act_outcome = ROW_NONE;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_go &&
+               dut.g_sc[s].u_subch.u_sched.u_issue.row_issued_act)
+        sched_probe[s].act_outcome = ROW_ISSUED;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_go ||
+               dut.g_sc[s].u_subch.u_sched.u_issue.maint_go)
+        sched_probe[s].act_outcome = ROW_TAKEN;
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_same_bank[act])
         sched_probe[s].act_outcome = ROW_SAME_BANK;
-      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_act_gated)
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_act_gated[act])
         sched_probe[s].act_outcome = ROW_GATE;
-      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_mask == '0)
+      else if (dut.g_sc[s].u_subch.u_sched.u_issue.row_mask[act] == '0)
         sched_probe[s].act_outcome = ROW_TIMING;
       else sched_probe[s].act_outcome = ROW_CA;
     end

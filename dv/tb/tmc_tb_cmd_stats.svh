@@ -92,6 +92,7 @@ class tmc_tb_cmd_stats;
   longint          bank_closed     [NUM_SC][NUM_BANKS];
   bit              act_allowed     [NUM_SC][$];
   byte unsigned    act_cause       [NUM_SC][$];
+  bit              act_second      [NUM_SC][$];
   shortint         rq_occupancy    [NUM_SC][$];
   shortint         wq_occupancy    [NUM_SC][$];
   bit              ar_stalled      [$];
@@ -123,6 +124,7 @@ class tmc_tb_cmd_stats;
       probe_history[sc] = 0;
       act_allowed[sc].delete();
       act_cause[sc].delete();
+      act_second[sc].delete();
       rq_occupancy[sc].delete();
       wq_occupancy[sc].delete();
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -273,7 +275,7 @@ class tmc_tb_cmd_stats;
       else if (row.valid) cause = ACT_PRECHARGE;
       else if (s3.act_outcome != ROW_NONE && open[s3.act_rank]) begin
         unique case (s3.act_outcome)
-          ROW_MAINT:     cause = ACT_REFRESH;
+          ROW_TAKEN:     cause = ACT_REFRESH;
           ROW_SAME_BANK: cause = ACT_S3_SAME_BANK;
           ROW_GATE:      cause = ACT_S3_GATE;
           ROW_TIMING: begin
@@ -314,6 +316,7 @@ class tmc_tb_cmd_stats;
     end
     act_allowed[sc].push_back(allowed != '0);
     act_cause[sc].push_back(byte'(cause));
+    act_second[sc].push_back(act && s3.act_second);
   endfunction
 
   function void command(int sc, tmc_phy_cmd_t cmd, longint t);
@@ -486,6 +489,7 @@ class tmc_tb_cmd_stats;
     longint held = 0;
     longint stage3 = 0;
     longint timing = 0;
+    longint second = 0;
     string  line;
     foreach (counts[c]) counts[c] = 0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -493,6 +497,7 @@ class tmc_tb_cmd_stats;
         if (c < 0 || c >= act_allowed[sc].size()) continue;
         if (act_allowed[sc][c]) allowed++;
         if (act_cause[sc][c] != byte'(ACT_NONE)) counts[act_cause[sc][c]]++;
+        if (act_second[sc][c]) second++;
       end
       foreach (act_time[sc][i]) if (act_time[sc][i] / 8 >= first && act_time[sc][i] / 8 < last) acts++;
     end
@@ -500,8 +505,9 @@ class tmc_tb_cmd_stats;
     for (int c = ACT_GATE_REFRESH; c <= ACT_GATE_RECHECK; c++) held += counts[c];
     for (int c = ACT_TIMING_RP; c <= ACT_TIMING_OTHER; c++) timing += counts[c];
     for (int c = ACT_S3_SAME_BANK; c <= ACT_S3_CA; c++) stage3 += counts[c];
-    line = $sformatf("METRIC act_slot_%s %0d of %0d cycles that allowed an ACT had none (%0d ACT): ",
-                     speed, total, allowed, acts);
+    line = $sformatf(
+        "METRIC act_slot_%s %0d of %0d cycles that allowed an ACT had none (%0d ACT, %0d of the second candidate): ",
+        speed, total, allowed, acts, second);
     line = {line, $sformatf("refresh or maintenance %0d, precharge %0d, no queued miss %0d, ",
                             counts[ACT_REFRESH], counts[ACT_PRECHARGE], counts[ACT_NO_MISS])};
     line = {line, $sformatf("every miss to an open bank %0d, bank timing %0d, held by a gate %0d, ",

@@ -91,11 +91,12 @@ package tmc_tb_types_pkg;
 
   localparam int NUM_ACT_GATES = int'(GATE_RECHECK) + 1;
 
-  // outcome of an ACT candidate in stage 3
+  // outcome of an ACT candidate in stage 3, where the slot may be taken by maintenance or by
+  // the precharge of another candidate
   typedef enum logic [2:0] {
     ROW_NONE,
     ROW_ISSUED,
-    ROW_MAINT,
+    ROW_TAKEN,
     ROW_SAME_BANK,
     ROW_GATE,
     ROW_TIMING,
@@ -126,11 +127,13 @@ package tmc_tb_types_pkg;
     logic [MAX_RANKS-1:0] miss_ready;
     logic [MAX_RANKS-1:0][NUM_ACT_GATES-1:0][7:0] miss_held;
     logic [MAX_RANKS-1:0] drain_rank;
-    // stage 3: the ACT candidate and its outcome, or a precharge candidate
+    // stage 3: the ACT candidate and its outcome, or a precharge candidate, and an ACT of the
+    // second candidate
     tb_row_outcome_e act_outcome;
     logic [RANK_W-1:0] act_rank;
     logic [BANK_IDX_W-1:0] act_bank;
     logic pre_cand;
+    logic act_second;
   } tb_sched_probe_t;
 
   typedef logic [LINE_W-1:0] line_data_t;
