@@ -512,7 +512,7 @@ package tmc_reg_pkg;
     32'h00000008,
     32'h00000000,
     32'h00000008,
-    32'h00001820,
+    32'h0000040A,
     32'h00400000,
     32'h00000400,
     32'h00000020,
@@ -1716,7 +1716,7 @@ package tmc_reg_pkg;
   localparam int PAGE_IDLE_TIMER_W = 16;
   localparam int IDX_AHEAD = 35;
   localparam logic [REG_ADDR_W-1:0] AHEAD_OFFSET = 12'h0D0;
-  localparam logic [31:0] AHEAD_RESET = 32'h00001820;
+  localparam logic [31:0] AHEAD_RESET = 32'h0000040A;
   localparam logic [31:0] AHEAD_MASK = 32'h00003F3F;
   localparam int AHEAD_CURRENT_LSB = 0;
   localparam int AHEAD_CURRENT_W = 6;
