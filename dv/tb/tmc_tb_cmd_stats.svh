@@ -475,7 +475,7 @@ class tmc_tb_cmd_stats;
     report_occupancy(speed, first / 8, last / 8);
     if (probe_mismatch != 0)
       tmc_tb_log::fail($sformatf(
-                       "scheduler probe and PHY disagree on the column slot in %0d cycles",
+                       "scheduler probe and PHY disagree on the column slot or an ACT in %0d cycles",
                        probe_mismatch));
   endfunction
 
