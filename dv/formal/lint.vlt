@@ -15,9 +15,11 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'thrott
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'throttle_on'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'raa_rfm'"
 
-// The ACT block and the REFsb fallback of tmc_refresh play no part in the debt, and the
-// environment keeps the whole granted request but compares only its command and rank.
+// The ACT block, the pull-in floor and the REFsb fallback of tmc_refresh play no part in the
+// debt, and the environment keeps the whole granted request but compares only its command and
+// rank.
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'act_block'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'floor'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'refsb_fallback'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'grant_r'*"
 

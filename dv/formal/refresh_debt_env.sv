@@ -58,6 +58,7 @@ module refresh_debt_env
   logic           [MAX_RANKS-1:0]            wake;
   logic           [MAX_RANKS-1:0][      4:0] debt;
   logic                                      refsb_fallback;
+  logic           [MAX_RANKS-1:0]            floor;
   logic                                      take;
   logic           [    AGE_W-1:0]            age_r;
   logic           [    AGE_W-1:0]            abo_run_r;
@@ -283,7 +284,7 @@ module refresh_debt_env
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
-    .o_floor         (),
+    .o_floor         (floor),
     .o_refsb_fallback(refsb_fallback)
   );
 
