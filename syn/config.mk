@@ -47,9 +47,15 @@ export CORE_UTILIZATION    = 30
 endif
 # The register block, with 4,525 pins, needs about 435 um on M4 and M5 alone. At 30%, detailed
 # routing had 12,279 violations after its first pass with pins on M4 and M5, and 11,810 with pins
-# on M4 to M7. Nearly all of them were on M2 and M3, below the pin layers.
+# on M4 to M7. Nearly all of them were on M2 and M3, below the pin layers, and the second pass
+# still left about 9,230, mostly end-of-line keep-outs on M2 and M3. We place it at 25% with a
+# density of 0.45 and pad every cell by two sites on each side in global placement and one in
+# detailed placement, so that the pins of neighbouring cells get room on M2 and M3.
 ifeq ($(DESIGN_NAME),tmc_regs)
-export CORE_UTILIZATION    = 30
+export CORE_UTILIZATION    = 25
+export PLACE_DENSITY       = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 # The init sequencer, with 4,184 pins, needs 402 um on M4 and M5 alone. With M6 and M7 as well,
 # 14% gives a square of about 75 um, whose 300 um hold about 5,000 pins at the host arbiter's
