@@ -1049,9 +1049,13 @@ RAA and throttling
 Each of the 64 RAA counters updates in place from the commands of its cycle (an ACT, an
 RFMab, a REFab or a REFsb, never more than one per bank), and the initial and maximum
 threshold flags are compares of the next count, registered. The rank request is the OR of
-its banks' initial flags. The throttle keeps one interval timer, an Alert count and a
-12-bit ACT count per port. The per-port gate is the compare of the next ACT count against the
-budget, so a port is stopped in the cycle after its last allowed ACT.
+its banks' initial flags. The command slots come late in the cycle, so each flag is compared
+ahead from the registered count for every command the bank can take, and the slots only pick
+one of the results. A count ends at or above a threshold T after an ACT when it was at T - 1 or
+above, and after a decrement d when it was at T + d or above (any count does when T is zero).
+The throttle keeps one interval timer, an Alert count and a 12-bit ACT count per port. The
+per-port gate is the compare of the next ACT count against the budget, so a port is stopped in
+the cycle after its last allowed ACT.
 
 Scrub requests carry port 0 in their request, because the port field has no spare code. We
 mark them instead with the scrub bit that the read queue keeps per entry for the tag, and with

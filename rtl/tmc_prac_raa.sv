@@ -2,7 +2,9 @@
 //
 // Every bank has its own counter, so an ACT, RFMab or REF updates it in place and the threshold
 // flags are registered next-state compares. The per-rank request is the OR of that rank's
-// initial-threshold flags, registered, so the counters stay off the request path.
+// initial-threshold flags, registered, so the counters stay off the request path. Both flags
+// are compared ahead for every command a bank can see, so the command slots only select among
+// them.
 module tmc_prac_raa
   import tmc_pkg::*;
 #(
@@ -28,8 +30,25 @@ module tmc_prac_raa
   logic [NUM_BANKS-1:0]            act;
   logic [NUM_BANKS-1:0]            rfm;
   logic [NUM_BANKS-1:0]            refresh;
+  logic [NUM_BANKS-1:0][RAA_W-1:0] count_up;
   logic [MAX_RANKS-1:0][RAA_W-1:0] amount;
   logic [NUM_BANKS-1:0][  RAA_W:0] diff;
+  logic [    RAA_W-1:0]            imt_below;
+  logic [    RAA_W-1:0]            mmt_below;
+  logic [      RAA_W:0]            imt_rfm;
+  logic [      RAA_W:0]            imt_ref;
+  logic [      RAA_W:0]            mmt_rfm;
+  logic [      RAA_W:0]            mmt_ref;
+  logic [NUM_BANKS-1:0]            imt_keep;
+  logic [NUM_BANKS-1:0]            imt_up;
+  logic [NUM_BANKS-1:0]            imt_down_rfm;
+  logic [NUM_BANKS-1:0]            imt_down_ref;
+  logic [NUM_BANKS-1:0]            mmt_keep;
+  logic [NUM_BANKS-1:0]            mmt_up;
+  logic [NUM_BANKS-1:0]            mmt_down_rfm;
+  logic [NUM_BANKS-1:0]            mmt_down_ref;
+  logic [NUM_BANKS-1:0]            imt_nxt;
+  logic [NUM_BANKS-1:0]            mmt_nxt;
   logic [MAX_RANKS-1:0]            need_nxt;
   logic [MAX_RANKS-1:0]            need_r;
   logic [NUM_BANKS-1:0]            block_r;
@@ -57,6 +76,30 @@ module tmc_prac_raa
     end
   end
 
+  // Thresholds by command. An ACT takes a count to T or above when it was at T - 1 or above,
+  // and a decrement d when it was at T + d or above. A zero threshold holds for every count.
+  assign imt_below = i_imt - RAA_W'(1);
+  assign mmt_below = i_mmt - RAA_W'(1);
+  assign imt_rfm   = i_imt == '0 ? '0 : {1'b0, i_imt} + {1'b0, i_rfm_dec};
+  assign imt_ref   = i_imt == '0 ? '0 : {1'b0, i_imt} + {1'b0, i_ref_dec};
+  assign mmt_rfm   = i_mmt == '0 ? '0 : {1'b0, i_mmt} + {1'b0, i_rfm_dec};
+  assign mmt_ref   = i_mmt == '0 ? '0 : {1'b0, i_mmt} + {1'b0, i_ref_dec};
+
+  // next counts and flags for every command
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      count_up[b]     = count_r[b] == RAA_MAX ? RAA_MAX : count_r[b] + RAA_W'(1);
+      imt_keep[b]     = count_r[b] >= i_imt;
+      imt_up[b]       = imt_keep[b] || count_r[b] == imt_below;
+      imt_down_rfm[b] = {1'b0, count_r[b]} >= imt_rfm;
+      imt_down_ref[b] = {1'b0, count_r[b]} >= imt_ref;
+      mmt_keep[b]     = count_r[b] >= i_mmt;
+      mmt_up[b]       = mmt_keep[b] || count_r[b] == mmt_below;
+      mmt_down_rfm[b] = {1'b0, count_r[b]} >= mmt_rfm;
+      mmt_down_ref[b] = {1'b0, count_r[b]} >= mmt_ref;
+    end
+  end
+
   // One subtractor per bank: the amount is chosen per rank, because a rank sees at most one
   // RFMab or REF per cycle.
   always_comb begin
@@ -65,21 +108,28 @@ module tmc_prac_raa
     end
   end
 
-  // counters and flags
+  // selection by the commands of this cycle
   always_comb begin
     need_nxt = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      count_nxt[b] = count_r[b];
-      diff[b]      = {1'b0, count_r[b]} - {1'b0, amount[b/BANKS_PER_RANK]};
+      diff[b] = {1'b0, count_r[b]} - {1'b0, amount[b/BANKS_PER_RANK]};
       if (act[b]) begin
-        count_nxt[b] = count_r[b] == RAA_MAX ? RAA_MAX : count_r[b] + RAA_W'(1);
+        count_nxt[b] = count_up[b];
+        imt_nxt[b]   = imt_up[b];
+        mmt_nxt[b]   = mmt_up[b];
       end else if (rfm[b] || refresh[b]) begin
         count_nxt[b] = diff[b][RAA_W] ? '0 : diff[b][RAA_W-1:0];
+        imt_nxt[b]   = rfm[b] ? imt_down_rfm[b] : imt_down_ref[b];
+        mmt_nxt[b]   = rfm[b] ? mmt_down_rfm[b] : mmt_down_ref[b];
+      end else begin
+        count_nxt[b] = count_r[b];
+        imt_nxt[b]   = imt_keep[b];
+        mmt_nxt[b]   = mmt_keep[b];
       end
       if (!i_enable) begin
         count_nxt[b] = '0;
       end
-      need_nxt[b/BANKS_PER_RANK] |= i_enable && count_nxt[b] >= i_imt;
+      need_nxt[b/BANKS_PER_RANK] |= i_enable && imt_nxt[b];
     end
   end
 
@@ -93,7 +143,7 @@ module tmc_prac_raa
       count_r <= count_nxt;
       need_r  <= need_nxt;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        block_r[b] <= i_enable && count_nxt[b] >= i_mmt;
+        block_r[b] <= i_enable && mmt_nxt[b];
       end
       rfm_event_r <= 1'b0;
       for (int r = 0; r < MAX_RANKS; r++) begin
