@@ -904,6 +904,43 @@ The scheduler bench adds maint_hold, a maintenance request held for two cycles a
 grant that must be served once, and gate_next, where the gate for one more ACT must keep a
 rank from ACTs in back-to-back cycles.
 
+The scheduler bench also checks every command against its own timing model at the falling
+edge, where the model has seen every earlier command, while the design works from the
+engine's masks and its correction. The model adds tRP to the refresh and RFM times and the
+engine does not, so this check ends at a run's first maintenance command. At the same edge
+the bench reads the registered stage 3 candidates and counts the cycles in which a second
+candidate issued, and for a row candidate it asks the model why the first one could not go.
+It also fails a run in which a row and a column command go to one bank in one cycle.
+
+.. list-table:: Second-candidate tests of the scheduler bench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - second_col
+     - Random traffic against the testbench model with random mask holes. The first column
+       candidate fails stage 3 and the second issues
+   * - second_col_row_bank
+     - The same with a short age cap and eight banks, so that an aged PRE meets a second
+       column candidate to its bank, which must drop the row candidate
+   * - second_row_rrd_l, second_row_faw, second_row_ca, second_row_correction,
+       second_row_column_bank
+     - Random traffic on the engine's masks (tRRD_S 4, tRRD_L 20, tFAW 40 CK). The first row
+       candidate is passed over for tRRD_L, for tFAW, for want of a phase clear of the column
+       command, for a command of the previous cycle that only the correction sees, and for
+       the bank of the column command, and each time the second issues in that cycle
+   * - faw_run
+     - Closed-page reads to one rank with tFAW 36 CK. ACTs go out in three consecutive cycles
+       and tFAW places the third inside its cycle
+   * - aged_stream
+     - Reads keep hitting the open row of one bank, and a read to another row of it completes
+       within its age cap
+   * - col_avoid, row_avoid
+     - Hits in four bank groups with tCCD_L 16 CK, and misses in eight with tRRD_L 16 CK. The
+       next pick keeps out of the bank groups of both candidates in stage 3, so the first
+       candidate is never held by tCCD_L or tRRD_L
+
 The engine's split into ``tmc_timing_control`` and its three bank rows changed no logic, and
 ``dv/unit/timing/equiv_engine.sh <revision>`` checks that. Yosys reads ``tmc_timing`` of the
 working tree and of the given revision, flattens and optimizes each side, and drops the new

@@ -2550,16 +2550,20 @@ module tb_sched;
   endtask
 
 
-  // Finding 32: hits to open rows in four bank groups with tCCD_L of two cycles. Stage 2 keeps
-  // the next column pick out of the bank groups of both column candidates in stage 3, so the
-  // first candidate never meets tCCD_L from the previous cycle and never needs its second.
+  // Finding 32: hits to open rows in four bank groups with tCCD_L of two cycles. The read gate
+  // holds the reads until the queue is full, so that stage 2 has a choice. It keeps the next
+  // column pick out of the bank groups of both column candidates in stage 3, so the first
+  // candidate never meets tCCD_L from the previous cycle and never needs its second.
   task automatic test_col_avoid();
     gap_pct = 0;
     cfg.age_cap = 16'd4000;
     cfg.idle_timer = 16'd60000;
     for (int g = 0; g < 4; g++) push_read(compose(0, g, 0, 5, 0));
     wait_idle();
+    gate.rd_block <= 2'b01;
     for (int i = 0; i < 400; i++) push_read(compose(0, i % 4, 0, 5, 1 + i / 4 % 120));
+    wait_cycles(100);
+    gate.rd_block <= 2'b00;
     wait_idle();
     if (n_col_second != 0) begin
       fail($sformatf("the first column candidate failed %0d times in a hit stream over four bank groups",
@@ -2568,13 +2572,16 @@ module tb_sched;
   endtask
 
   // Row commands the same way: misses to closed banks of eight bank groups with tRRD_L of two
-  // cycles. The row pick keeps out of the bank groups of both row candidates in stage 3, so the
+  // cycles, held by the ACT gate until the queue is full. The row pick keeps out of the bank groups of both row candidates in stage 3, so the
   // first row candidate is never held by tRRD_L.
   task automatic test_row_avoid();
     gap_pct = 0;
     cfg.age_cap = 16'd4000;
     cfg.page_policy = PAGE_CLOSED;
+    gate.act_block <= 2'b01;
     for (int i = 0; i < 512; i++) push_read(compose(0, i % 8, i / 8 % 4, 20 + i / 32, 0));
+    wait_cycles(100);
+    gate.act_block <= 2'b00;
     wait_idle();
     if (n_row_why.exists("tRRD_L")) begin
       fail($sformatf("the first row candidate was held by tRRD_L %0d times", n_row_why["tRRD_L"]));
