@@ -2588,6 +2588,75 @@ module tb_sched;
     end
   endtask
 
+
+  // Writes to closed banks while the model's masks have random holes, so that many a row
+  // candidate fails stage 3. Only a PRE refused for waiting hits may mark an entry blocked, so
+  // every write issues long before its age cap.
+  task automatic test_wr_unblocked();
+    longint start;
+    longint worst;
+    gap_pct = 0;
+    cfg.age_cap = 16'd3000;
+    start = cycle;
+    for (int i = 0; i < 96; i++) push_write(compose(i % 2, i % 8, i / 8 % 4, 40 + i / 32, i % 16));
+    wait_idle();
+    worst = 0;
+    foreach (wr_cmd_cycle[line]) begin
+      if (wr_cmd_cycle[line] - start > worst) worst = wr_cmd_cycle[line] - start;
+    end
+    $display("last of 96 writes issued %0d cycles after the first insert (age cap %0d)", worst,
+             cfg.age_cap);
+    if (worst >= longint'(cfg.age_cap)) fail("a write waited for its age cap");
+  endtask
+
+  // Finding 33 with a second row candidate in most cycles: beside the hit stream to bank 9,
+  // misses to new rows of four banks in the odd bank groups of rank 1 need a PRE and an ACT
+  // each, which keeps the other half's row candidate busy. When the
+  // aged entry's PRE fails and the second candidate issues, the close of the old row must still
+  // start, so the miss completes within its age cap.
+  task automatic test_aged_stream_busy();
+    logic [LINE_ADDR_W-1:0] miss;
+    longint first;
+    longint start;
+    int col;
+    int other;
+    cfg.age_cap = 16'd200;
+    cfg.idle_timer = 16'd60000;
+    tim.t_rtp = 24;
+    gap_pct = 0;
+    col = 0;
+    other = 0;
+    miss = compose(0, 2, 1, 7, 5);
+    start = cycle + 30;
+    first = -1;
+    while (cycle < start + 800) begin
+      @(negedge clk);
+      if (cycle == start) begin
+        first = rd_pushed;
+        push_read(miss);
+      end
+      if (reads_queued() < 16 && rd_q.size() == 0) begin
+        if (col % 2 == 0) begin
+          push_read(compose(0, 2, col % 8 == 6 ? 2 : 1, 3, col % 128), 0, col % 3);
+        end else begin
+          push_read(compose(1, 1 + 2 * (other % 4), 0, 50 + other % 61, 0), 0, 3);
+          other++;
+        end
+        col++;
+      end
+    end
+    wait_idle();
+    if (first < 0 || !read_done(first)) begin
+      fail("the aged miss behind the hit stream never completed");
+    end else begin
+      $display("aged miss behind a hit stream completed after %0d cycles (age cap %0d)",
+               seq_latency[first], cfg.age_cap);
+      if (seq_latency[first] > longint'(cfg.age_cap) + 60) begin
+        fail("the miss behind a hit stream waited past its age cap");
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin
     int ops;
@@ -2739,6 +2808,8 @@ module tb_sched;
       "aged_stream": test_aged_stream();
       "col_avoid":   test_col_avoid();
       "row_avoid":   test_row_avoid();
+      "wr_unblocked": test_wr_unblocked();
+      "aged_stream_busy": test_aged_stream_busy();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
