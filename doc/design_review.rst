@@ -404,7 +404,8 @@ candidate follow.
      - Low
      - The column pick avoids the bank groups of both column candidates in stage 3.
      - ACT-slot and idle-cause tables of the mix tests (top-level perf_mix_7600,
-       perf_mix_3200). Scheduler unit second_col
+       perf_mix_3200). Scheduler unit col_avoid and row_avoid (the first candidate is never
+       held by tCCD_L or tRRD_L)
    * - 45
      - Hits to an open row keep coming from the current batch and tRTP never passes between
        them, so the PRE of an aged entry to another row of that bank never issues.

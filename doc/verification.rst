@@ -933,13 +933,17 @@ It also fails a run in which a row and a column command go to one bank in one cy
    * - faw_run
      - Closed-page reads to one rank with tFAW 36 CK. ACTs go out in three consecutive cycles
        and tFAW places the third inside its cycle
-   * - aged_stream
+   * - aged_stream, aged_stream_busy
      - Reads keep hitting the open row of one bank, and a read to another row of it completes
-       within its age cap
+       within its age cap, also while misses in the other half of the bank groups keep the
+       second row candidate busy
+   * - wr_unblocked
+     - Writes to closed banks under random mask holes. Only a PRE refused for waiting hits
+       marks an entry blocked, so every write issues well before its age cap
    * - col_avoid, row_avoid
-     - Hits in four bank groups with tCCD_L 16 CK, and misses in eight with tRRD_L 16 CK. The
-       next pick keeps out of the bank groups of both candidates in stage 3, so the first
-       candidate is never held by tCCD_L or tRRD_L
+     - Hits in four bank groups with tCCD_L 16 CK, and misses in eight with tRRD_L 16 CK, held
+       by a gate until the queue is full. The next pick keeps out of the bank groups of both
+       candidates in stage 3, so the first candidate is never held by tCCD_L or tRRD_L
 
 The engine's split into ``tmc_timing_control`` and its three bank rows changed no logic, and
 ``dv/unit/timing/equiv_engine.sh <revision>`` checks that. Yosys reads ``tmc_timing`` of the
