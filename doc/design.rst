@@ -224,8 +224,10 @@ overall winner lies in one half and is also that half's winner, because that hal
 entry of the winning class. The first candidate is that half's winner, and the second is the
 other half's winner, which may come from a lower class. So the two are never the same entry
 or bank group, and no pick waits for another. We do the field select only for the two half
-winners and swap them by one bit, the half of the overall winner. Both candidates of a slot
-come from the same queue, and a bypassed read has no second.
+winners and swap them by one bit, the half of the overall winner. The first row candidate's
+class, which chooses between the two queues' row candidates, is the overall class, so it does
+not wait for the age matrix. Both candidates of a slot come from the same queue, and a
+bypassed read has no second.
 
 In stage 3 both candidates of a slot are checked side by side, each with its own bank
 select, correction and bank state, and a 2-to-1 select by the first one's result follows.

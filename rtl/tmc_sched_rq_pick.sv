@@ -43,6 +43,7 @@ module tmc_sched_rq_pick
   logic          [         5:0][RQ_DEPTH-1:0] pick_req;
   logic          [         5:0][RQ_DEPTH-1:0] pick_oh;
   tmc_class_e    [         1:0]               row_prio;
+  tmc_class_e                                 row_prio_all;
   logic                                       col_upper_first;
   logic                                       row_upper_first;
   tmc_col_cand_t [         1:0]               col_half;
@@ -90,6 +91,7 @@ module tmc_sched_rq_pick
         class_select(i_row_base & half, i_aged, i_qos_high, i_row_same_bg);
       row_prio[h] = class_of(i_row_base & half, i_aged, i_qos_high);
     end
+    row_prio_all = class_of(i_row_base, i_aged, i_qos_high);
   end
 
   tmc_age_matrix #(
@@ -166,8 +168,12 @@ module tmc_sched_rq_pick
 
   assign o_col[0]        = col_upper_first ? col_half[1] : col_half[0];
   assign o_col[1]        = col_upper_first ? col_half[0] : col_half[1];
-  assign o_row[0]        = row_upper_first ? row_half[1] : row_half[0];
-  assign o_row[1]        = row_upper_first ? row_half[0] : row_half[1];
+  // The first candidate's class is the overall class, which comes without the age matrix.
+  always_comb begin
+    o_row[0]      = row_upper_first ? row_half[1] : row_half[0];
+    o_row[0].prio = row_prio_all;
+    o_row[1]      = row_upper_first ? row_half[0] : row_half[1];
+  end
 
 `ifndef SYNTHESIS
   a_pick_candidate :
@@ -179,6 +185,11 @@ module tmc_sched_rq_pick
   assert property (@(posedge clk) disable iff (!rst_n)
     (pick_oh[REQ_COL] & ~o_pick[0]) == '0 && (pick_oh[REQ_ROW] & ~o_pick[1]) == '0)
   else $error("the overall winner is not the winner of its half");
+
+  a_first_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    o_row[0].prio == (row_upper_first ? row_prio[1] : row_prio[0]))
+  else $error("the first row candidate's class is not that of its half");
 
   a_second_only :
   assert property (@(posedge clk) disable iff (!rst_n)
