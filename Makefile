@@ -100,8 +100,9 @@ pnr:
 	  > logs/asap7/$(UNIT)/$(UNIT)/signoff.log
 	$(PYTHON) syn/report.py layout $(BUILD)/pnr $(UNIT)
 
-# Netlist checks of one synthesized unit, after make synth TOP=<unit> with the same BUILD.
-# TEST names unit tests to run on the netlist (all for every one), default dv/gls/tests.txt.
+# Netlist checks of one synthesized unit with every run below it, after make synth TOP=<unit> or
+# TOP=tmc_top with the same BUILD. UNIT=all checks every unit and part below tmc_top. TEST names
+# tests of the unit's bench to run on the netlist (all for every one), default dv/gls/tests.txt.
 gls:
 	JOBS=$(JOBS) dv/gls/gls.sh $(or $(UNIT),$(TOP)) $(BUILD) $(TEST)
 

@@ -79,6 +79,7 @@ module tb_top;
     .o_irq            (dut_out.irq)
   );
 
+`ifndef TMC_GLS  // a netlist has no scheduler internals
   // diagnostic probe of the scheduler stages, for the idle-cause statistics only
   tb_sched_probe_t sched_probe[NUM_SC];
 
@@ -98,12 +99,15 @@ module tb_top;
     assign sched_probe[s].wq_empty   = dut.g_sc[s].u_subch.u_sched.wq_count == '0;
     assign sched_probe[s].write_mode = dut.g_sc[s].u_subch.u_sched.write_mode_r;
   end
+`endif
 
   // The models sample the cycle that just ended and compute the next inputs, which reach the
   // design after this edge like the outputs of a flop.
   always @(posedge clk) begin
     if (env != null) begin
+`ifndef TMC_GLS
       foreach (sched_probe[s]) env.cmd_stats.probe(s, sched_probe[s]);
+`endif
       env.step(dut_out);
       dut_in <= env.drive;
     end

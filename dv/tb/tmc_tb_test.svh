@@ -493,6 +493,7 @@ class tmc_tb_test;
     known = 1;
     case (test)
       "bringup":           test_bringup();
+      "gls_bringup":       test_gls_bringup();
       "reset_traffic":     test_reset_traffic();
       "seq_rw":            test_seq_rw();
       "random_mix":        test_random_mix();
@@ -556,6 +557,36 @@ class tmc_tb_test;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int i = 0; i < 8; i++)
         send(p, make(0, (p + 1) % NUM_PORTS, (64 * p + 8 * i) << 6, 1, 5, AXI_BURST_INCR));
+  endtask
+
+  // Bring-up, then reads and writes interleaved on every port over both subchannels. It is
+  // short enough for the synthesized netlist.
+  task test_gls_bringup();
+    longint   line;
+    tmc_cmd_e kinds[4] = '{CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
+    longint   reads;
+    longint   writes;
+    test_bringup();
+    wait_idle();
+    for (int i = 0; i < 8; i++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        line = 1024 + 16 * p + i;
+        send(p, make(1, p, line << 6, 1, 5, AXI_BURST_INCR));
+        send(p, make(0, p, (i == 0 ? 64 * p : line - 1) << 6, 1, 5, AXI_BURST_INCR));
+        send((p + 1) % NUM_PORTS, make(0, p, (line ^ 1) << 6, 0, 5, AXI_BURST_INCR));
+      end
+    wait_idle();
+    foreach (env.phys[sc]) begin
+      reads  = 0;
+      writes = 0;
+      foreach (kinds[k])
+      if (env.phys[sc].command_count.exists(kinds[k])) begin
+        if (k < 2) reads += env.phys[sc].command_count[kinds[k]];
+        else writes += env.phys[sc].command_count[kinds[k]];
+      end
+      if (reads == 0 || writes == 0)
+        tmc_tb_log::fail($sformatf("subchannel %0d saw %0d reads and %0d writes", sc, reads, writes));
+    end
   endtask
 
   task test_reset_traffic();
