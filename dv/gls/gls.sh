@@ -25,13 +25,20 @@ if [ "$unit" = all ]; then
   exit $status
 fi
 
-work=$build/gls/$unit
+# GLS_STEPS=reset or bench runs one of the two checks alone, in a folder of its own.
+steps=${GLS_STEPS:-reset bench}
+work=$build/gls/$unit${GLS_STEPS:+.$GLS_STEPS}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
 cell_libs=$(ls "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_nldm_*.lib* 2> /dev/null)
 status=0
 
 fail() { echo "gls: $unit: $*"; echo "GLS FAILED"; exit 1; }
+verdict() {
+  local scope=${GLS_STEPS:+ ($GLS_STEPS only)}
+  [ $status -eq 0 ] && echo "GLS PASSED$scope" || echo "GLS FAILED$scope"
+  exit $status
+}
 
 # Wall time and peak memory of the largest process of each step go to the log, whatever the
 # step's own output is redirected to.
@@ -87,23 +94,27 @@ done
 [ ${#macro_models[@]} -eq 0 ] || macro_models=(rtl/sim/fakeregfile_model.sv "${macro_models[@]}")
 
 # reset X check, with the cell models inlined as their primitives
-python3 dv/gls/reset_bench.py --payload dv/gls/payload.txt "$netlist" "$unit" "$work/tb_gls_reset.v" ||
-  fail "no reset bench"
-timed inline python3 dv/gls/inline_cells.py "$netlist" "$work/reset_netlist.v" \
-  --cells "$cells"/*RVT*.v || fail "cells of the netlist could not be inlined"
-if ! timed reset.build iverilog -g2012 -o "$work/reset.vvp" -s tb_gls_reset "$work/tb_gls_reset.v" \
-     "$work/reset_netlist.v" "${macro_models[@]}" "$cells/empty.v" > "$work/reset.build.log" 2>&1; then
-  tail -20 "$work/reset.build.log"
-  fail "reset bench does not compile (see $work/reset.build.log)"
-fi
-# shellcheck disable=SC2086
-timed reset.run vvp -n "$work/reset.vvp" ${GLS_RESET_ARGS:-} > "$work/reset.log" 2>&1
-grep -v '\$finish' "$work/reset.log" | head -60
-if grep -q '^TEST PASSED' "$work/reset.log"; then
-  echo "gls: $unit reset PASS"
+if [[ $steps == *reset* ]]; then
+  python3 dv/gls/reset_bench.py --payload dv/gls/payload.txt "$netlist" "$unit" "$work/tb_gls_reset.v" ||
+    fail "no reset bench"
+  timed inline python3 dv/gls/inline_cells.py "$netlist" "$work/reset_netlist.v" \
+    --cells "$cells"/*RVT*.v || fail "cells of the netlist could not be inlined"
+  if ! timed reset.build iverilog -g2012 -o "$work/reset.vvp" -s tb_gls_reset "$work/tb_gls_reset.v" \
+       "$work/reset_netlist.v" "${macro_models[@]}" "$cells/empty.v" > "$work/reset.build.log" 2>&1; then
+    tail -20 "$work/reset.build.log"
+    fail "reset bench does not compile (see $work/reset.build.log)"
+  fi
+  # shellcheck disable=SC2086
+  timed reset.run vvp -n "$work/reset.vvp" ${GLS_RESET_ARGS:-} > "$work/reset.log" 2>&1
+  grep -v '\$finish' "$work/reset.log" | head -60
+  if grep -q '^TEST PASSED' "$work/reset.log"; then
+    echo "gls: $unit reset PASS"
+  else
+    echo "gls: $unit reset FAIL (see $work/reset.log)"
+    status=1
+  fi
 else
-  echo "gls: $unit reset FAIL (see $work/reset.log)"
-  status=1
+  echo "gls: $unit reset check not run"
 fi
 
 # unit bench
@@ -119,12 +130,25 @@ if [ "$unit" != tmc_top ]; then
 fi
 if [ ! -e "$flist" ]; then
   echo "gls: $unit has no unit bench, reset check only"
-  [ $status -eq 0 ] && echo "GLS PASSED" || echo "GLS FAILED"
-  exit $status
+  verdict
+fi
+if [[ $steps != *bench* ]]; then
+  echo "gls: $unit bench not run"
+  verdict
 fi
 
 # Verilator takes the netlist with the cells as their Liberty functions, either as a cell
-# library beside the netlist or flattened into it (GLS_FLAT=1).
+# library beside the netlist or flattened into it (GLS_FLAT=1). GLS_HIER=1 verilates every run
+# below the unit on its own, once however often it is placed, to keep the memory of a large
+# netlist down.
+hier=()
+if [ -n "${GLS_HIER:-}" ] && [ ${#runs[@]} -gt 1 ]; then
+  { echo '`verilator_config'
+    for run in "${runs[@]}"; do
+      [ "$run" = "$unit" ] || echo "hier_block -module \"$run\""
+    done; } > "$work/hier.vlt"
+  hier=(--hierarchical "$work/hier.vlt")
+fi
 if [ -n "${GLS_FLAT:-}" ]; then
   sim_files=("$work/sim_netlist.v")
   GLS_UNIT=$unit GLS_NETLIST=$netlist GLS_SIM_NETLIST=$work/sim_netlist.v GLS_CELL_LIBS="$cell_libs" \
@@ -170,7 +194,7 @@ vflags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -fno-dfg-peep
         --x-assign unique --x-initial unique -O2 +define+TMC_GLS
         -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
         -Wwarn-PINNOTFOUND -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC ${GLS_VERILATOR_FLAGS:-})
-if ! timed bench.build verilator "${vflags[@]}" -j "${JOBS:-2}" -f "$work/files.f" \
+if ! timed bench.build verilator "${vflags[@]}" "${hier[@]}" -j "${JOBS:-2}" -f "$work/files.f" \
      --top-module "tb_$bench" -Mdir "$work/vl" -o sim > "$work/bench.build.log" 2>&1; then
   grep -m 10 '%Error' "$work/bench.build.log"
   fail "unit bench does not build on the netlist (see $work/bench.build.log)"
@@ -200,5 +224,4 @@ for test in "${tests[@]}"; do
   fi
 done
 
-[ $status -eq 0 ] && echo "GLS PASSED" || echo "GLS FAILED"
-exit $status
+verdict

@@ -44,7 +44,8 @@ def parse_slice(text, widths):
 
 
 def read_payload(path, module, widths):
-    """Rows 'module payload valid reason': payload bits may be unknown while valid is all zero."""
+    """Rows 'module payload valid reason'. A valid of n bits splits its payload into n equal
+    elements, lowest first, and each element may be unknown while its own bit is low."""
     rules = []
     if path is None:
         return rules
@@ -55,7 +56,11 @@ def read_payload(path, module, widths):
                 continue
             if len(fields) < 4:
                 sys.exit(f"reset_bench: payload row without a reason: {line.strip()}")
-            rules.append((parse_slice(fields[1], widths), parse_slice(fields[2], widths)))
+            payload, valid = parse_slice(fields[1], widths), parse_slice(fields[2], widths)
+            if (payload[1] - payload[2] + 1) % (valid[1] - valid[2] + 1):
+                sys.exit(f"reset_bench: {fields[1]} does not split into one element per bit of "
+                         f"{fields[2]}")
+            rules.append((payload, valid))
     return rules
 
 
@@ -114,8 +119,12 @@ def bench(module, ports, rules, clock, reset):
     for name, width in outputs:
         lines.append(f"      {name}_exempt = {width}'d0;")
     for (pname, pmsb, plsb), (vname, vmsb, vlsb) in rules:
-        lines.append(f"      if ({vname}[{vmsb}:{vlsb}] === 0) "
-                     f"{pname}_exempt[{pmsb}:{plsb}] = {{{pmsb - plsb + 1}{{1'b1}}}};")
+        elements = vmsb - vlsb + 1
+        width = (pmsb - plsb + 1) // elements
+        for index in range(elements):
+            low = plsb + index * width
+            lines.append(f"      if ({vname}[{vlsb + index}] === 1'b0) "
+                         f"{pname}_exempt[{low + width - 1}:{low}] = {{{width}{{1'b1}}}};")
     for name, width in outputs:
         lines += [f"      {name}_new = {width}'d0;",
                   f"      {name}_payload_new = {width}'d0;",
