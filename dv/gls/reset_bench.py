@@ -34,7 +34,7 @@ def read_ports(netlist, module):
 def parse_slice(text, widths):
     match = SLICE.match(text)
     if not match or match.group(1) not in widths:
-        sys.exit(f"reset_bench: {text} is not an output of the module")
+        sys.exit(f"reset_bench: {text} is not a port of the module that may qualify a payload")
     name, msb, lsb = match.groups()
     msb = widths[name] - 1 if msb is None else int(msb)
     lsb = msb if lsb is None and match.group(2) is not None else int(lsb or 0)
@@ -43,9 +43,11 @@ def parse_slice(text, widths):
     return name, msb, lsb
 
 
-def read_payload(path, module, widths):
+def read_payload(path, module, widths, valid_widths):
     """Rows 'module payload valid reason'. A valid of n bits splits its payload into n equal
-    elements, lowest first, and each element may be unknown while its own bit is low."""
+    elements, lowest first, and each element may be unknown while its own bit is low. The valid
+    may be an input, a request that the bench holds low, for a payload that answers it. A valid
+    written as |name qualifies the whole payload while every one of its bits is low."""
     rules = []
     if path is None:
         return rules
@@ -56,11 +58,13 @@ def read_payload(path, module, widths):
                 continue
             if len(fields) < 4:
                 sys.exit(f"reset_bench: payload row without a reason: {line.strip()}")
-            payload, valid = parse_slice(fields[1], widths), parse_slice(fields[2], widths)
-            if (payload[1] - payload[2] + 1) % (valid[1] - valid[2] + 1):
+            whole = fields[2].startswith("|")
+            payload = parse_slice(fields[1], widths)
+            valid = parse_slice(fields[2].lstrip("|"), valid_widths)
+            if not whole and (payload[1] - payload[2] + 1) % (valid[1] - valid[2] + 1):
                 sys.exit(f"reset_bench: {fields[1]} does not split into one element per bit of "
                          f"{fields[2]}")
-            rules.append((payload, valid))
+            rules.append((payload, valid, whole))
     return rules
 
 
@@ -118,7 +122,11 @@ def bench(module, ports, rules, clock, reset):
     lines += ["  task check_outputs;", "    begin", "      unknown = 0;"]
     for name, width in outputs:
         lines.append(f"      {name}_exempt = {width}'d0;")
-    for (pname, pmsb, plsb), (vname, vmsb, vlsb) in rules:
+    for (pname, pmsb, plsb), (vname, vmsb, vlsb), whole in rules:
+        if whole:
+            lines.append(f"      if ({vname}[{vmsb}:{vlsb}] === 0) "
+                         f"{pname}_exempt[{pmsb}:{plsb}] = {{{pmsb - plsb + 1}{{1'b1}}}};")
+            continue
         elements = vmsb - vlsb + 1
         width = (pmsb - plsb + 1) // elements
         for index in range(elements):
@@ -197,7 +205,8 @@ def main():
     args = parser.parse_args()
     ports = read_ports(args.netlist, args.module)
     widths = {name: width for direction, name, width in ports if direction == "output"}
-    rules = read_payload(args.payload, args.module, widths)
+    valid_widths = {name: width for _, name, width in ports}
+    rules = read_payload(args.payload, args.module, widths, valid_widths)
     with open(args.output, "w") as out:
         out.write(bench(args.module, ports, rules, args.clock, args.reset))
     print(f"reset_bench: {args.module} has {len(ports)} ports and {len(rules)} payload rules")
