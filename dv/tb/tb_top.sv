@@ -79,6 +79,7 @@ module tb_top;
     .o_irq            (dut_out.irq)
   );
 
+`ifndef TMC_GLS  // a netlist has no scheduler internals
   // diagnostic probe of the scheduler stages, for the idle-cause statistics only
   tb_sched_probe_t sched_probe[NUM_SC];
 
@@ -241,12 +242,15 @@ module tb_top;
       else sched_probe[s].act_outcome = ROW_CA;
     end
   end
+`endif
 
   // The models sample the cycle that just ended and compute the next inputs, which reach the
   // design after this edge like the outputs of a flop.
   always @(posedge clk) begin
     if (env != null) begin
+`ifndef TMC_GLS
       foreach (sched_probe[s]) env.cmd_stats.probe(s, sched_probe[s]);
+`endif
       env.step(dut_out);
       dut_in <= env.drive;
     end
