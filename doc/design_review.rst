@@ -600,6 +600,75 @@ here.
        counters' need and ACT-block flags. The previous version passed only because its input
        delays were given from the ideal clock edge.
      - Medium
-     - Open: a port section from the linked timing for the whole unit, or the threshold
-       compare ahead of the command select in tmc_prac_raa. Listed under Known issues.
-     - ``make pnr UNIT=tmc_prac``
+     - tmc_prac_raa compares every bank's count against both thresholds ahead, for each
+       command the bank can see, so the command slots only select among registered-input
+       compares. The counts and flags are the same in every cycle.
+     - Unit bench of tmc_prac (all tests), top-level raa_mode and prac_random_*, ``make synth
+       TOP=tmc_prac`` and ``make pnr UNIT=tmc_prac``
+   * - 46
+     - Under the random mix every port's table of 32 outstanding bursts was full in most
+       cycles, AR ready was low on all four ports in 63% of the cycles at DDR5-7600, and the
+       read queues held 8 to 31 of their 64 entries, too few to keep the rows of 32 banks
+       busy. At 64 bursts the table was still full in three quarters of the cycles, because a
+       finished burst kept its entry until every older burst of its port had finished.
+     - Medium
+     - 64 bursts per port, and a burst's entry is freed when its last R beat leaves. The age
+       order for the oldest-burst rule is a doubly linked list per port, and the line ring
+       holds 128 lines, so a port's 64 bursts of one line each fit.
+     - Reorder-buffer unit table_full and table_full_one_id (64 unfinished bursts with older
+       ones finished around a late one), top-level rob_stall, the queue occupancy line of
+       perf_mix_7600 and perf_mix_3200
+   * - 47
+     - A row candidate that failed the stage 3 re-check lost the row slot for that cycle, in
+       10% (DDR5-3200) and 8% (DDR5-7600) of the cycles in which tFAW and tRRD_S allowed an
+       ACT.
+     - Medium
+     - A second candidate per slot from the other half of the bank groups (review of the
+       second candidate).
+     - Scheduler unit second_row_rrd_l, second_row_faw, second_row_ca, second_row_correction,
+       second_row_column_bank and second_col. ACT-slot table of perf_mix_7600 and
+       perf_mix_3200 (ACTs of the second candidate, stage 3 failures by constraint)
+   * - 48
+     - An entry was row-ready in the previous cycle while stage 2 gave no row candidate, in 8%
+       of the cycles in which tFAW and tRRD_S allowed an ACT, by a probe that did not count a
+       candidate still in stage 3 as opening its bank.
+     - Low
+     - None needed. The ACT-slot table counts a row candidate taken by stage 2 as in flight,
+       and then finds no cycle with a row-ready entry and no candidate at either bin, before
+       or after the second candidate.
+     - ACT-slot table of perf_mix_7600 and perf_mix_3200 (cause "no ACT candidate")
+   * - 49
+     - A write that clears ``DRAM_RESET`` under traffic lowers the reset pin at once, and a
+       command issued in that cycle reaches the pins while the devices are in reset.
+     - High
+     - The write takes the route of a cold restart: host hold, drain, PDX or SRX, PREab, the
+       slots taken and the timers waited out, and only then the pin falls. The subchannel
+       grants no maintenance command while its pin is low, and the checker fails any command
+       then. Bursts accepted but not yet queued wait for the next cold start.
+     - Top-level dram_reset_traffic and dram_reset_traffic_7600_2r, checker_selftest (command
+       during and right after a reset pulse), init sequencer unit dreset_r2, dreset_a_r1 and
+       dreset_b_alerts
+   * - 50
+     - A cold-restart program with a DRAM reset and refresh left enabled let the debt run on
+       through the reset, so an urgent REF met the program and a tick was lost.
+     - Medium
+     - While the pin is low the refresh engine holds the subchannel as with refresh disabled,
+       so debts and rounds start again from zero when the pin rises.
+     - Refresh unit dram_reset and dram_reset_refsb, top-level dram_reset_restart
+   * - 51
+     - The sequencer cleared a request's target when it saw its own command in the current
+       cycle, a term that only its unit bench needed, because that bench drove the slots
+       without the subchannel's register.
+     - Low
+     - The unit bench models the subchannel's request, slot and acknowledge registers, and
+       the term is gone.
+     - Init sequencer unit bench (every test)
+   * - 52
+     - The PHY model's check for an RFMab without obligation read ``prac_en`` in the cycle of
+       the RFMab, while the obligation rule reads it in the cycle after the Alert edge, so a
+       ``prac_en`` write between the two could make them disagree.
+     - Low
+     - The check reads ``prac_en`` of the cycle before the RFMab, the cycle that the
+       obligation rule uses.
+     - checker_selftest (the four cases at a ``prac_en`` write), top-level
+       alert_postponed_s866162604
