@@ -9,6 +9,13 @@ module tb_sched;
   // cycles after which a batch that has issued no column gives way (Interface document,
   // Scheduling)
   localparam int STALL_LIMIT_TB = 16;
+  // An entry is aged AGE_CAP cycles after its insert. Stage 1 sees it in the next cycle, stage 2
+  // picks it in the one after, and stage 3 decides the close in the third. A column candidate
+  // picked before the close was registered can still issue in the fourth.
+  localparam int AGED_CLOSE_CYCLES = 4;
+  // Between two visits to stage 3 a candidate spends one cycle each in stages 1 and 2, so its
+  // PRE can come up to two cycles after the first legal cycle.
+  localparam int AGED_PRE_SLACK = 2;
 
   typedef logic [LINE_W-1:0] line_data_t;
 
@@ -2657,6 +2664,96 @@ module tb_sched;
     end
   endtask
 
+  // An aged miss to bank 9 behind a hit stream to its open row, with misses to new rows in the
+  // odd bank groups of rank 1 beside it, so that the second row candidate issues in most cycles
+  // in which the aged PRE fails. Once the pick pipeline has seen the aged miss, no column command
+  // may go to the old row, and the PRE must follow as soon as our timing model allows it.
+  task automatic test_aged_close();
+    logic [LINE_ADDR_W-1:0] miss;
+    tmc_daddr_t target;
+    int bank;
+    int slot;
+    int col;
+    int other;
+    longint start;
+    longint aged_at;
+    longint pre_cycle;
+    longint last_col;
+    longint legal_at;
+    int late_cols;
+    cfg.age_cap = 16'd200;
+    cfg.idle_timer = 16'd60000;
+    tim.t_rtp = 24;
+    gap_pct = 0;
+    col = 0;
+    other = 0;
+    miss = compose(0, 2, 1, 7, 5);
+    target = decode(miss);
+    bank = int'({target.rank, target.bg, target.ba});
+    start = cycle + 30;
+    slot = -1;
+    aged_at = -1;
+    pre_cycle = -1;
+    last_col = -1;
+    legal_at = -1;
+    late_cols = 0;
+    while (cycle < start + 800) begin
+      @(negedge clk);
+      if (cycle == start) push_read(miss);
+      if (slot < 0) begin
+        for (int i = 0; i < ROB_DEPTH; i++) begin
+          if (slot_busy[i] && !slot_issued[i] && slot_line[i] == miss) slot = i;
+        end
+        if (slot >= 0) aged_at = slot_ins_cycle[slot] + longint'(cfg.age_cap);
+      end
+
+      // column commands to the old row and the close of bank 9
+      if (pre_cycle < 0 && slot >= 0 && issue[0].cmd.valid && cmd_bank(issue[0].cmd) == bank) begin
+        last_col = cycle;
+        if (aged_at >= 0 && cycle > aged_at + AGED_CLOSE_CYCLES) begin
+          late_cols++;
+          $display("cycle %0d: %s to the old row of bank %0d, %0d cycles past the age cap",
+                   cycle, issue[0].cmd.cmd.name(), bank, cycle - aged_at);
+        end
+      end
+      if (aged_at >= 0 && pre_cycle < 0 && legal_at < 0 && cycle > aged_at + AGED_CLOSE_CYCLES &&
+          model_legal(u_model.pre_at[bank]) != '0) begin
+        legal_at = cycle;
+      end
+      if (pre_cycle < 0 && slot >= 0 && issue[1].cmd.valid && issue[1].cmd.cmd == CMD_PREPB &&
+          cmd_bank(issue[1].cmd) == bank) begin
+        pre_cycle = cycle;
+      end
+
+      if (reads_queued() < 16 && rd_q.size() == 0) begin
+        if (col % 2 == 0) begin
+          push_read(compose(0, 2, col % 8 == 6 ? 2 : 1, 3, col % 128), 0, col % 3);
+        end else begin
+          push_read(compose(1, 1 + 2 * (other % 4), other / 4 % 4, 50 + other % 61, 0), 0, 3);
+          other++;
+        end
+        col++;
+      end
+    end
+    wait_idle();
+    $display("miss aged at cycle %0d, last column command to the old row at %0d, PRE legal at %0d, PRE at %0d",
+             aged_at, last_col, legal_at, pre_cycle);
+    if (aged_at < 0 || pre_cycle < 0) begin
+      fail("the aged miss was never inserted or its bank never closed");
+    end else if (pre_cycle < aged_at) begin
+      fail("the old row closed before the miss passed its age cap");
+    end else begin
+      if (late_cols != 0) begin
+        fail($sformatf("%0d column commands to the old row after the close of the aged miss",
+                       late_cols));
+      end
+      if (pre_cycle > aged_at + AGED_CLOSE_CYCLES &&
+          (legal_at < 0 || pre_cycle > legal_at + AGED_PRE_SLACK)) begin
+        fail("the aged miss's PRE came later than the timing model allows");
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   initial begin
     int ops;
@@ -2810,6 +2907,7 @@ module tb_sched;
       "row_avoid":   test_row_avoid();
       "wr_unblocked": test_wr_unblocked();
       "aged_stream_busy": test_aged_stream_busy();
+      "aged_close":  test_aged_close();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
