@@ -60,10 +60,16 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
   task test_mrr_capture();
     bit [31:0] data;
     bit [ 7:0] secret[NUM_SC];
-    foreach (env.phys[sc]) begin
-      secret[sc] = 8'($urandom_range(1, 254));
-      foreach (env.phys[sc].devices[r]) env.phys[sc].devices[r].mode_register[8'd45] = secret[sc];
-    end
+    // The devices lose their mode registers while the DRAM reset pin is low, so the value is
+    // planted once both pins have risen.
+    foreach (env.phys[sc]) secret[sc] = 8'($urandom_range(1, 254));
+    fork
+      begin
+        while (env.phys[0].dram_reset_low || env.phys[1].dram_reset_low) @(env.tick);
+        foreach (env.phys[sc])
+        foreach (env.phys[sc].devices[r]) env.phys[sc].devices[r].mode_register[8'd45] = secret[sc];
+      end
+    join_none
     env.cfg.cold_program.delete();
     env.cfg.cold_program.push_back(tmc_tb_config::instruction(SEQ_MRW, 8'd10, 8'h5C));
     env.cfg.cold_program.push_back(tmc_tb_config::instruction(SEQ_MRR, 8'd10, 8'h00, 0, '1, 2'b01));
