@@ -32,7 +32,9 @@ Built and tested at the top level:
 - Address map from registers with XOR hashing of the subchannel, bank-group and bank bits. QoS
   classes from AxQOS.
 - Per subchannel a 64-entry read queue and a 32-entry write queue with a three-stage FR-FCFS
-  pick pipeline, two command slots per cycle on chosen CK phases, write batching by watermark
+  pick pipeline, two command slots per cycle on chosen CK phases, and two candidates per slot
+  (the oldest of each half of the bank groups), of which the issue stage takes the first that
+  passes its re-check. Write batching by watermark
   with a batch that gives way as soon as none of its entries is ready soon while the other
   queue has one, caps on the rows opened ahead for each queue, open, closed and adaptive page
   policies, read-after-write forwarding, write merging, and
@@ -63,7 +65,9 @@ Built and tested at the top level:
   and shadow apply under traffic. An open Alert obligation or a REF at the postponement limit
   pre-empts a program or quiesce step at its next boundary, and quiet waits restart after the
   RFMab. A DRAM reset clears the obligations, windows and RAA counts of its ranks, and a
-  sequencer command written while a sequence runs sets a status bit.
+  sequencer command written while a sequence runs sets a status bit. A write that clears
+  `DRAM_RESET` under traffic quiesces the subchannels as a cold restart does before the pin
+  falls, and refresh starts again from zero debt when the pin rises.
 - PHY interface unit with write-data placement, in-order read assembly, a read timeout that
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
@@ -73,7 +77,8 @@ Built and tested at the top level:
   to no host port.
 - Write buffer of 32 lines per subchannel in register-file macros, with merges and RMW fills
   done as read-modify-writes inside it, at most one in flight per line.
-- Reorder buffer of two 128-line banks with per-port quotas, in register-file macros.
+- Reorder buffer of two 128-line banks with per-port quotas, in register-file macros, and 64
+  outstanding read bursts per port, each freed as soon as its last R beat leaves.
 - APB4 register block generated from one description (`rtl/regs/tmc_regs.toml`) together with
   the C header and the register tables of the specification.
 
@@ -119,45 +124,85 @@ is the reference model's, from the programmed timings, with refresh on.
 
 | figure | test | measured | target | result |
 |---|---|---|---|---|
-| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.895 of the data bus, bound 0.924 (97%) | at least 90% of the bound | met |
-| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (98%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.412, bound 0.513 (80.3% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.704, bound 0.851 (82.7% of the bound) | at least 85% of the bound | missed |
+| sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.920 of the data bus, bound 0.924 (99.6%) | at least 90% of the bound | met |
+| sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (97.7%) | at least 90% of the bound | met |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.432, bound 0.513 (84.2% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.743, bound 0.851 (87.3% of the bound) | at least 85% of the bound | met at the CI seed, missed at 3 of 20 drawn seeds |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
-Each perf test gives every idle CK of the data bus one cause, over the middle 80% of its
-bursts (Verification document, Performance). The causes come from the PHY command stream and
-from a diagnostic probe of the scheduler's stage signals, and the test fails if they do not
-add up to the idle CK counted from the bursts alone. The table gives them before the write
-batch could give way (the previous version) and with the rule.
+At 20 drawn seeds (`make regress SEEDS=20 FILTER='^perf_mix'`, seeds 2173616, 612913784,
+574037115, 865310603, 491898002, 842823736, 228089742, 837873773, 786279789, 781740109,
+378189511, 1015887527, 161872520, 445868965, 606399539, 1037051478, 105618024, 3435942,
+1005812651 and 484676934) the random mix reached, as a share of the bound:
 
-| cause of idle CK | perf_mix_7600 before | perf_mix_7600 now | perf_mix_3200 before | perf_mix_3200 now |
+| test | minimum | median | maximum | seeds below 85% |
 |---|---|---|---|---|
-| turnaround | 4,986 | 5,532 | 1,968 | 1,950 |
-| no candidate | 37,376 | 32,714 | 8,556 | 7,724 |
-| candidate failed at stage 3 | 2,404 | 1,681 | 2,548 | 2,700 |
-| refresh | 5,779 | 5,783 | 4,832 | 3,740 |
-| issue phase (the burst started later in its cycle) | 8,900 | 9,187 | 48 | 20 |
-| queue empty, forward, row slot maintenance, insert limit | 0 | 0 | 12 | 0 |
-| idle CK of the window's CK | 59,445 of 97,848 | 54,897 of 93,290 | 17,964 of 56,364 | 16,134 of 54,536 |
+| perf_mix_7600 | 76.5% | 88.5% | 96.7% | 7 of 20 |
+| perf_mix_3200 | 81.4% | 86.6% | 90.0% | 3 of 20 |
 
-A batch now gives way to the other direction as soon as none of its entries is ready soon
-while an entry of the other queue is, after at least one column command, and a write batch
-that gave way resumes as soon as a write is ready soon and no read is (Design document,
-Batching and page policy). The rows opened ahead are capped per queue by `AHEAD` (reset 32 for
-the running batch and 24 for the next one). The rule took the mixes from 0.392 to 0.412 at
-DDR5-7600 and from 0.681 to 0.704 at DDR5-3200, and both still miss 85% of the bound. Most
-of the loss is still cycles without a column candidate: there is one ACT per column command,
-and the ACT rate is 0.66 (DDR5-7600) and 0.71 (DDR5-3200) of the tFAW and tRRD_S limit, so
-rows are not opened fast enough. On the scheduler alone, before the precharge gate of the
-drain and the registered correction masks joined it, the rule measured 0.434 at DDR5-7600 and
-0.684 at DDR5-3200 at the same seeds, and at four drawn seeds 0.369 to 0.431 and 0.671 to
-0.694. Caps below 32 and 24 lowered utilization (8/6 gave 0.419 and 0.667). A further change
-of the pick, which also avoided the bank group of the previous cycle's ACT, reached 0.437 at
-the DDR5-7600 CI seed but lowered the mean of the drawn seeds from 0.404 to 0.382, so it is not
-in this version. The tests program `WQ_WM` high 24 and low 8 and `BATCH.max` 32, the settings
-we recommend for production.
+The tests program `WQ_WM` high 24 and low 8, `BATCH.max` 32 and `AHEAD` at its reset values
+(10 rows opened ahead for the running batch and 4 for the next), the settings we recommend for
+production.
+
+Each perf test gives every idle CK of the data bus one cause, over the middle 80% of its
+bursts, and every cycle in which tFAW and tRRD_S would have allowed an ACT but none issued one
+cause as well (Verification document, Performance). The causes come from the PHY command
+stream and from a diagnostic probe of the scheduler's stage signals, and the test fails if
+they do not add up to the totals counted from the bursts and the ACTs alone. Before is the
+previous version (32 bursts per port, one candidate per slot, `AHEAD` 32 and 24), after is
+this one, both at the CI seeds.
+
+| cause of idle CK | 7600 before | 7600 after | 3200 before | 3200 after |
+|---|---|---|---|---|
+| no column candidate | 38,009 | 20,149 | 7,724 | 5,584 |
+| turnaround | 6,852 | 8,964 | 1,950 | 1,948 |
+| issue phase (the burst started later in its cycle) | 9,389 | 8,256 | 20 | 52 |
+| refresh | 7,602 | 5,708 | 3,740 | 3,732 |
+| insert limit (a port's next line waits for a full read queue) | 0 | 5,319 | 0 | 24 |
+| candidate failed at stage 3 | 1,440 | 2,120 | 2,700 | 1,912 |
+| queue empty | 1,398 | 0 | 0 | 0 |
+| idle CK of the window's CK | 64,690 of 103,086 | 50,516 of 88,912 | 16,134 of 54,536 | 13,252 of 51,644 |
+
+| cycle allowing an ACT with none issued | 7600 before | 7600 after | 3200 before | 3200 after |
+|---|---|---|---|---|
+| refresh or maintenance | 959 | 717 | 467 | 465 |
+| no queued miss | 240 | 0 | 12 | 0 |
+| every queued miss to an open bank | 799 | 23 | 151 | 13 |
+| every closed-bank miss inside tRP (or tRRD_L) | 3,537 | 869 | 694 | 76 |
+| held by the cap of the next batch | 0 | 2,177 | 0 | 906 |
+| held by the cap of the running batch | 0 | 72 | 0 | 21 |
+| held by the stage 3 re-check of the gates | 76 | 66 | 0 | 2 |
+| row-ready entry with no stage 2 candidate | 0 | 0 | 0 | 0 |
+| candidate failed at stage 3 on tRP | 353 | 241 | 665 | 134 |
+| candidate failed at stage 3 on tRRD_L | 209 | 142 | 0 | 0 |
+| candidate failed at stage 3 on the CA bus | 165 | 163 | 0 | 0 |
+| cycles without an ACT of the cycles allowing one | 6,338 of 11,162 | 4,470 of 9,298 | 1,989 of 6,818 | 1,617 of 6,454 |
+| ACTs issued by the second candidate | - | 183 | - | 165 |
+
+Three changes moved these figures. Each port now keeps 64 outstanding read bursts, and a
+burst's entry is freed when its last R beat leaves, so the read queues went from a median of
+15 to 19 entries to 31 to 62, and AR ready was low on all four ports in 46% of the cycles at
+DDR5-7600 instead of 59%. The scheduler offers a second candidate per slot, which issued 3%
+to 4% of the ACTs, and the rows opened ahead are capped lower (`AHEAD` 10 and 4 instead of 32
+and 24), because with fuller read queues rows opened for the next batch took the banks of the
+running one. Measured one change at a time at the CI seeds, the larger burst table took
+DDR5-7600 from 72.7% to 84.8% of the bound and left DDR5-3200 at 82.1%. The second candidate
+then gave 81.1% and 85.0%, and the lower caps 78.4% and 87.0% before the burst table freed its
+entries early, which gave this version's 84.2% and 87.3%. The caps were chosen on the version
+before that last change, at 12 drawn seeds per bin: 10 and 4 gave a mean of 83.5% (DDR5-7600)
+and 84.7% (DDR5-3200) against 76.7% and 83.7% for 32 and 24, and at 6 of those seeds 8 and 2
+had a median of 81.4% and 85.0%, and 16 and 8 of 80.0% and 84.9%.
+
+What is left, and what would remove it:
+
+| cause | cycles at DDR5-7600 (3200) | what would remove it |
+|---|---|---|
+| the cap of the next batch | 2,177 (906) | intended: the cap keeps rows for the running batch, and lifting it cost more than it gained at the drawn seeds |
+| a full read queue on one subchannel holds the port's lines for the other (insert limit) | 5,319 idle CK (24) | the lines of one burst are inserted in order, so a port waits for the fuller subchannel; a per-subchannel split of a port's reads would let the other run |
+| every closed-bank miss inside tRP | 869 (76) | more distinct banks among the queued reads |
+| stage 3 failed on tRP, tRRD_L or the CA bus | 546 (134) | a stage 1 ready bit that sees the banks closed in the last two cycles, a stage 2 pick that avoids the bank group of the previous cycle's ACT, and a column phase that leaves the ACT two CK |
+| refresh | 717 (465) | nothing (tRFC) |
 
 ### PRAC and refresh
 
@@ -166,20 +211,20 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 607 (684) | 1 (4) |
-| prac_random_7600_l1 | 1 | 1 | 582 (684) | 2 (4) |
-| prac_random_7600_l2 | 2 | 2 | 624 (684) | 2 (4) |
-| prac_random_7600_l3 | 3 | 3 | 615 (684) | 2 (4) |
+| prac_random_7600_l0 | 0 | 0 | 607 (684) | 2 (4) |
+| prac_random_7600_l1 | 1 | 1 | 569 (684) | 2 (4) |
+| prac_random_7600_l2 | 2 | 2 | 608 (684) | 1 (4) |
+| prac_random_7600_l3 | 3 | 3 | 623 (684) | 1 (4) |
 | prac_random_3200_l0 | 0 | 0 | 202 (288) | 1 (4) |
 | prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
-| prac_random_3200_l2 | 2 | 2 | 210 (288) | 1 (4) |
+| prac_random_3200_l2 | 2 | 2 | 226 (288) | 1 (4) |
 | prac_random_3200_l3 | 3 | 3 | 226 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
 and every limit). The window starts at the reference cycle unless a REFab, RFMab or the tXS of
 an SRX was in progress there, as the specification states. Counted from the reference cycle
-itself, the first RFMab came at most 1,114 CK (DDR5-7600) and 584 CK (DDR5-3200) later. Each
-run saw 20 to 73 Alerts. The `alert_sweep_*` tests place an Alert at every instruction of the
+itself, the first RFMab came at most 1,119 CK (DDR5-7600) and 456 CK (DDR5-3200) later. Each
+run saw 11 to 47 Alerts. The `alert_sweep_*` tests place an Alert at every instruction of the
 speed-change and cold-restart programs, around the drain, the SRE, the clock change, each SRX,
 the hand-back and a shadow apply under traffic, at ACT limits 0 and 3: all 83 pass.
 
@@ -191,12 +236,13 @@ Formal). The ABO proof uses property-directed reachability (PDR), and the refres
 k-induction with Yices at depth 48, which closes once the environment's own counters are
 asserted to stay in range. The harnesses model the issue stage as it is now: the units see the
 slots a cycle late, the ACT gate uses the manager's gate after one more ACT, a maintenance grant
-is held for two cycles, and other units' REFab is gated at the pull-in limit. On this version's
-RTL one run of `make formal` (JOBS=2, shared machine) passed all four tasks in 1 hour 13
-minutes of wall time. The ABO proof took 29 minutes 48 seconds of processor time and the
-refresh proof 2 minutes 53 seconds (3 minutes 16 seconds in a second run on the final
-environment). The three refresh rows of `dv/formal/broken.sh` fail both the proof and the
-bounded run on this version. The ABO rows were not rerun.
+is held for two cycles, and other units' REFab is gated at the pull-in limit. On the previous
+version's RTL one run of `make formal` (JOBS=2, shared machine) passed all four tasks in 1 hour
+13 minutes of wall time, the ABO proof in 29 minutes 48 seconds of processor time and the
+refresh proof in 2 minutes 53 seconds. `make formal` has not been run on this version, whose
+refresh engine gained the DRAM reset input (tied low in the harness) and whose RAA counters
+compare their thresholds ahead. The seven planted bugs of `dv/formal/broken.sh` (four ABO, three
+refresh) each fail the bounded run on this version's RTL.
 
 ### Synthesis
 
@@ -350,7 +396,7 @@ versions with their logs compared (see Verification).
 
 ### Verification
 
-`make test` runs 454 tests and checks in 13 testbenches (the top level and the units with
+`make test` runs TESTCOUNT tests and checks in 13 testbenches (the top level and the units with
 benches of their own), of which the two listed under Known issues fail. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
@@ -360,11 +406,12 @@ entry, the temperature flag or a timing set change. Expected ECC values come fro
 built with galois and cross-checked with reedsolo, and the errors that the ECC and scrub tests
 inject are placed on a clean encoding of the line, so their decode is known by construction.
 
-The scheduler's read-queue pick moved to a module of its own in this version with no
-equivalence proof, so every top-level test was run on the RTL before and after the move with
-the same testbench: all 167 logs were the same, and so were the full PHY command streams of 57
-of them (`+verbose=1`: random mixes, perf, latency, Alert, refresh, sequencer, batch, forward
-and ordering tests). The timing engine's split was proved equivalent (see Layout).
+The checker fails any command to a subchannel while its DRAM reset pin is low, and after the
+pin rises any command to a rank before the first command of its program, except an RFMab that
+an obligation asks for and an urgent REFab. The device models lose their bank state, timing
+history, mode registers and row counts while the pin is low. The scheduler's unit bench checks
+every command against its own timing model and fails any cycle with a row and a column command
+to one bank.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): every row names the test that kills
 it, and CI applies each row to a copy and runs that test alone, which must fail. The table has
@@ -381,11 +428,10 @@ test of the bench in list order).
 depth with abc bmc3: the ABO harness to 32 cycles, which covers reset, a REFab one cycle before
 the Alert, the 100 CK window with the harness's longest busy time and drain (18 cycles) and the
 other three RFMab of PRAC-4, and the refresh harness to 80 cycles, three ticks at the doubled
-rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc` passed on this version in
-10 minutes 28 seconds of wall time (4 minutes 28 seconds of processor time, JOBS=2). The refresh
+rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc` passed on this version (see CI time). The refresh
 bounded run keeps tREFI at 320 to 400 CK, `postpone_max` up to 2 and `pullin_max` up to 1. The
-three refresh planted bugs failed it again on this version (`dv/formal/broken.sh --bounded`, at
-steps 41, 3 and 41), and the four ABO rows have not been repeated since.
+seven planted bugs of `dv/formal/broken.sh --bounded` fail it on this version, the four ABO rows
+at steps 5, 15, 8 and 5 and the three refresh rows at steps 41, 3 and 41, in 45 seconds in all.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
 folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
@@ -535,10 +581,12 @@ its spread too.
 
 Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
 
-- perf_mix_7600 and perf_mix_3200: the random 2:1 mix misses 85% of the bound, at 80.3% and
-  82.7% (see Performance). The command path and the pick have been reworked four times against
-  this target, the last time with the write-batch rule that gives way when no entry is ready
-  soon.
+- perf_mix_7600: the random 2:1 mix reaches 84.2% of the bound at its CI seed against 85%, and
+  76.5% to 96.7% (median 88.5%) at 20 drawn seeds. perf_mix_3200 passes at its CI seed (87.3%)
+  but stays listed, because 3 of 20 drawn seeds fall below 85% (minimum 81.4%). The command
+  path, the pick and the read supply have been reworked five times against this target, the
+  last time with the 64-burst table freed out of order, the second candidate per slot and lower
+  caps on the rows opened ahead (see Performance for what is left).
 
 Missed targets and open weaknesses:
 
@@ -561,25 +609,34 @@ Missed targets and open weaknesses:
   the bits of each PHY interface side.
 - `make coverage` has not completed on this version. At `JOBS=3` on the shared machine the
   suite takes about 8 hours, so the coverage figures come from part of the suite (see
-  Coverage). The timing engine's and PHY interface's unit benches still draw random numbers
-  inside `&&` chains, so their coverage runs follow a different stimulus from their normal runs.
+  Coverage). The timing, PHY interface and ECC unit benches draw each random number in a
+  statement of its own and print a stimulus digest, and their logs were the same in the plain
+  and the coverage build for six timing tests and four PHY interface runs. The other unit
+  benches and the top-level testbench still draw inside `&&`, `||` or `?:`, which does not
+  change their coverage runs as long as `dv/coverage_rtl.vlt` keeps coverage points out of the
+  testbench.
 - The write buffer lets an issue or forward read of an entry go ahead while that entry's merge
   or fill is in flight, and has the read-modify-write retry (the read takes the merged bytes
   through the bypass). The plan has the read wait instead. Any busy read-modify-write slot holds
   every insert, so merge-heavy traffic is slower.
-- The sequencer clears a request's target when it sees its own command, if the request was
-  valid then or two cycles before. The current-cycle term is there only for the sequencer's
-  unit bench, which still drives the slots without the register of the subchannel.
 - A cold restart waits for every timer to run out before its program, which delays its start
   by up to one tRFC.
-- The reorder buffer's beat side assumes a two-line buffer per port without a check for it.
-- Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A DRAM
-  reset leaves the refresh debt as it is, so a program that resets the DRAM must run with
-  `REF_CTRL.enable` cleared. A command instruction of a program waits until its subchannels'
-  timers have all run out, also the short ones such as tMRD, so programs run a little slower.
-  A DRAM reset from the `DRAM_RESET` register under traffic can still see a command on the
-  pins in its first cycle (the RESET instruction is safe, because the sequencer owns the slots
-  then). The timing-safe cadence's REFs wait while a program runs.
+- The reorder buffer picks a port's oldest burst first and otherwise the first eligible burst
+  from the oldest one's table entry on, which is no longer strict age order among bursts of
+  different IDs since entries are freed out of order. Every burst still starts once it is the
+  oldest of its port.
+- Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A command
+  instruction of a program waits until its subchannels' timers have all run out, also the
+  short ones such as tMRD, so programs run a little slower. The timing-safe cadence's REFs wait
+  while a program runs.
+- After a DRAM reset through the register, the sequencer parks until the next `cold_start`,
+  while refresh runs from zero debt once the pin rises. If software leaves more than the
+  postponement limit of tREFI between the release and the `cold_start`, a REF stays urgent
+  and a tick is lost, which the refresh engine's `a_no_lost_tick` assertion reports in
+  simulation. The devices hold no data then, so nothing is lost, but the specification asks
+  software to pulse `cold_start` soon after the release. Clearing one bit of `DRAM_RESET`
+  quiesces and parks both subchannels. A burst that a port accepted before the write but had
+  not yet queued is served after the next cold start, from the re-initialized devices.
 - The precharge gate of a drain also holds PREpb under refresh, RAA and sequencer drains, and
   the idle-close pick takes the lowest expired bank, so a bank of a drained rank can hold back
   the idle precharge of the other rank until its PREab goes.
@@ -587,7 +644,9 @@ Missed targets and open weaknesses:
   gap without commands after the pulse, applies the new tREFI from the fourth cycle after a
   candidate copy rather than the first, and keeps the bus rules and ABO windows on the old set
   until done. RAA checking under same-bank refresh and RAA clearing at a DRAM reset at the top
-  level have not been run. The ABO proof covers awake ranks only (no power-down or
+  level have not been run. The `aged_close` scheduler test, which kills M72, allows the aged
+  close four cycles and its PRE two cycles beyond the bench model's first legal cycle, from the
+  depth of the pick pipeline. The ABO proof covers awake ranks only (no power-down or
   self-refresh), no REFsb and no SRX, and ignores the precharge gate (which only widens its
   environment). The refresh proof assumes the environment bounds listed in the Verification
   document (Formal), holds its settings from reset, runs with timing-safe mode off, and shows
