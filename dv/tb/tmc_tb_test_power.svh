@@ -297,6 +297,19 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
     damaged_lines(4, 1, lines);
     scrub_range(lines[0], lines[0], 40);
     write_ras();
+
+    // The scrubber logs the line first, so the first error record is a scrub read's, and the
+    // demand reads then race its later passes.
+    for (longint start = env.cycle; total == 0; ) begin
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        ras_counts(sc, ce, ue);
+        total += ue;
+      end
+      if (total == 0 && env.cycle - start > 20000)
+        tmc_tb_log::fail("the scrubber logged no UE on the damaged line");
+    end
+    total = 0;
+
     for (int n = 0; n < 60; n++) begin
       send(n % NUM_PORTS, make(0, n % NUM_PORTS, lines[0] << 6, 1, 5, AXI_BURST_INCR));
       wait_cycles($urandom_range(5, 40));

@@ -262,37 +262,43 @@ instances see in the linked netlist. The sections in `syn/ports/` are those of `
 (TOP=tmc_top), which fails when one of them differs from what the run wrote.
 
 The linked `make synth` of this version, at the slow corner and 2,080 ps, has no negative
-endpoint: the worst slack is +227.6 ps, on the PHY read data input `i_phy_rdata_valid` into the
-read side's burst register, over 1,091,564 cells. Per unit, linked (worst slack of any path
-ending in the unit, and of the paths that enter it through its inputs):
+endpoint: the worst slack is +132.1 ps, from the read queue's address fields into the issue
+stage's column bank select, over 1,212,689 cells. The run took 40 minutes of wall time with
+JOBS=3 on the shared machine and at most 6.0 GB, most of it in the linked timing. Per unit,
+linked (worst slack of any path ending in the unit, and of the paths that enter it through its
+inputs):
 
 | unit | instances | cells each | worst slack | worst entering |
 |---|---|---|---|---|
-| tmc_sched | 2 | 151,772 in five parts | +329.8 ps (issue stage) | +329.8 ps (from the read queue) |
+| tmc_sched | 2 | 185,470 in five parts | +132.1 ps (issue stage) | +132.0 ps (from the read queue) |
 | tmc_timing | 2 | 79,398 in four parts | +361.6 ps (control) | +361.6 ps (from the bank PRE row) |
 | tmc_phy_if_rdata | 2 | 38,290 | +227.6 ps | +227.6 ps (from `i_phy_rdata_valid`) |
-| tmc_phy_if_wdata | 2 | 43,931 | +1,142.2 ps | +1,192.5 ps |
+| tmc_phy_if_wdata | 2 | 43,931 | +1,142.2 ps | +1,191.0 ps |
 | tmc_axi_port | 4 | 42,460 to 42,719 | +387.8 ps | +387.8 ps |
-| tmc_regs | 1 | 30,494 | +824.4 ps | +274.1 ps (from the APB inputs) |
-| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +512.1 ps | +512.1 ps |
-| tmc_prac | 2 | 21,496 | +745.4 ps | +350.1 ps |
+| tmc_regs | 1 | 30,495 | +824.4 ps | +274.1 ps (from the APB inputs) |
+| tmc_prac | 2 | 26,882 | +796.9 ps | +146.2 ps (a path through it into the PHY interface) |
+| tmc_wbuf | 2 | 25,386 and 12 register-file macros | +373.9 ps | +373.9 ps |
+| tmc_rob_fetch | 4 | 18,329 and 3 register-file macros | +338.7 ps | +338.7 ps |
 | tmc_ecc_dec | 2 | 10,599 | +1,100.2 ps | +1,329.7 ps |
-| tmc_host_arb | 1 | 10,500 | +1,132.0 ps | +595.2 ps |
-| tmc_rob_bank | 2 | 9,813 and 21 register-file macros | +614.4 ps | +614.4 ps |
-| tmc_rob_beat | 4 | 8,623 | +783.0 ps | +614.4 ps |
-| tmc_rob_fetch | 4 | 7,495 | +522.8 ps | +522.8 ps |
-| tmc_ras | 1 | 8,104 | +439.9 ps | +439.9 ps |
-| tmc_init_seq | 1 | 7,911 | +958.7 ps | +958.7 ps |
-| tmc_ecc_enc | 2 | 4,724 | +1,101.0 ps | +1,101.0 ps |
-| tmc_refresh | 2 | 1,717 | +1,023.0 ps | +446.2 ps |
+| tmc_host_arb | 1 | 10,500 | +1,132.0 ps | +373.9 ps |
+| tmc_rob_bank | 2 | 10,288 and 21 register-file macros | +652.5 ps | +652.5 ps |
+| tmc_rob_beat | 4 | 8,369 | +718.8 ps | +652.5 ps |
+| tmc_ras | 1 | 8,104 | +153.5 ps | +153.5 ps |
+| tmc_init_seq | 1 | 7,919 | +810.0 ps | +255.3 ps |
+| tmc_ecc_enc | 2 | 4,724 | +1,101.0 ps | +1,100.9 ps |
+| tmc_refresh | 2 | 1,622 | +1,025.4 ps | +354.0 ps |
 
-The issue stage's correction now reads per-phase block masks that the scheduler registers from
-the timing engine's distance table, so `i_delay_next` no longer reaches the slots, and the
-timing engine's timers take their reloads from a registered, pre-decoded load select, with
-counts identical to the previous engine's in every cycle (`dv/unit/timing/equiv_timer.sh`, at
-four timers per row). The write-batch rule grew the scheduler from 129,063 to 152,251 cells.
-`make synth TOP=tmc_sched` and `make synth TOP=tmc_timing`, which time a unit alone against
-budgets of 40% and 5% of the period on its ports, were not run on this version.
+The scheduler's parts are the read queue (58,089 cells), the write queue (46,569), the issue
+stage (38,271), the read queue's pick (35,217) and the glue (7,324). The second candidate grew
+the pick from 16,713 cells and the issue stage from 33,565, and took the issue stage's worst
+linked slack from +329.8 ps to +132.0 ps. Timed alone against the budgets of 40% of the period
+on its ports (`make synth TOP=tmc_sched_issue`), the issue stage's worst register-to-register
+path has +754.4 ps against +896.6 ps before, and the pick's age matrix +1,862 ps. The first row
+candidate's class comes from the overall class select rather than after the age matrix, which
+took the pick from −37.5 ps to +120.9 ps on its path from input to output when timed alone.
+The reorder buffer's fetch side grew from 7,495 to 18,329 cells with the 64-entry table, its
+age list and the 128-line ring, and its worst linked slack is +338.7 ps, from one port's ring
+RAM through the bank-read arbitration to another port's ring read enable.
 
 ### Layout
 
@@ -376,23 +382,15 @@ The units over 60,000 cells are laid out by parts:
 | unit | layout |
 |---|---|
 | tmc_axi_port, tmc_regs, tmc_prac, tmc_ecc_dec, tmc_ecc_enc, tmc_host_arb, tmc_ras, tmc_init_seq, tmc_refresh, tmc_wbuf | whole |
-| tmc_sched | by its read queue (tmc_sched_rq, 55,994 cells), the read queue's stage 2 pick with its age matrix (tmc_sched_rq_pick, 16,713), the write queue with its age matrix (tmc_sched_wq, 38,920) and the issue stage (tmc_sched_issue, 33,565), each synthesized as a unit of its own in `make synth` |
-| tmc_rob | by bank (tmc_rob_bank, 9,813 cells and 21 macros each), fetch side per port (tmc_rob_fetch, 7,495) and beat side per port (tmc_rob_beat, 8,623), each synthesized as a unit of its own in `make synth` |
+| tmc_sched | by its read queue (tmc_sched_rq, 58,089 cells), the read queue's stage 2 pick with its age matrix (tmc_sched_rq_pick, 35,217), the write queue with its age matrix (tmc_sched_wq, 46,569) and the issue stage (tmc_sched_issue, 38,271), each synthesized as a unit of its own in `make synth` |
+| tmc_rob | by bank (tmc_rob_bank, 10,288 cells and 21 macros each), fetch side per port (tmc_rob_fetch, 18,329 and 3 macros) and beat side per port (tmc_rob_beat, 8,369), each synthesized as a unit of its own in `make synth` |
 | tmc_timing | by timer row: bank ACT (tmc_timing_bank_act, 18,785 cells), bank PRE (tmc_timing_bank_pre, 18,786), bank column (tmc_timing_bank_column, 10,946) and the rest (tmc_timing_control, 30,881), each synthesized as a unit of its own in `make synth` |
 | tmc_phy_if | by its read side (tmc_phy_if_rdata, 38,290) and write side (tmc_phy_if_wdata, 43,931), each synthesized as a unit of its own in `make synth` |
 
-The part figures are from `make synth TOP=tmc_sched` and `make synth TOP=tmc_timing`. At 2,080
-ps with the SDC's budgets on the unit's ports, tmc_timing has no negative path (worst +307.7 ps,
-`i_issue` into the control module's PRE masks). tmc_sched has positive slack at every register
-(worst +46.1 ps in the issue stage), and its only negative paths run from an input to an output
-port, which the standalone budgets leave 416 ps: `i_maint` to `o_issue` through the issue stage
-(−499.1 ps) and `i_scrub_wr` to `o_wbuf_ins_valid` through the write queue (−75.3 ps). Linked in
-tmc_top these paths have positive slack (see Synthesis), every part's worst linked slack is
-+329.8 ps or more, and the parts' port sections come from that linked timing. The split of
-tmc_timing was proved equivalent to the previous engine at full size
-(`dv/unit/timing/equiv_engine.sh`, 35,431 pairs). The read queue's pick moved to
-tmc_sched_rq_pick without an equivalence proof, and the top-level tests were run on both
-versions with their logs compared (see Verification).
+The part figures are from the linked `make synth` of this version. The split of tmc_timing was
+proved equivalent to the previous engine at full size (`dv/unit/timing/equiv_engine.sh`, 35,431
+pairs). The read queue's pick moved to tmc_sched_rq_pick in an earlier version without an
+equivalence proof, and the top-level tests were run on both versions with their logs compared.
 
 ### Verification
 
@@ -415,14 +413,19 @@ to one bank.
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): every row names the test that kills
 it, and CI applies each row to a copy and runs that test alone, which must fail. The table has
-60 rows: 55 are killed by their named test, 3 are proved equivalent and 2 are waived. M32, M35
+72 rows: 67 are killed by their named test, 3 are proved equivalent and 2 are waived. M32, M35
 and M44 are proved equivalent by the runner from `dv/mutants/equivalent.txt` (M32 by
 SymbiYosys with a miter, M35 by eqy, and M44, the APB setup term, by the register bench's
 Yosys equivalence script with legal APB timing built into its inputs), and M02 and M13 are
-waived with their reasons. M60 to M66 were drawn for the write-batch rule with the script's
-operators on the lines that the rule added. Rows M09, M26 and M51 left the table because their
-lines are gone. The killing tests were found with `make mutants WHOLE=1` (the first failing
-test of the bench in list order).
+waived with their reasons. M60 to M66 were drawn for the write-batch rule, M67 to M72 for the
+second candidate and M80 to M85 for the reorder buffer's 64-burst table and its out-of-order
+freeing, each with the script's operators on the lines that the change added
+(`draw_mutants.py --since`). Rows M09, M26 and M51 left the table because their lines are gone.
+The killing tests were found with `make mutants WHOLE=1` (the first failing test of the bench
+in list order). M72, which leaves the close of an aged row unregistered in a cycle in which
+the other row candidate issues, survived the existing tests and is killed by `aged_close`,
+written for it. `make mutants` (JOBS=4) on this version killed or proved equivalent 70 of 72
+rows, with the two waived.
 
 `make formal-bmc`, which CI runs beside the other stages, checks both proofs to a bounded
 depth with abc bmc3: the ABO harness to 32 cycles, which covers reset, a REFab one cycle before
