@@ -1,6 +1,9 @@
 // Top-level tests of the init and power sequencer and the RAS logger with its scrubber
 class tmc_tb_power_test extends tmc_tb_maint_test;
+
   tmc_seq_instr_t speed_program[$];
+  // lines that damaged_lines has handed out
+  bit             damage_drawn   [longint];
 
   function new(tmc_tb_env env);
     super.new(env);
@@ -220,10 +223,16 @@ class tmc_tb_power_test extends tmc_tb_maint_test;
   endtask
 
   // written lines, each then made bad in the DRAM
+  // Every damaged line of a test is a line of its own. A line drawn twice would get its second
+  // write queued while the first one's copy in the device is damaged, and that write would then
+  // land over the error.
   task damaged_lines(int count, bit uncorrectable, ref longint lines[$]);
     lines.delete();
     for (int i = 0; i < count; i++) begin
-      lines.push_back(random_line() % 4096);
+      longint line;
+      do line = random_line() % 4096; while (damage_drawn.exists(line));
+      damage_drawn[line] = 1;
+      lines.push_back(line);
       send(i % NUM_PORTS, make(1, i % NUM_PORTS, lines[i] << 6, 1, 5, AXI_BURST_INCR));
     end
     wait_idle();
