@@ -319,39 +319,47 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_rob_fetch | 8,617 | 1,601 µm² | 42.1% | 0 | 0 | +24.2 ps | +0.3 ps | 155 min, 3.3 GB | pass (previous port section) |
 | tmc_rob_beat | 11,150 | 1,480 µm² | 34.6% | 0 | 0 | +359.1 ps | +51.5 ps | 72 min, 3.8 GB | pass |
 | tmc_timing_bank_column | 11,287 | 1,357 µm² | 40.8% | 0 | 0 | +303.8 ps | +59.8 ps | 42 min, 3.6 GB | pass |
-| tmc_prac | 25,100 | 2,871 µm² | 45.1% | - | - | −129.9 ps (CTS) | +45.8 ps (CTS) | 102 min, 0.9 GB | fails, global routing congested after setup repair |
+| tmc_timing_bank_act | 19,510 | 2,324 µm² | 40.9% | 0 | 0 | +58.2 ps | +70.1 ps | 139 min, 6.4 GB | pass (previous port section) |
+| tmc_prac | 26,670 | 3,186 µm² | 40.1% | - | 1,486 (second pass) | +5.3 ps (global routing) | +50.8 ps (global routing) | 60 min, 8.8 GB | stopped in detailed routing |
+| tmc_timing_bank_pre | 19,633 | 2,331 µm² | 41.0% | - | 455 (half of fourth pass) | +5.2 ps (global routing) | +72.1 ps (global routing) | 55 min, 6.4 GB | stopped in detailed routing (previous port section) |
 | tmc_wbuf | 27,819 | 5,490 µm² | 42.1% | - | 10,670 (second pass) | +25.5 ps (global routing) | +51.3 ps (global routing) | over 200 min, 9.6 GB | stopped in detailed routing |
 | tmc_regs | 31,683 | 4,343 µm² | 31.3% | - | 9,230 (second pass) | +2.2 ps (global routing) | +54.7 ps (global routing) | over 200 min, 11.0 GB | stopped in detailed routing |
 | tmc_axi_port | 48,793 | 5,608 µm² | 39.0% | - | - | −0.7 ps (global routing) | +43.2 ps (global routing) | 68 min to global routing | stopped in detailed routing |
 | tmc_phy_if_wdata | 44,471 | 5,747 µm² | 41.2% | - | - | +514.9 ps (global routing) | +49.3 ps (global routing) | 89 min, 10.1 GB | stopped in detailed routing |
 | tmc_sched_rq_pick | 21,195 | 2,683 µm² | 46.8% | - | 12,401 (first pass) | +2.4 ps (global routing) | +55.3 ps (global routing) | 98 min, 6.1 GB | stopped in detailed routing |
-| tmc_timing_control | 38,678 | 5,007 µm² | 27.1% | - | 1,877 (half of first pass) | +80.5 ps (global routing) | +21.6 ps (global routing) | 71 min, 6.2 GB | stopped in detailed routing |
+| tmc_timing_control | 38,678 | 5,007 µm² | 27.1% | - | 1,877 (40% of first pass) | +80.5 ps (global routing) | +21.6 ps (global routing) | 136 min, 11.6 GB | stopped in detailed routing (previous port section) |
 | tmc_sched_issue | 35,156 | 4,744 µm² | 35.3% | - | - | −9.2 ps (global routing) | +49.6 ps (CTS) | 70 min | stopped in global routing |
 
 The figures come from `make pnr UNIT=<unit>` and `syn/report.py layout`, or for a run that did
 not finish, from the flow's metrics of its last finished step (named in brackets). The runs
 shared an 8-core machine with up to seven other layouts and ran out of memory more than once,
 so their run times are long, and several were stopped in detailed routing to let others finish.
-tmc_phy_if_rdata, tmc_rob_bank, tmc_timing_bank_act, tmc_timing_bank_pre, tmc_sched_wq and
-tmc_sched_rq have no layout of this version. The ECC and RAS rows are from the previous SDC,
+The RTL of tmc_rob_fetch, tmc_rob_beat, tmc_init_seq, tmc_refresh, tmc_regs (the reset value
+of `AHEAD`), tmc_sched_rq_pick and tmc_sched_issue changed in this version, and their rows are
+of the previous version. tmc_prac's row is of this version's RTL. The timing rows ran on the
+port sections of the previous version, which the linked timing of this version changed.
+tmc_phy_if_rdata, tmc_rob_bank, tmc_sched_wq and tmc_sched_rq have no layout. The ECC and RAS rows are from the previous SDC,
 whose port delays were given against the ideal clock edge, and tmc_rob_fetch's from the port
 section that the reorder buffer's own linked timing wrote, before the sections came from the
 whole design (its `o_desc_ready` now gets 353.6 ps of output delay instead of 832 ps).
 
-tmc_prac misses setup by 130 ps at 62 endpoints, from `i_issue` into the RAA counters' need and
-ACT-block flags. Behind the whole unit's input budget of 40%, the command decode, the selected
-decrement, the 11-bit subtract, the threshold compare and the OR over the banks do not fit. The
-previous version passed at +7.6 ps because its input delays were given from the ideal clock
-edge, which credited the capturing registers' insertion delay (about 207 ps). In the linked
-design `i_issue` comes straight from the PHY interface's registers with +350 ps of slack, so a
-linked port section for the whole unit, as the parts have, or a compare ahead of the command
-select in tmc_prac_raa would close it. The setup repair's 185 buffers then left global routing
-congested.
+tmc_prac missed setup by 130 ps in the previous version, from `i_issue` into the RAA counters'
+need and ACT-block flags, because the command decode, the selected decrement, the 11-bit
+subtract, the threshold compare and the OR over the banks did not fit behind the whole unit's
+input budget of 40%. The counters now compare every bank's count against both thresholds
+ahead, for each command the bank can see, and the command only selects among those flags. That
+grew the unit from 21,496 to 26,882 cells, and its layout reached +18.7 ps after clock-tree
+synthesis and +5.3 ps after global routing, where the worst path now starts at a configuration
+input through the threshold-plus-decrement adder into `o_need`. It was stopped in detailed
+routing with 1,486 violations after the second pass. The per-command flags were proved equal to
+the previous compare for every 11-bit count with a Yosys SAT check, and the unit's 62 tests
+pass. An equivalence check of the whole unit with the registers cut did not decide in 25
+minutes.
 
 tmc_regs had 11,810 routing violations after the first pass with pins on M4 to M7, against
 12,279 with pins on M4 and M5, nearly all of them on M2 and M3 and none from global routing
-overflow, so the cause lies in the placed cells and not at the pins. A lower placement density
-or cell padding is the next step. tmc_wbuf, which stopped in clock-tree synthesis on the
+overflow, so the cause lies in the placed cells and not at the pins. `syn/config.mk` now runs it
+at 25% with a placement density of 0.45 and cell padding, which has not been laid out yet. tmc_wbuf, which stopped in clock-tree synthesis on the
 previous SDC with 4,828 hold failures from its input ports, held +47.0 ps after CTS on this
 one with no hold buffer. tmc_sched_issue's repair left −9.2 ps on 23 paths from
 `i_maint` into `idle_due_r`, which run from the pin edge of its pin-sized die.
@@ -394,8 +402,8 @@ equivalence proof, and the top-level tests were run on both versions with their 
 
 ### Verification
 
-`make test` runs TESTCOUNT tests and checks in 13 testbenches (the top level and the units with
-benches of their own), of which the two listed under Known issues fail. `checker_selftest`
+`make test` runs 480 tests and checks in 13 testbenches (the top level and the units with
+benches of their own), of which perf_mix_7600, listed under Known issues, fails. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
 one CK or one REF beyond it among them, and requires each to fire. The refresh checks follow
@@ -436,61 +444,79 @@ bounded run keeps tREFI at 320 to 400 CK, `postpone_max` up to 2 and `pullin_max
 seven planted bugs of `dv/formal/broken.sh --bounded` fail it on this version, the four ABO rows
 at steps 5, 15, 8 and 5 and the three refresh rows at steps 41, 3 and 41, in 45 seconds in all.
 
-Netlist checks (`make gls UNIT=<unit>`, after `make synth TOP=<unit>` into the same BUILD
-folder): Icarus runs the netlist with the ASAP7 cell models from an unknown state, holds reset
-for 16 cycles with every input at 0, and requires every output bit to be known on each of the
-next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may stay unknown while their valid
-is low. Verilator then runs one of the unit's own tests on the netlist (`dv/gls/tests.txt`,
-`TEST=all` for every test). These were run on earlier netlists (tmc_init_seq with the
-pre-emption, the others before this version), and not again since the slots were registered:
+Netlist checks (`make gls UNIT=<unit>`, after `make synth` into the same BUILD folder with TOP
+set to the unit or to tmc_top): the netlists of the unit and of every run below it are linked
+into one. Icarus runs it from an unknown state, with each ASAP7 cell replaced by the primitives
+of its PDK model, holds reset for 16 cycles with every input at 0, and requires every output
+bit to be known on each of the next 200 cycles. Data outputs listed in `dv/gls/payload.txt` may
+stay unknown while their valid is low. Verilator then runs one test of the unit's bench on the
+netlist, with the cells as their Liberty functions (`dv/gls/tests.txt`, `TEST=all` for every
+test). `make gls UNIT=all` checks every unit and part below tmc_top, and a part without a bench
+of its own gets the reset check only. On the netlists of this version's linked `make synth`:
 
-| unit | reset check | unit tests on the netlist |
+| unit | reset check | test on the netlist |
 |---|---|---|
-| tmc_refresh | pass | 23 of 23 |
-| tmc_init_seq | pass | 27 of 27 |
-| tmc_ras | pass, with the scrub address and write-back line as payload | 17 of 17 |
-| tmc_prac | pass | 48 of 48 |
-| tmc_regs | pass | 12 of 12 |
-| tmc_phy_if | pass, with the returned read's address and tag as payload | 2 of 2 |
+| tmc_top (1,212,689 cells) | pass, with the AXI B and R payloads as payload | not run (see below) |
+| tmc_subch | pass | no bench |
+| tmc_timing, and its four parts | pass | the bench does not build, because it connects the unpacked `o_delay_next` |
+| tmc_sched | pass | the bench does not build, because it reads the queues' internal state |
+| tmc_sched_wq, tmc_sched_issue, tmc_sched_rq_pick | pass | no bench |
+| tmc_sched_rq | fails: its entry fields are unknown until written, and their valid bits are not ports | no bench |
+| tmc_wbuf | pass | random_s1 |
+| tmc_phy_if, and its two parts | pass | read_address |
+| tmc_prac | pass | window_7600_l3_n4 |
+| tmc_ecc_enc, tmc_ecc_dec | pass | random_x4_x8 |
+| tmc_refresh | pass | random_1 |
+| tmc_rob | pass | the bench does not build, because it reads the banks' `held_r` |
+| tmc_rob_bank, tmc_rob_beat, tmc_rob_fetch | pass | no bench |
+| tmc_regs | pass | random |
+| tmc_init_seq | pass | speed_r2 |
+| tmc_host_arb | pass | arb_s7 |
+| tmc_ras | pass | race_insert_issue |
 
-The whole design and the units over 60,000 cells have not been run through `make gls`.
+The reset check of tmc_top took 8 minutes and 6.4 GB on the shared machine (the Icarus compile
+6 minutes at 6.3 GB, the run 1 minute 26 seconds at 2.2 GB). The whole design has not run a
+test in Verilator. On the previous version's netlist its build passed 7 GB while reading the
+netlist within a minute, both with the cells beside the netlist and with every unit built on
+its own (`GLS_HIER=1`), and both attempts were stopped there. `gls_bringup`, the test named for
+it (reads and writes on all four ports over both subchannels), passes on the RTL.
 
-CI time: `.ci/run` on a fresh clone with an empty HOME, run on two cores (`taskset -c 0,1`,
-`JOBS=2`) while the other six cores carried layouts and test runs, took 55 minutes 1 second of
-wall time and 96 minutes of user and 8 of system time: the tests 29 minutes (452 passed, 0
-failed, with the two listed failures not counted), then the mutants 26 minutes (58 killed or
-proved equivalent of 60, 2 waived) with the coverage verdict (12 seconds) beside them, and lint
-(1 minute), elab (7 minutes) and the bounded proofs (10 minutes) beside the tests. That is over
-the 45-minute aim on two cores. The previous version took 59 minutes 46 seconds there. The run
-was made on this version before the last change to the coverage waivers, so its coverage stage
-failed on eight MRW and MPC phase bins that now carry their reason. The verdict on the same data
-with the final waivers passes. On all eight cores, with one layout
-running beside it, `.ci/run` on a fresh clone of the final version with an empty HOME took 21
-minutes 0 seconds and ended with 457 passed, 0 failed: the tests 11 minutes, then the mutants
-10 minutes with the coverage verdict beside them, with 101 minutes of user and 7 of system
-time. Every bench is built by `dv/build_bench.sh` with one object file per generated file and ccache, code
-that runs once is compiled at -O0, and mutant benches are built with the flags of `make test`,
-so every generated file that a fault leaves unchanged comes from the test builds' cache.
+CI time: `.ci/run` on a fresh clone of this version with an empty HOME, on all eight cores of
+the shared machine with a regression (three jobs) and netlist checks beside it, took 17
+minutes 43 seconds of wall time and ended with 484 passed, 0 failed: the tests 11 minutes (479
+passed, with perf_mix_7600 failing as listed and perf_mix_3200 passing at its seed), then the
+mutants 6.6 minutes (70 of 72 killed or proved equivalent, 2 waived) with the coverage verdict
+beside them, and lint (1.6 minutes), elab (6.2 minutes) and the bounded proofs (10.3 minutes)
+beside the tests. It used 66 minutes of user and 5 of system time, so two cores need at least
+36 minutes, and the previous version's two-core run took 1.5 times its processor time divided
+by two (55 minutes). The two-core run was not repeated on this version. Every bench is built
+by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
+is compiled at -O0, and the benches whose tests take less than a tenth of their build
+(prac, sched, wbuf, axi_port, ras, phy_if, init_seq and ecc) compile their model at -O0,
+which saved about 9.5 of 71.6 minutes of processor time in a measured run. Mutant benches are
+built with the flags of `make test`, so every generated file that a fault leaves unchanged
+comes from the test builds' cache. `dv/run_tests.sh` and the mutant runner write the
+processor seconds of every build, test and proof to `times.txt` in their build folders.
 
 ### Coverage
 
 CI judges line and branch coverage and the covergroup bins on the data of its own `make test`
-run, whose benches carry those points. On this version, from the whole suite (`.ci/run` on two
-cores, `make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`):
+run, whose benches carry those points. On this version, from the whole suite (`.ci/run` on
+eight cores, `make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`):
 
 | unit | line | branch |
 |---|---|---|
 | frontend | 34/34 (100%) | 92/92 (100%) |
-| sched | 247/249 (99.2%) | 316/318 (99.4%) |
+| sched | 260/270 (96.3%) | 358/364 (98.4%) |
 | timing | 71/71 (100%) | 83/83 (100%) |
 | phy_if | 58/58 (100%) | 41/41 (100%) |
-| prac | 71/71 (100%) | 127/132 (96.2%) |
+| prac | 75/75 (100%) | 137/142 (96.5%) |
 | refresh | 34/34 (100%) | 34/34 (100%) |
-| ecc_ras | 58/59 (98.3%) | 84/84 (100%) |
-| rob | 66/66 (100%) | 156/156 (100%) |
-| init_seq | 96/103 (93.2%) | 91/92 (98.9%) |
+| ecc_ras | 57/59 (96.6%) | 84/84 (100%) |
+| rob | 72/72 (100%) | 178/178 (100%) |
+| init_seq | 93/100 (93.0%) | 89/90 (98.9%) |
 | regs | 28/28 (100%) | 16/16 (100%) |
-| top | 15/15 (100%) | 32/32 (100%) |
+| top | 13/13 (100%) | 34/34 (100%) |
 
 Functional coverage on the same data reached 413 of 474 bins. Every bin of
 `dv/coverage/required_bins.txt` is hit and every other empty bin has its reason in
@@ -498,7 +524,8 @@ Functional coverage on the same data reached 413 of 474 bins. Every bin of
 design: a command instruction waits until every timer of its subchannels has run out, so it
 always takes phase 0. Expression and toggle figures come only from `make coverage`.
 
-`make coverage` was started on this version with `JOBS=3` on the shared machine (load average
+`make coverage` has not been run on this version. It was started on the previous version
+with `JOBS=3` on the shared machine (load average
 25 to 31 on eight cores) and did not finish. The 13 coverage builds took 36 minutes. A coverage
 test takes 20 to 30 times the processor time of a normal one (random_mix 112 s against 4 s)
 and writes 64 MB of data per top-level test, so the suite would have taken about 8 hours there.
@@ -596,20 +623,24 @@ Missed targets and open weaknesses:
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
   are synthesized and laid out by their parts, each under 60,000 cells (see Layout).
 - Layouts: of the units laid out with the port delays from a register's clock pin,
-  tmc_host_arb, tmc_refresh, tmc_init_seq, tmc_rob_beat and tmc_timing_bank_column have signed
-  off, and tmc_rob_fetch on its previous port section. tmc_prac fails setup by 130 ps from
-  `i_issue` under the whole unit's 40% input budget, and needs a port section from the linked
-  timing or a shallower RAA flag path. tmc_regs and tmc_wbuf still had about 9,000 and 10,000
-  routing violations in the second pass of detailed routing when they were stopped, tmc_regs's
-  on M2 and M3. tmc_axi_port (−0.7 ps after global routing), tmc_sched_issue (−9.2 ps after
-  global routing), tmc_phy_if_wdata, tmc_sched_rq_pick and tmc_timing_control were stopped
-  before sign-off, and tmc_phy_if_rdata, tmc_rob_bank, tmc_timing_bank_act,
-  tmc_timing_bank_pre, tmc_sched_wq and tmc_sched_rq have no layout of this version. Detailed
-  routing of a unit of 30,000 to 50,000 cells takes 7 to 11 GB, so the 24 GB machine holds two
-  of them at a time. The sign-off after layout uses the one typical RC extraction for both
-  corners, and the fakeregfile liberty is one table for both corners. A port bit that no timed
-  path of the linked design reaches keeps the whole-unit budgets in its section, about half
-  the bits of each PHY interface side.
+  tmc_host_arb, tmc_refresh, tmc_init_seq, tmc_rob_beat, tmc_timing_bank_column and
+  tmc_timing_bank_act have signed off, and tmc_rob_fetch on an older port section, several of
+  them on the previous version's RTL (see Layout). tmc_prac (+5.3 ps after global routing),
+  tmc_timing_bank_pre, tmc_timing_control, tmc_regs, tmc_wbuf, tmc_axi_port (−0.7 ps after
+  global routing), tmc_sched_issue (−9.2 ps after global routing), tmc_phy_if_wdata and
+  tmc_sched_rq_pick were stopped before sign-off, and tmc_phy_if_rdata, tmc_rob_bank,
+  tmc_sched_wq and tmc_sched_rq have no layout. Detailed routing of a unit of 20,000 to
+  50,000 cells takes 6 to 12 GB, so the 24 GB machine holds about two of them beside the other
+  work. The sign-off after layout uses the one typical RC extraction for both corners, and the
+  fakeregfile liberty is one table for both corners. A port bit that no timed path of the
+  linked design reaches keeps the whole-unit budgets in its section, about half the bits of
+  each PHY interface side.
+- Netlist: the whole design (`make gls UNIT=tmc_top`) passes the reset check in Icarus but has
+  not run a test in Verilator, whose build passed 7 GB within a minute of reading the netlist in
+  both ways tried and was stopped (see Verification). The reset check of tmc_sched_rq alone
+  fails, because its entry fields are unknown until written and the valid bits that qualify
+  them are not ports, and the benches of tmc_timing, tmc_sched and tmc_rob do not build on a
+  netlist.
 - `make coverage` has not completed on this version. At `JOBS=3` on the shared machine the
   suite takes about 8 hours, so the coverage figures come from part of the suite (see
   Coverage). The timing, PHY interface and ECC unit benches draw each random number in a
@@ -658,7 +689,8 @@ Missed targets and open weaknesses:
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
-- CI on two cores took 55 minutes 1 second, over the 45-minute aim (see CI time). The build of
-  the benches with their coverage points and the mutant stage take most of it.
+- CI on two cores was not measured on this version. Its 71 minutes of processor time need at
+  least 36 minutes on two cores, and the previous version, with 71.6 minutes, took 55 minutes
+  there, over the 45-minute aim (see CI time).
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line (dv/model/README.rst).
