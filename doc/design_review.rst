@@ -672,3 +672,11 @@ here.
        obligation rule uses.
      - checker_selftest (the four cases at a ``prac_en`` write), top-level
        alert_postponed_s866162604
+   * - 53
+     - ras_log_x4 at a drawn seed: the correctable and the uncorrectable lines of the test were
+       drawn independently and shared a line. Its second write was still queued when the
+       testbench put the uncorrectable error on the device's copy, landed over it, and the read
+       returned OKAY where the model expected SLVERR.
+     - Low (testbench)
+     - The lines that a test damages are distinct.
+     - Top-level ras_log_x4_s360734326 and the ECC, RAS and scrub tests
