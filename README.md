@@ -96,7 +96,7 @@ Built and tested at the top level:
 
 | command | what it does |
 |---|---|
-| `make lint` | Verible lint and format check, Verilator `-Wall`, slang |
+| `make lint` | Verible lint and format check, Verilator `-Wall` and slang, on the design and on the proof harnesses of `dv/formal` (waivers with reasons in `dv/formal/lint.vlt`) |
 | `make elab` | Yosys elaborates `tmc_top` and fails on any latch, loop, undriven or multiply driven net |
 | `make test` | builds every testbench once and runs every test (`dv/run_tests.sh`), ends with `N passed, N failed` |
 | `make mutants` | applies each row of the mutant table (units in `dv/mutants/ci_units.txt`) to a copy and runs the test named in its `test` field, which must fail; `MUTANT=<ids>` picks rows, `WHOLE=1` runs a row against its whole bench and `RECORD=1` writes the first killing test into the table |
@@ -106,8 +106,8 @@ Built and tested at the top level:
 | `make synth` | synthesizes the design unit by unit with the flow and times the linked netlists at the slow corner; `TOP=<unit>` times one unit alone (outside CI) |
 | `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup at the slow and hold at the fast corner (outside CI) |
 | `make coverage` | builds every bench with coverage in `BUILD/coverage`, runs the suite, merges the data and reports line, branch, expression and toggle figures per unit and file, the toggles of the `tmc_top` ports and the covergroup bins (outside CI) |
-| `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones, `FILTER=<regex>` for the tests whose names match), prints each failure with the command that reruns it and the spread of every `METRIC` figure (outside CI) |
-| `make gls UNIT=<module>` | runs a synthesized unit from an unknown state through reset in Icarus and one of its unit tests on the netlist in Verilator (outside CI) |
+| `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones, `FILTER=<regex>` for the tests whose names match), prints each failure with the command that reruns it and the spread of every `METRIC` figure over the passed runs, with the figures of failed runs apart (outside CI) |
+| `make gls UNIT=<module>` | links the netlists of a synthesized unit and every run below it, runs them from an unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator; `UNIT=all` checks every unit and part below tmc_top, `UNIT=tmc_top` the whole design, `GLS_STEPS=reset` the reset check alone (outside CI) |
 
 CI runs `.ci/run`, which calls `make test` with `make lint`, `make elab` and `make formal-bmc`
 beside it, then `make mutants` with the coverage verdict on the test run's data beside it
@@ -439,10 +439,11 @@ rows, with the two waived.
 depth with abc bmc3: the ABO harness to 32 cycles, which covers reset, a REFab one cycle before
 the Alert, the 100 CK window with the harness's longest busy time and drain (18 cycles) and the
 other three RFMab of PRAC-4, and the refresh harness to 80 cycles, three ticks at the doubled
-rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc` passed on this version (see CI time). The refresh
-bounded run keeps tREFI at 320 to 400 CK, `postpone_max` up to 2 and `pullin_max` up to 1. The
-seven planted bugs of `dv/formal/broken.sh --bounded` fail it on this version, the four ABO rows
-at steps 5, 15, 8 and 5 and the three refresh rows at steps 41, 3 and 41, in 45 seconds in all.
+rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc`
+passed on this version (see CI time). The refresh bounded run keeps tREFI at 320 to 400 CK,
+`postpone_max` up to 2 and `pullin_max` up to 1. The seven planted bugs of
+`dv/formal/broken.sh --bounded` fail it on this version, the four ABO rows at steps 5, 15, 8
+and 5 and the three refresh rows at steps 41, 3 and 41, in 45 seconds in all.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth` into the same BUILD folder with TOP
 set to the unit or to tmc_top): the netlists of the unit and of every run below it are linked
@@ -488,8 +489,8 @@ passed, with perf_mix_7600 failing as listed and perf_mix_3200 passing at its se
 mutants 6.6 minutes (70 of 72 killed or proved equivalent, 2 waived) with the coverage verdict
 beside them, and lint (1.6 minutes), elab (6.2 minutes) and the bounded proofs (10.3 minutes)
 beside the tests. It used 66 minutes of user and 5 of system time, so two cores need at least
-36 minutes, and the previous version's two-core run took 1.5 times its processor time divided
-by two (55 minutes). The two-core run was not repeated on this version. Every bench is built
+36 minutes. The previous version's run on two cores took 55 minutes for 72 minutes of
+processor time, and the two-core run was not repeated on this version. Every bench is built
 by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
 is compiled at -O0, and the benches whose tests take less than a tenth of their build
 (prac, sched, wbuf, axi_port, ras, phy_if, init_seq and ecc) compile their model at -O0,
@@ -571,41 +572,38 @@ the same report and verdict on an existing data folder.
 
 ### Regression at drawn seeds
 
-`make regress SEEDS=20` ran every one of the 154 random top-level tests at the seeds 741496862,
-304945099, 838255278, 457960295, 224214720, 357383325, 356818224, 731234144, 546674165,
-68167362, 866162604, 859078125, 945368893, 677071817, 148986655, 509851312, 731337856,
-335974311, 550591132 and 361875851 (3,080 runs) on this version's RTL: 3,035 passed and 45
-failed. No failure broke a timing, ABO window, RFM count, refresh limit, data or ordering rule.
+`make regress SEEDS=10` was started on this version's RTL and stopped after eight whole seeds,
+126047324, 916461245, 920974709, 822251869, 579109041, 360734326, 521451266 and 206907386:
+1,304 runs of the 163 random top-level tests, of which 1,284 passed and 20 failed. No failure
+broke a timing, ABO window, RFM count, refresh limit, data or ordering rule.
 
 | test | failed runs | cause | now |
 |---|---|---|---|
-| perf_mix_7600, perf_mix_3200 | all 20 seeds | the missed utilization target (see Performance) | known issue |
-| batch_refresh | 4 seeds | the testbench's corner case (rank 1 busy with writes to rank 0 queued between the watermarks) never happened, so the test failed without checking | the stimulus keeps the writes of rank 0 between the watermarks while reads run; passes at the 4 seeds, at the two listed before and at 20 other drawn seeds, with 17 to 24 windows checked per run |
-| alert_postponed | seed 866162604 | an Alert edge one cycle before the write that sets `prac_en` took effect; the specification did not say which cycle's `prac_en` decides, and the testbench expected an obligation | the specification states the manager's rule (design review, row 38), and the testbench follows it; `alert_postponed_s866162604` is in the suite |
+| perf_mix_7600, perf_mix_3200 | 3 and 4 of 8 seeds | the missed utilization target (see Performance) | known issue |
+| 12 tests at seed 920974709 | 12 | the bench was rebuilt while the regression ran, so these runs could not start | all 12 pass at that seed on the final bench |
+| ras_log_x4 | seed 360734326 | the testbench drew the same line for its correctable and its uncorrectable list, and the line's second write landed over the injected error (design review, row 53) | the lines a test damages are distinct; `ras_log_x4_s360734326` is in the suite |
 
-Spread over the 20 seeds (minimum, median, maximum), from the `METRIC` lines:
+Spread over those eight seeds (minimum, median, maximum), from the `METRIC` lines of the passed
+runs:
 
 | figure | minimum | median | maximum | limit |
 |---|---|---|---|---|
 | ACTs after an Alert, `prac_random_*` at ACT limit 0, 1, 2, 3 | 0, 1, 2, 3 | 0, 1, 2, 3 | 0, 1, 2, 3 | the limit |
-| first RFMab after the window start, DDR5-7600 (`prac_random_7600_*`, second_alert) | 569 CK | 595 to 624 CK | 640 CK | 684 CK |
-| first RFMab after the window start, DDR5-3200 (`prac_random_3200_*`, alert_postponed, power_down, refab) | 202 CK | 224 to 240 CK | 248 CK | 288 CK |
-| first RFMab after the window start, alert_refsb (tABO 600 CK) | 506 CK | 514 CK | 538 CK | 600 CK |
-| first RFMab after the window start, seq_refresh | 64 CK | 216 CK | 240 CK | 288 CK |
-| refresh debt, `prac_random_*` | 0 | 1 | 3 | 4 |
-| refresh debt, alert_postponed and seq_refresh | 1 | 1 | 1 | 1 |
-| hot over cold refresh rate, temp_double | 2.00 | 2.00 | 2.00 | 2.00 |
-| RAA count, raa_mode_3200 | 16 | 16 | 17 | 24 |
+| first RFMab after the window start, DDR5-7600 (`prac_random_7600_*`, second_alert) | 569 CK | 592 to 624 CK | 640 CK | 684 CK |
+| first RFMab after the window start, DDR5-3200 (`prac_random_3200_*`, alert_postponed, power_down, refab) | 202 CK | 226 to 248 CK | 248 CK | 288 CK |
+| first RFMab after the window start, alert_refsb (tABO 600 CK) | 506 CK | 506 CK | 514 CK | 600 CK |
+| first RFMab after the window start, seq_refresh | 24 CK | 212 CK | 234 CK | 288 CK |
+| refresh debt, `prac_random_*` | 0 | 1 | 4 | 4 |
+| refresh debt, dram_reset_traffic and dram_reset_restart | 0 | 1 | 1 | 4 |
+| RAA count, raa_mode | 16 | 16 | 16 | 24 |
 | ACTs per interval of the hammering port, throttle | 8 | 8 | 8 | 8 |
-| data-bus utilization, perf_mix_7600 | 0.351 (68.4%) | 0.416 (80.9%) | 0.430 (84.0%) | 85% of the bound |
-| data-bus utilization, perf_mix_3200 | 0.666 (78.2%) | 0.676 (79.4%) | 0.706 (82.9%) | 85% of the bound |
-| ACTs per column command, perf_mix_7600 and perf_mix_3200 | 1.003, 1.007 | 1.004, 1.010 | 1.007, 1.011 | |
-| read latency under a throttled batch, batch_throttled_7600 | 48 | 50 | 61 | 343 cycles |
+| read latency under a throttled batch, batch_throttled_7600 | 52 | 53 | 54 | 343 cycles |
+| bursts held by a port with its R channel stalled, rob_stall | 66 | 66 | 66 | 64 to 66 |
+| worst read latency of the other ports beside it, rob_stall | 67 | 77 | 77 | 122 cycles |
 
-The perf_mix_3200 figure of the Performance table (0.704 at its CI seed) lies at the top of its
-spread, and perf_mix_7600 fell to 0.351 to 0.372 at four seeds with about twice the turnaround
-cycles, which has not been analysed. `make regress` counts the `METRIC` lines of failed runs in
-its spread too.
+The random mix at 20 drawn seeds is in the Performance section. `make regress` now takes its
+spread from the passed runs of that regression only and prints the figures of failed runs in a
+table of their own.
 
 ## Known issues
 
