@@ -338,7 +338,8 @@ The RTL of tmc_rob_fetch, tmc_rob_beat, tmc_init_seq, tmc_refresh, tmc_regs (the
 of `AHEAD`), tmc_sched_rq_pick and tmc_sched_issue changed in this version, and their rows are
 of the previous version. tmc_prac's row is of this version's RTL. The timing rows ran on the
 port sections of the previous version, which the linked timing of this version changed.
-tmc_phy_if_rdata, tmc_rob_bank, tmc_sched_wq and tmc_sched_rq have no layout. The ECC and RAS rows are from the previous SDC,
+tmc_phy_if_rdata, tmc_rob_bank, tmc_sched_wq and tmc_sched_rq have no layout. The ECC and RAS
+rows are from the previous SDC,
 whose port delays were given against the ideal clock edge, and tmc_rob_fetch's from the port
 section that the reorder buffer's own linked timing wrote, before the sections came from the
 whole design (its `o_desc_ready` now gets 353.6 ps of output delay instead of 832 ps).
@@ -359,7 +360,8 @@ minutes.
 tmc_regs had 11,810 routing violations after the first pass with pins on M4 to M7, against
 12,279 with pins on M4 and M5, nearly all of them on M2 and M3 and none from global routing
 overflow, so the cause lies in the placed cells and not at the pins. `syn/config.mk` now runs it
-at 25% with a placement density of 0.45 and cell padding, which has not been laid out yet. tmc_wbuf, which stopped in clock-tree synthesis on the
+at 25% with a placement density of 0.45 and cell padding, which has not been laid out yet.
+tmc_wbuf, which stopped in clock-tree synthesis on the
 previous SDC with 4,828 hold failures from its input ports, held +47.0 ps after CTS on this
 one with no hold buffer. tmc_sched_issue's repair left −9.2 ps on 23 paths from
 `i_maint` into `idle_due_r`, which run from the pin edge of its pin-sized die.
