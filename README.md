@@ -477,7 +477,10 @@ of its own gets the reset check only. On the netlists of this version's linked `
 | tmc_host_arb | pass | arb_s7 |
 | tmc_ras | pass | race_insert_issue |
 
-The reset check of tmc_top took 8 minutes and 6.4 GB on the shared machine (the Icarus compile
+`make gls UNIT=all` ran the 27 units and parts below tmc_top in 56 minutes with JOBS=2 on the
+shared machine, at most 2.7 GB, and ends with `GLS FAILED` for the reset check of tmc_sched_rq
+and the three benches that do not build. The reset check of tmc_top took 8 minutes and 6.4 GB
+on the shared machine (the Icarus compile
 6 minutes at 6.3 GB, the run 1 minute 26 seconds at 2.2 GB). The whole design has not run a
 test in Verilator. On the previous version's netlist its build passed 7 GB while reading the
 netlist within a minute, both with the cells beside the netlist and with every unit built on
