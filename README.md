@@ -404,7 +404,7 @@ equivalence proof, and the top-level tests were run on both versions with their 
 
 ### Verification
 
-`make test` runs 480 tests and checks in 13 testbenches (the top level and the units with
+`make test` runs 481 tests and checks in 13 testbenches (the top level and the units with
 benches of their own), of which perf_mix_7600, listed under Known issues, fails. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
@@ -488,14 +488,14 @@ its own (`GLS_HIER=1`), and both attempts were stopped there. `gls_bringup`, the
 it (reads and writes on all four ports over both subchannels), passes on the RTL.
 
 CI time: `.ci/run` on a fresh clone of this version with an empty HOME, on all eight cores of
-the shared machine with a regression (three jobs) and netlist checks beside it, took 17
-minutes 43 seconds of wall time and ended with 484 passed, 0 failed: the tests 11 minutes (479
-passed, with perf_mix_7600 failing as listed and perf_mix_3200 passing at its seed), then the
-mutants 6.6 minutes (70 of 72 killed or proved equivalent, 2 waived) with the coverage verdict
-beside them, and lint (1.6 minutes), elab (6.2 minutes) and the bounded proofs (10.3 minutes)
-beside the tests. It used 66 minutes of user and 5 of system time, so two cores need at least
-36 minutes. The previous version's run on two cores took 55 minutes for 72 minutes of
-processor time, and the two-core run was not repeated on this version. Every bench is built
+the shared machine with the netlist checks beside it, took 14 minutes 29 seconds of wall time
+and ended with 485 passed, 0 failed: the tests 6.5 minutes (480 passed, with perf_mix_7600
+failing as listed and perf_mix_3200 passing at its seed), then the mutants 8 minutes (70 of 72
+killed or proved equivalent, 2 waived) with the coverage verdict beside them, and lint (0.8
+minutes), elab (3.5 minutes) and the bounded proofs (6 minutes) beside the tests. It used 78
+minutes of user and 6 of system time, so two cores need at least 42 minutes. The previous
+version's run on two cores took 55 minutes for 72 minutes of processor time, and the two-core
+run was not repeated on this version. Every bench is built
 by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
 is compiled at -O0, and the benches whose tests take less than a tenth of their build
 (prac, sched, wbuf, axi_port, ras, phy_if, init_seq and ecc) compile their model at -O0,
@@ -692,8 +692,8 @@ Missed targets and open weaknesses:
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
-- CI on two cores was not measured on this version. Its 71 minutes of processor time need at
-  least 36 minutes on two cores, and the previous version, with 71.6 minutes, took 55 minutes
+- CI on two cores was not measured on this version. Its 84 minutes of processor time need at
+  least 42 minutes on two cores, and the previous version, with 72 minutes, took 55 minutes
   there, over the 45-minute aim (see CI time).
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line (dv/model/README.rst).
