@@ -1008,6 +1008,7 @@ slots and the registered Alert bit, and hands back one registered maintenance re
 ACT and column gates. Nothing in it searches: every rank and every bank has its own counters
 and compares.
 
+============================ ===============================================================
 Module                       Contents
 ============================ ===============================================================
 ``tmc_prac``                 Alert edge, Alert counter, cut-off thresholds, request choice,
