@@ -16,11 +16,15 @@ class tmc_tb_apb_driver;
   bit           [31:0] ctrl_value;
   bit                  ctrl_written;
 
+  // the transfer that completed in the cycle just observed
+  tmc_tb_apb_op        finished;
+
   function new();
     state        = APB_IDLE;
     transfers    = 0;
     ctrl_value   = 32'h100;
     ctrl_written = 0;
+    finished     = null;
   endfunction
 
   function void flush();
@@ -36,7 +40,9 @@ class tmc_tb_apb_driver;
         tmc_tb_log::fail($sformatf("APB transfer to %03h not completed in 1000 cycles", current.addr
                          ));
     end else waited = 0;
+    finished = null;
     if (state != APB_ACCESS || in_reset || !o.pready) return;
+    finished       = current;
     current.done   = 1;
     current.rdata  = o.prdata;
     current.slverr = o.pslverr;

@@ -65,6 +65,7 @@ class tmc_tb_ddr5_device;
 
   // refresh phase and debt of the Interface document, updated at the end of every cycle
   bit                 refresh_on;
+  bit                 refresh_held;
   longint             refresh_from;
   int                 phase;
   int                 debt;
@@ -121,6 +122,7 @@ class tmc_tb_ddr5_device;
     foreach (raa[b]) raa[b] = 0;
     raa_worst  = 0;
     refresh_on = 0;
+    refresh_held = 0;
     hot        = 0;
     restart_debt(0);
   endfunction
@@ -514,17 +516,26 @@ class tmc_tb_ddr5_device;
     foreach (round_done[i]) round_done[i] = 0;
   endfunction
 
-  // The engine sees the enable from the cycle after the write's access phase.
+  // The engine sees the enable from the cycle after the write's access phase. An enable
+  // written during a hold counts only once the hold ends.
   function void start_refresh(longint first_cycle);
     restart_debt(0);
     refresh_on   = 1;
-    refresh_from = first_cycle;
+    refresh_from = refresh_held ? NEVER : first_cycle;
   endfunction
 
-  // While the DRAM reset is asserted the phase and debt keep their start values.
+  // While the DRAM reset is asserted or the sequencer is parked, the phase and debt keep their
+  // start values.
   function void hold_refresh();
     restart_debt(0);
+    refresh_held = 1;
     refresh_from = NEVER;
+  endfunction
+
+  function void release_refresh(longint first_cycle);
+    restart_debt(0);
+    refresh_held = 0;
+    refresh_from = first_cycle;
   endfunction
 
   function void stop_refresh();

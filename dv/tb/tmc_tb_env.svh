@@ -22,8 +22,12 @@ class tmc_tb_env;
   longint           last_progress;
   longint           port_disabled_at[NUM_PORTS];
   bit               clk_acked       [   NUM_SC];
+  tmc_tb_seq_park   park;
+  bit               irq_high;
+  longint           irq_rose;
 
   function new();
+    tmc_tb_phy_model subchannels[$];
     cfg        = new();
     ecc        = new();
     model      = new(cfg);
@@ -35,6 +39,8 @@ class tmc_tb_env;
       port_disabled_at[p] = 0;
     end
     for (int sc = 0; sc < NUM_SC; sc++) phys[sc] = new(sc, cfg, ecc, scoreboard, coverage);
+    foreach (phys[sc]) subchannels.push_back(phys[sc]);
+    park = new(subchannels);
     cmd_stats = new(cfg);
     drive         = '0;
     cycle         = 0;
@@ -45,6 +51,8 @@ class tmc_tb_env;
     max_cycles    = 400000;
     stall_limit   = 20000;
     last_progress = 0;
+    irq_high      = 0;
+    irq_rose      = -1;
   endfunction
 
   function void start_reset(int cycles);
@@ -89,6 +97,9 @@ class tmc_tb_env;
       if (masters[p].r_stalled) coverage.sample_backpressure(p, 0);
       if (masters[p].b_stalled) coverage.sample_backpressure(p, 1);
     end
+    if (!in_reset) park.observe(o, apb.finished, cycle);
+    if (o.irq && !irq_high) irq_rose = cycle;
+    irq_high = o.irq;
     foreach (phys[sc]) phys[sc].observe(o, cycle, deep_reset, in_reset);
     cmd_stats.host_held = 0;
     foreach (masters[p]) begin
@@ -185,6 +196,7 @@ class tmc_tb_env;
       masters[p].set_enable(0, cycle);
     end
     apb.ctrl_value = 32'h100;
+    park.restart();
     foreach (model.history[line]) lines.push_back(line);
     foreach (lines[i]) begin
       dram_loc_t         loc = cfg.decode(lines[i]);

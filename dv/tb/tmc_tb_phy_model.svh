@@ -102,6 +102,8 @@ class tmc_tb_phy_model;
   longint            dram_reset_first;
   longint            dram_reset_end;
   bit                program_due            [MAX_RANKS];
+  bit                parked;
+  longint            unpark_at;
 
   // Shadow apply. The copy cycle c is not seen at the ports, so every command-free run of six
   // cycles after the pulse ([c - 2, c + 3]) is a candidate, with its own rank models in the new
@@ -201,6 +203,7 @@ class tmc_tb_phy_model;
     dram_reset_first       = LONG_AGO;
     dram_reset_end         = LONG_AGO;
     foreach (program_due[r]) program_due[r] = 0;
+    park(0);
     reads_issued           = 0;
     last_maintenance_cycle = LONG_AGO;
     last_command_cycle     = LONG_AGO;
@@ -493,6 +496,10 @@ class tmc_tb_phy_model;
     end
     if (in_reset) return;
     dram_reset_edges(!o.dram_reset_n[sc], cycle);
+    if (parked && cycle >= unpark_at) begin
+      parked = 0;
+      if (!dram_reset_low) foreach (devices[r]) devices[r].release_refresh(cycle);
+    end
 
     // ABO windows open at the reference cycle R, unless the DRAM reset is asserted in R - 1 or
     // R. An asserted DRAM reset drops every open obligation.
@@ -584,21 +591,36 @@ class tmc_tb_phy_model;
   // A device in DRAM reset loses its state, and once the pin rises each rank must get its init
   // program before anything else. Only an obligation's RFMab and an urgent REFab may pre-empt
   // the program, as they may any program. Refresh is held as if disabled while the pin is low
-  // and starts again as after an enable written in the cycle before the pin rises.
+  // or the sequencer is parked, and starts again as after an enable written in the cycle before
+  // the first cycle with neither.
   function void dram_reset_edges(bit low, longint cycle);
     if (low && !dram_reset_low) dram_reset_first = cycle;
     if (!low && dram_reset_low && dram_reset_last != LONG_AGO) begin
       dram_reset_end = cycle;
       if (cfg.maintenance) foreach (program_due[r]) program_due[r] = 1;
-      foreach (devices[r]) if (devices[r].refresh_on) devices[r].start_refresh(cycle);
+      if (!parked) foreach (devices[r]) devices[r].release_refresh(cycle);
     end
     dram_reset_low = low;
     if (!low) return;
     dram_reset_last = cycle;
     foreach (devices[r]) begin
       devices[r].dram_reset();
-      if (devices[r].refresh_on) devices[r].hold_refresh();
+      devices[r].hold_refresh();
     end
+  endfunction
+
+  // The sequencer parks at reset and at the end of a DRAM reset through the register, and a
+  // cold_start it takes in cycle w ends the park after cycle w + 1. Both are placed by the
+  // environment, which follows the pins and the APB writes.
+  function void park(longint cycle);
+    tmc_tb_log::debug($sformatf("sc %0d: refresh held from the park in cycle %0d", sc, cycle));
+    parked    = 1;
+    unpark_at = NEVER;
+    foreach (devices[r]) devices[r].hold_refresh();
+  endfunction
+
+  function void unpark(longint first_cycle);
+    if (parked) unpark_at = first_cycle;
   endfunction
 
   function void program_after_reset(tmc_phy_cmd_t cmd, longint t);
@@ -618,6 +640,7 @@ class tmc_tb_phy_model;
     dram_key_t         key;
     device.violations.delete();
     if (dram_reset_low) fail($sformatf("%s while DRAM reset is asserted", show(cmd, t)));
+    else if (parked) fail($sformatf("%s while the sequencer is parked", show(cmd, t)));
     program_after_reset(cmd, t);
     if (clk_req && !clk_ack) fail($sformatf("%s during the clock change", show(cmd, t)));
     init_check(cmd, t, cycle);

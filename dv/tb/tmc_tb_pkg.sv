@@ -21,6 +21,7 @@ package tmc_tb_pkg;
   `include "tmc_tb_axi_master.svh"
   `include "tmc_tb_ddr5_device.svh"
   `include "tmc_tb_phy_model.svh"
+  `include "tmc_tb_seq_park.svh"
   `include "tmc_tb_cmd_stats.svh"
   `include "tmc_tb_env.svh"
   `include "tmc_tb_test.svh"

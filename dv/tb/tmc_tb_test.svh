@@ -59,7 +59,7 @@ class tmc_tb_test;
   endtask
 
   // geometry, map, scheduler, PHY and the active timing set, ports last
-  task program_registers(bit [3:0] ports = 4'hF);
+  task program_registers(bit [3:0] ports = 4'hF, int parked_cycles = 0, bit refresh_first = 0);
     tmc_tb_config cfg = env.cfg;
     env.coverage.sample_config(cfg.ranks, cfg.banks, cfg.dev_x8, int'(cfg.page_policy),
                                cfg.tim.cl > 40, cfg.ecc_en);
@@ -149,7 +149,8 @@ class tmc_tb_test;
     apb_write(IRQ_EN_OFFSET, 32'h3F);
     apb_write(DRAM_RESET_OFFSET, 32'h3);
     if (cfg.maintenance) begin
-      cold_start();
+      if (refresh_first) write_refresh();
+      cold_start(parked_cycles);
       write_maintenance();
     end
     if (ports != 0) apb_write(CTRL_OFFSET, {22'b0, cfg.dev_x8, cfg.ecc_en, 4'h0, ports});
@@ -212,7 +213,7 @@ class tmc_tb_test;
   endtask
 
   // The cold-start program must run before the sequencer lets anything else reach the DRAM.
-  task cold_start();
+  task cold_start(int parked_cycles = 0);
     bit [31:0] word = '0;
     foreach (env.cfg.cold_program[i])
       env.cfg.cold_program[i].rank_mask &= env.cfg.ranks == 2 ? 2'b11 : 2'b01;
@@ -221,6 +222,7 @@ class tmc_tb_test;
     word[SEQ_ENTRY_SPEED_LSB+:SEQ_ENTRY_SPEED_W] = 6'(env.cfg.seq_cfg.speed_entry);
     apb_write(SEQ_ENTRY_OFFSET, word);
     foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0);
+    wait_cycles(parked_cycles);
     apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
     wait_sequencer("cold start");
     apb_expect(SEQ_STATUS_OFFSET, 32'(1) << SEQ_STATUS_INIT_DONE_LSB,
@@ -1131,11 +1133,12 @@ class tmc_tb_test;
   endfunction
 
   // a PHY model with DRAM reset released and no init program to follow
-  function tmc_tb_phy_model fresh_phy();
-    tmc_tb_phy_model phy = new(0, env.cfg, env.ecc, env.scoreboard, null);
+  function tmc_tb_phy_model fresh_phy(int sc = 0);
+    tmc_tb_phy_model phy = new(sc, env.cfg, env.ecc, env.scoreboard, null);
     phy.init_armed = 0;
     phy.prac_armed = env.cfg.prac_cfg.prac_en;
     foreach (phy.init_free_at[r]) phy.init_free_at[r] = LONG_AGO;
+    phy.unpark(0);
     return phy;
   endfunction
 

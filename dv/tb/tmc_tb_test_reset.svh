@@ -15,6 +15,8 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     case (test)
       "dram_reset_traffic": test_dram_reset_traffic();
       "dram_reset_restart": test_dram_reset_restart();
+      "dram_reset_late_cold_start": test_dram_reset_late_cold_start();
+      "bringup_refresh_early": test_bringup_refresh_early();
       "rob_stall":          test_rob_stall();
       "checker_selftest": begin
         reset_selftest();
@@ -198,6 +200,123 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
                                  dram_resets_seen));
     $display("METRIC dram_reset_traffic quiesce_cycles %0d", low_at - written_at);
     report_refresh("dram_reset_traffic");
+  endtask
+
+  // DRAM_RESET cleared under traffic with refresh enabled, released, and the cold_start
+  // written only after twelve tREFI, well beyond any postponement limit. Refresh is held from
+  // the park until the cold_start is taken, so the debt check starts again with the program.
+  // An AR and a full-line AW are already presented when the program ends.
+  task test_dram_reset_late_cold_start();
+    int            refi_cycles = int'(env.cfg.tim.t_refi) / 8;
+    int            parked_cycles = 12 * refi_cycles;
+    longint        written_line = random_line();
+    tmc_tb_axi_txn first_read = make(0, NUM_PORTS - 1, random_line() << 6, 1, 5, AXI_BURST_INCR);
+    tmc_tb_axi_txn first_write = make(1, NUM_PORTS - 1, written_line << 6, 1, 5, AXI_BURST_INCR);
+    longint        written_at;
+    longint        low_at;
+    longint        started_at;
+    longint        ended_at;
+    bit     [31:0] status;
+    tmc_tb_axi_txn accepted[$];
+    tmc_tb_axi_txn waiting[$];
+    env.stall_limit = parked_cycles + DRAM_RESET_CYCLES + 20000;
+    wait_reset_release();
+    program_registers();
+    if (!env.cfg.ref_cfg.enable) tmc_tb_log::fail("dram_reset_late_cold_start needs refresh on");
+    fork
+      watch_dram_reset();
+    join_none
+    backpressure(80, 80, 5);
+    env.masters[NUM_PORTS-1].gap_percent = 0;
+    traffic_but_last_port(600);
+    wait_completed(300, 600);
+    traffic_running("DRAM reset");
+
+    // quiesce and park
+    apb_write(DRAM_RESET_OFFSET, 32'h0);
+    written_at = env.cycle;
+    outstanding_before(written_at, accepted);
+    do apb_read(SEQ_STATUS_OFFSET, status);
+    while (status[SEQ_STATUS_INIT_DONE_LSB] && env.cycle - written_at < 40000);
+    if (status[SEQ_STATUS_INIT_DONE_LSB] || status[SEQ_STATUS_BUSY_LSB])
+      tmc_tb_log::fail($sformatf("SEQ_STATUS %08h after DRAM_RESET was cleared", status));
+    wait_dram_reset(1, 4, "sequencer parked");
+    low_at = env.phys[0].dram_reset_first;
+    tmc_tb_log::info($sformatf("DRAM reset asserted in cycle %0d, %0d bursts pending", low_at,
+                               env.pending()));
+    wait_cycles(DRAM_RESET_CYCLES);
+
+    // release, then a long wait while parked
+    apb_write(DRAM_RESET_OFFSET, 32'h3);
+    wait_dram_reset(0, 4, "DRAM_RESET released");
+    wait_cycles(parked_cycles);
+    foreach (env.phys[sc])
+    if (env.phys[sc].last_command_cycle >= low_at)
+      tmc_tb_log::fail($sformatf("subchannel %0d: command in cycle %0d while parked", sc,
+                                 env.phys[sc].last_command_cycle));
+
+    // The init_done interrupt marks the end of the program: its done_event is in the cycle
+    // before o_irq rises.
+    apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_INIT_DONE_LSB);
+    apb_write(IRQ_EN_OFFSET, 32'h3F | (32'(1) << IRQ_EN_INIT_DONE_LSB));
+    if (env.irq_high) tmc_tb_log::fail("o_irq high before the cold start");
+    foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0, 1);
+    apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
+    started_at = env.cycle;
+    send(NUM_PORTS - 1, first_read);
+    send(NUM_PORTS - 1, first_write);
+    wait_sequencer("cold start long after the DRAM reset", 200000);
+    if (env.irq_rose <= started_at)
+      tmc_tb_log::fail("o_irq did not rise at the end of the cold-start program");
+    ended_at = env.irq_rose - 1;
+    waiting = '{first_read, first_write};
+    foreach (waiting[i]) begin
+      tmc_tb_axi_txn txn = waiting[i];
+      if (txn.t_request > ended_at + 1 || (txn.t_done >= 0 && txn.t_done <= ended_at))
+        tmc_tb_log::fail($sformatf(
+                         "%s presented in cycle %0d and done in %0d, program ended in cycle %0d",
+                         txn.is_write ? "AW" : "AR", txn.t_request, txn.t_done, ended_at));
+    end
+    apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_INIT_DONE_LSB);
+    apb_write(IRQ_EN_OFFSET, 32'h3F);
+
+    // traffic again, then every burst accepted before the reset must have completed
+    random_traffic(100, 66, 0, 1);
+    wait_idle();
+    wait_cycles(2 * refi_cycles);
+    foreach (accepted[i])
+    if (accepted[i].t_done < 0)
+      tmc_tb_log::fail($sformatf(
+                       "burst accepted in cycle %0d, before the DRAM_RESET write in cycle %0d, never completed: %s",
+                       accepted[i].t_start,
+                       written_at,
+                       accepted[i].describe()
+                       ));
+    send(0, make(0, 0, written_line << 6, 1, 5, AXI_BURST_INCR));
+    check_rewritten(64);
+    if (dram_resets_seen != NUM_SC)
+      tmc_tb_log::fail($sformatf("%0d DRAM resets seen, expected one per subchannel",
+                                 dram_resets_seen));
+    $display("METRIC dram_reset_late_cold_start parked_cycles %0d first_ar_accept %0d first_aw_accept %0d",
+             started_at - low_at, first_read.t_start - ended_at, first_write.t_start - ended_at);
+    report_refresh("dram_reset_late_cold_start");
+  endtask
+
+  // REF_CTRL.enable written before the first cold start, with the pins released and the
+  // cold_start held back for twelve tREFI.
+  task test_bringup_refresh_early();
+    int refi_cycles = int'(env.cfg.tim.t_refi) / 8;
+    if (!env.cfg.ref_cfg.enable) tmc_tb_log::fail("bringup_refresh_early needs refresh on");
+    env.stall_limit = 12 * refi_cycles + 20000;
+    wait_reset_release();
+    program_registers(4'hF, 12 * refi_cycles, 1);
+    backpressure(80, 80, 5);
+    random_traffic(100, 66, 0, 1);
+    wait_idle();
+    wait_cycles(2 * refi_cycles);
+    random_traffic(50, 66, 0, 1);
+    wait_idle();
+    report_refresh("bringup_refresh_early");
   endtask
 
   // A cold restart under traffic whose program starts with a RESET longer than the refresh
@@ -421,8 +540,96 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
                   "no RFMab", cases);
 
     env.cfg.prac_cfg    = prac;
+    env.cfg.maintenance = 0;
+    park_selftest(cases);
     env.cfg.maintenance = maintenance;
     tmc_tb_log::capture = 0;
     tmc_tb_log::info($sformatf("checker self-test of DRAM reset and prac_en: %0d cases", cases));
+  endfunction
+
+  // Pins and APB writes for the park of the sequencer, seen by a fresh park tracker. Pin sc is
+  // low from script cycle low_from[sc] through low_to[sc], and each write completes in its
+  // script cycle. The PHY model starts parked, as after reset, with refresh enabled.
+  function void park_script(tmc_tb_phy_model phy, tmc_phy_cmd_t slots[$], int cycles[$],
+                            int low_from[NUM_SC], int low_to[NUM_SC], int write_cycles[$],
+                            bit [11:0] write_addrs[$], bit [31:0] write_data[$]);
+    tmc_tb_phy_model watched[$] = '{phy};
+    tmc_tb_seq_park  park = new(watched);
+    tb_dut_out_t     o;
+    int              last = 0;
+    foreach (cycles[i]) if (cycles[i] > last) last = cycles[i];
+    foreach (write_cycles[i]) if (write_cycles[i] > last) last = write_cycles[i];
+    phy.park(100);
+    foreach (phy.devices[r]) phy.devices[r].start_refresh(100);
+    for (int c = 0; c <= last + 40; c++) begin
+      tmc_tb_apb_op op = null;
+      o = '0;
+      for (int sc = 0; sc < NUM_SC; sc++)
+        o.dram_reset_n[sc] = !(c >= low_from[sc] && c <= low_to[sc]);
+      foreach (write_cycles[i])
+      if (write_cycles[i] == c) begin
+        op = new(1, write_addrs[i], write_data[i]);
+        op.done = 1;
+      end
+      foreach (slots[i]) if (cycles[i] == c) o.phy_cmd[phy.sc][is_column(slots[i].cmd)?0 : 1] = slots[i];
+      park.observe(o, op, 100 + c);
+      phy.observe(o, 100 + c, 0, 0);
+    end
+  endfunction
+
+  // Refresh held through a park far longer than the postponement limit allows: at bring-up,
+  // and on the subchannel whose pin stays high in a park through DRAM_RESET. The first tick
+  // comes as after an enable written in the cycle after the cold_start write.
+  function void park_selftest(ref int cases);
+    tmc_ref_cfg_t refresh = env.cfg.ref_cfg;
+    tmc_timing_t  timing = env.cfg.tim;
+    tmc_phy_cmd_t ref_last = command(CMD_REFAB, 7, 0, 0, 0, 0);
+    tmc_phy_cmd_t ref_first = command(CMD_REFAB, 0, 0, 0, 0, 0);
+    tmc_phy_cmd_t mrw = mode_command(CMD_MRW, 8'h00, 8'h08);
+    bit    [31:0] cold = 32'(1) << SEQ_CMD_COLD_START_LSB;
+    int           first;
+    int           start;
+    int           again;
+    env.cfg.ref_cfg.postpone_max = 1;
+    env.cfg.ref_cfg.pullin_max   = 0;
+    env.cfg.tim.t_refi           = 6243;
+    first = tick_cycle(1, 0, -1);
+    start = 10 + 3 * first;
+
+    // bring-up: pins low until DRAM_RESET is set in cycle 4, cold_start in cycle start
+    park_script(fresh_phy(), '{mrw, ref_last}, '{start + 2, start + 2 + first}, '{0, 0}, '{4, 4},
+                '{4, start}, '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET}, '{32'h3, cold});
+    expect_clean("MRW two cycles after the cold_start, REFab at the first tick after it", cases);
+    park_script(fresh_phy(), '{ref_first}, '{start + 1 + first}, '{0, 0}, '{4, 4}, '{4, start},
+                '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET}, '{32'h3, cold});
+    expect_caught("REFab one cycle before the first tick after the cold_start", "pull-in limit",
+                  cases);
+    park_script(fresh_phy(), '{ref_first}, '{start + 4}, '{0, 0}, '{4, 4}, '{4, start},
+                '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET}, '{32'h3, cold});
+    expect_caught("REFab after a park of three tREFI, as if refresh had run while parked",
+                  "pull-in limit", cases);
+    park_script(fresh_phy(), '{mrw}, '{start + 1}, '{0, 0}, '{4, 4}, '{4, start},
+                '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET}, '{32'h3, cold});
+    expect_caught("MRW in the cycle after the cold_start write", "while the sequencer is parked",
+                  cases);
+
+    // DRAM_RESET clears bit 0 in cycle 20 and pin 0 falls in cycle 30, which parks subchannel 1
+    // with its pin high. The reset is released in cycle 39 and cold_start follows in again.
+    again = 50 + 3 * first;
+    park_script(fresh_phy(1), '{ref_last}, '{again + 2 + first}, '{30, 0}, '{39, 4},
+                '{4, 6, 20, 39, again},
+                '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET, DRAM_RESET_OFFSET, DRAM_RESET_OFFSET,
+                  SEQ_CMD_OFFSET}, '{32'h3, cold, 32'h2, 32'h3, cold});
+    expect_clean("REFab to the subchannel with its pin high at the first tick after the park",
+                 cases);
+    park_script(fresh_phy(1), '{ref_first}, '{again + 4}, '{30, 0}, '{39, 4},
+                '{4, 6, 20, 39, again},
+                '{DRAM_RESET_OFFSET, SEQ_CMD_OFFSET, DRAM_RESET_OFFSET, DRAM_RESET_OFFSET,
+                  SEQ_CMD_OFFSET}, '{32'h3, cold, 32'h2, 32'h3, cold});
+    expect_caught("REFab right after a park with the pin high, as if refresh had run",
+                  "pull-in limit", cases);
+
+    env.cfg.ref_cfg = refresh;
+    env.cfg.tim     = timing;
   endfunction
 endclass
