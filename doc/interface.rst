@@ -768,13 +768,30 @@ tick of rank 0 in cycle ``w + ceil(tREFI / 8)`` and that of rank 1 in cycle
 cycles 1780, 2560 and so on, and rank 1 in cycles 1390, 2170 and so on, so the two ranks fall
 due half a tREFI apart.
 
-A DRAM reset of the subchannel acts as a disable of both its ranks for as long as its
-``o_dram_reset_n`` is low. In the cycle after every cycle with the pin low, the debts, rounds
-and phases hold their start values, and no REF request, ACT block or wake request is presented.
-A request presented in the first cycle of the reset is never granted, because no maintenance
-command is granted while the pin is low. When the pin rises in cycle e, the ticks follow as
-after an enable written in cycle e - 1, so a pending REF and a debt at ``P`` or at ``-U`` are
-both gone after a reset.
+The refresh engine also holds a subchannel as with refresh disabled in every cycle in which
+its ``o_dram_reset_n`` is low or the init sequencer is parked. The sequencer is parked from
+reset until it takes the first ``cold_start``, and again from the end of the quiesce of a DRAM
+reset through the register until it takes the next ``cold_start`` (see `DRAM reset`_). That
+second park begins in the cycle in which the pin of every subchannel whose DRAM_RESET bit is 0
+falls. It begins all the same, with no pin falling, if software has set both bits again by
+then. In the cycle after every held cycle, the debts, rounds and phases hold their start
+values, and no REF request, ACT block or wake request is presented. A request presented in the
+first cycle of a hold is never granted, because no maintenance command is granted while the
+pin is low and the sequencer owns the slots while it is parked. When a hold ends and cycle e is
+the first cycle that is not held, the ticks follow as after an enable written in cycle e - 1,
+so a pending REF and a debt at ``P`` or at ``-U`` are both gone after a hold. Refresh may
+therefore be enabled before the first cold start and stay enabled across a DRAM reset, however
+long software waits before the ``cold_start``.
+
+A ``cold_start`` that the parked sequencer takes from a write whose access phase is in cycle w
+ends the park after cycle w + 1. Both pins are high by then, because the pulse is taken only
+while DRAM_RESET releases both subchannels, so the hold ends in cycle e = w + 2 and the ticks
+follow as after an enable written in cycle w + 1. Refresh thus starts with the program. For
+example, with refresh enabled, the flag clear, ``tREFI`` 6240 and the ``cold_start`` written
+in cycle 5000, both ranks are held through cycle 5001 and count from cycle 5002. Rank 0 ticks
+in cycles 5781, 6561 and so on, and rank 1 in cycles 5391, 6171 and so on. A RESET instruction
+of that program holds the subchannels again while its pin is low, and the ticks then restart
+from the cycle in which the pin rises.
 
 The temperature flag changes only the step. A phase of 5000 CK at ``tREFI`` 6240, for example,
 ticks in the 155th cycle from now with steps of 8 and in the 78th with steps of 16. Nothing
@@ -1199,23 +1216,23 @@ issued. When that program ends, ``init_done`` is set. Every sequence raises ``bu
 cycle after its pulse and ends with a one-cycle ``done_event``, after which host requests and
 maintenance flow again.
 
-================================ ========== ============================ =======================
-Phase                            Host hold  Slots owned                  Refresh and PRAC
-================================ ========== ============================ =======================
-Reset to first ``cold_start``    yes        yes                          no commands
-DRAM reset quiesce (register)    yes        no, then yes                 as usual, then held
-DRAM reset to next ``cold_start`` yes       yes                          no commands
-First cold-start program         yes        yes, yielded (pre-emption)   RFMab of obligations,
-                                                                         urgent REFab
-Normal operation                 no         no                           as usual
-Drain, precharge, refresh, SRE   yes        no                           as usual
-Timer wait and copy              yes        yes, see Timing set change   held
-Cold restart timer wait          yes        yes, see Timing set change   held
-Speed-change SRX and program     yes        yes, yielded (pre-emption)   RFMab of obligations,
-                                                                         urgent REFab
-Cold restart program             yes        yes, yielded (pre-emption)   RFMab of obligations,
-                                                                         urgent REFab
-================================ ========== ============================ =======================
+================================= ========== ============================ =========================
+Phase                             Host hold  Slots owned                  Refresh and PRAC
+================================= ========== ============================ =========================
+Reset to first ``cold_start``     yes        yes                          refresh held, no commands
+DRAM reset quiesce (register)     yes        no, then yes                 as usual, then held
+DRAM reset to next ``cold_start`` yes        yes                          refresh held, no commands
+First cold-start program          yes        yes, yielded (pre-emption)   RFMab of obligations,
+                                                                          urgent REFab
+Normal operation                  no         no                           as usual
+Drain, precharge, refresh, SRE    yes        no                           as usual
+Timer wait and copy               yes        yes, see Timing set change   held
+Cold restart timer wait           yes        yes, see Timing set change   held
+Speed-change SRX and program      yes        yes, yielded (pre-emption)   RFMab of obligations,
+                                                                          urgent REFab
+Cold restart program              yes        yes, yielded (pre-emption)   RFMab of obligations,
+                                                                          urgent REFab
+================================= ========== ============================ =========================
 
 Pre-emption by an obligation or an urgent REF
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1261,7 +1278,7 @@ obligation of its subchannels (see `Alert and the ABO window`_), so no RFMab of 
 before or during the reset reaches the devices while the program has not yet initialized them,
 and ``prac.prac_en`` may stay set across a cold restart. The reset also clears the refresh
 debt, phases and pending REF of its subchannels (see `Refresh`_), so ``REF_CTRL.enable`` may stay
-set across a cold restart too. The refresh phases start again when the pin rises, so the first
+set across a cold restart too. The refresh phases start again when the hold ends, so the first
 urgent REF of a rank comes no earlier than ``P`` tREFI later, and it pre-empts the program like
 any urgent REF. The four owned cycles that start with the copy pulse are not pre-empted
 either, so an obligation that opens in them waits for their end. No rank is in power-down once the PDX step of a drain has run, so a
@@ -1426,11 +1443,12 @@ holds the reset for the device's reset time, writes 0x3 to release it and then p
 ``cold_start``. The program itself then needs no RESET instruction. How long the pin takes to
 fall depends on the traffic that is queued at the write, as for a cold restart.
 
-While the pin is low no obligation is kept and the refresh engine holds the subchannel as with
-refresh disabled (see `Refresh`_). Between the release and the end of the cold-start program
-an Alert opens obligations and refresh runs as usual, but their RFMab and REFab wait for the
-first boundary of the program. Software therefore pulses ``cold_start`` soon after the
-release, as at bring-up.
+While the pin is low no obligation is kept. The refresh engine holds both subchannels as with
+refresh disabled from the park until the sequencer takes the next ``cold_start`` (see
+`Refresh`_), so refresh starts with the program however long software waits before the pulse.
+An Alert between the release and the end of the cold-start program still opens obligations,
+and their RFMab wait for the first boundary of the program. With ``prac.prac_en`` set, software
+therefore pulses ``cold_start`` soon after the release, as at bring-up.
 
 Timing set change
 ^^^^^^^^^^^^^^^^^
