@@ -959,10 +959,15 @@ outside timing-safe mode neither is reached, because urgent refresh pays each ti
 the next one and every REF source stops at ``-U``. ``a_no_ref_past_floor`` checks the lower
 clamp and ``a_no_lost_tick`` the upper one.
 
-A DRAM reset (``i_dram_reset``) is folded into the enable, so while the pin is low the phase,
-debt and round take their start values and no request, ACT block or wake is registered. The
-devices lose their refresh state in the reset, and a debt carried over would send urgent REFs
-to devices that the program has not initialized yet. The engine also exports its pull-in limit
+A hold (``i_hold``) is folded into the enable, so while it is set the phase, debt and round
+take their start values and no request, ACT block or wake is registered. ``tmc_subch`` raises
+it while the DRAM reset pin is low or the sequencer is parked in ``ST_UNINIT``. The devices
+lose their refresh state in the reset, and a debt carried over would send urgent REFs to
+devices that the program has not initialized yet. A parked sequencer issues nothing, so without
+the park term the ticks after the pin rises would reach the postponement limit and be lost if
+software waited long enough before its ``cold_start``. The park term is a flop of its own in
+the sequencer (``o_parked``, equal to ``state_r == ST_UNINIT``), so the hold adds one OR gate
+to the path into the phase and debt logic. The engine also exports its pull-in limit
 compare (``o_floor``), which ``tmc_subch`` passes to the sequencer and uses for its own REFab
 gate, so the limit is decoded in one place.
 

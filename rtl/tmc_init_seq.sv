@@ -41,6 +41,7 @@ module tmc_init_seq
   input  logic            [   NUM_SC-1:0]                i_phy_clk_chg_ack,
   input  logic            [   NUM_SC-1:0]                i_dram_reset_n,
   output logic            [   NUM_SC-1:0]                o_dram_reset_n,
+  output logic                                           o_parked,
   output tmc_seq_status_t                                o_status
 );
 
@@ -130,6 +131,7 @@ module tmc_init_seq
   logic                                          done_r;
   logic                                          init_done_r;
   logic                                          init_done_nxt;
+  logic                                          parked_r;
   logic           [   NUM_SC-1:0][     MR_W-1:0] mrr_data_r;
   logic                                          mrr_valid_r;
   logic                                          mrr_clear;
@@ -625,6 +627,7 @@ module tmc_init_seq
       copy_r       <= 1'b0;
       done_r       <= 1'b0;
       init_done_r  <= 1'b0;
+      parked_r     <= 1'b1;
       rejected_r   <= 1'b0;
     end else begin
       state_r      <= state_nxt;
@@ -646,6 +649,7 @@ module tmc_init_seq
       copy_r       <= copy_nxt;
       done_r       <= state_nxt == ST_RUN && state_r != ST_RUN;
       init_done_r  <= init_done_nxt;
+      parked_r     <= state_nxt == ST_UNINIT;
       rejected_r   <= rejected;
     end
   end
@@ -682,6 +686,7 @@ module tmc_init_seq
     o_tim_copy = copy_r;
     o_phy_clk_chg_req = chg_req_r;
     o_dram_reset_n = ~reset_hold_r & (i_dram_reset_n | {NUM_SC{state_r != ST_UNINIT}});
+    o_parked = parked_r;
 
     o_status = '0;
     o_status.busy = !(state_r inside {ST_UNINIT, ST_RUN});
@@ -734,6 +739,14 @@ module tmc_init_seq
   a_no_request_in_dram_reset :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid & ~o_dram_reset_n) == '0)
   else $error("sequencer request while the DRAM reset is asserted");
+
+  a_parked_state :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_r == (state_r == ST_UNINIT))
+  else $error("parked flag disagrees with the state");
+
+  a_no_request_while_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(parked_r && req_valid != '0))
+  else $error("sequencer request while parked");
 
   a_no_request_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)

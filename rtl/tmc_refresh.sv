@@ -4,7 +4,8 @@
 // whatever its source. The debt sets the class of the rank's REF request (opportunistic, normal
 // or urgent), and one rank's request is registered per cycle. tmc_maint_arb then sets it against
 // the PRAC manager's request by class, so the issue stage sees a single maintenance request. A
-// DRAM reset of the subchannel restarts every rank as if refresh had just been enabled.
+// hold (DRAM reset, or the sequencer parked before a cold start) restarts every rank as if
+// refresh had just been enabled.
 module tmc_refresh
   import tmc_pkg::*;
 (
@@ -17,7 +18,7 @@ module tmc_refresh
   input  tmc_ref_cfg_t                        i_ref_cfg,
   input  tmc_prac_cfg_t                       i_prac_cfg,
   input  logic                                i_temp_high,
-  input  logic                                i_dram_reset,
+  input  logic                                i_hold,
   input  tmc_issue_t     [NUM_SLOTS-1:0]      i_issue,
   // verilator lint_on UNUSEDSIGNAL
   input  tmc_pwr_e       [MAX_RANKS-1:0]      i_pwr,
@@ -100,7 +101,7 @@ module tmc_refresh
   // settings
   always_comb begin
     enable = i_ref_cfg.enable;
-    active = enable && !i_dram_reset;
+    active = enable && !i_hold;
     ts_mode = i_prac_cfg.ts_en;
     same_bank = i_ref_cfg.same_bank && !o_refsb_fallback;
     limit_hi  = i_ref_cfg.postpone_max == '0 ? debt_t'(1) :
@@ -381,6 +382,23 @@ module tmc_refresh
   a_block_iff_urgent :
   assert property (@(posedge clk) !rst_n || !limits_stable || !(|block_wrong))
   else $error("ACT block disagrees with the debt");
+
+  // a held cycle leaves start values and no request, block or wake in the next one
+  logic hold_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_d <= 1'b0;
+    end else begin
+      hold_d <= i_hold;
+    end
+  end
+
+  a_idle_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_d |-> !ref_req_r.req.valid && act_block_r == '0 && wake_r == '0 && debt_r == '0
+      && round_r == '0)
+  else $error("refresh request, gate or debt in the cycle after a hold");
 
   a_refi_range :
   assert property (@(posedge clk) !rst_n || !enable || i_tim.t_refi >= REFI_W'(64))

@@ -19,6 +19,7 @@ module tmc_subch
   input  logic                                               i_seq_yield,
   output logic                                               o_seq_maint_ack,
   input  logic                                               i_dram_reset,
+  input  logic                                               i_seq_parked,
   output logic              [MAX_RANKS-1:0]                  o_ref_urgent,
   // command slots as registered onto the PHY
   output tmc_issue_t        [NUM_SLOTS-1:0]                  o_issue,
@@ -175,6 +176,7 @@ module tmc_subch
   logic                                            refsb_fallback;
   logic            [MAX_RANKS-1:0][           4:0] ref_debt;
   logic            [MAX_RANKS-1:0]                 ref_floor;
+  logic                                            ref_hold;
 
   tmc_prac u_prac (
     .clk          (clk),
@@ -200,6 +202,9 @@ module tmc_subch
     .o_raa_rfm    (raa_rfm)
   );
 
+  // A parked sequencer lets no command out, so its ticks would pile up into lost ones.
+  assign ref_hold = i_dram_reset || i_seq_parked;
+
   tmc_refresh u_refresh (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -208,7 +213,7 @@ module tmc_subch
     .i_ref_cfg       (i_ref_cfg),
     .i_prac_cfg      (i_prac_cfg),
     .i_temp_high     (i_temp_high),
-    .i_dram_reset    (i_dram_reset),
+    .i_hold          (ref_hold),
     .i_issue         (issue_r),
     .i_pwr           (i_pwr),
     .i_rank_pending  (o_rank_pending),
@@ -548,6 +553,11 @@ module tmc_subch
   assert property (@(posedge clk) disable iff (!rst_n)
     i_dram_reset |-> !o_phy_cmd[0].valid && !o_phy_cmd[1].valid)
   else $error("command on the PHY while the DRAM reset is asserted");
+
+  a_no_command_while_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_seq_parked |-> !o_phy_cmd[0].valid && !o_phy_cmd[1].valid)
+  else $error("command on the PHY while the sequencer is parked");
 `endif
 
 endmodule

@@ -112,6 +112,7 @@ module tmc_top
   logic                                                              host_hold;
   logic                                                              tim_copy;
   logic              [   NUM_SC-1:0]                                 dram_reset;
+  logic                                                              seq_parked;
   tmc_seq_status_t                                                   seq_status;
 
   // maintenance and RAS status
@@ -296,6 +297,7 @@ module tmc_top
     .i_phy_clk_chg_ack(i_phy_clk_chg_ack),
     .i_dram_reset_n   (dram_reset_n),
     .o_dram_reset_n   (o_dram_reset_n),
+    .o_parked         (seq_parked),
     .o_status         (seq_status)
   );
 
@@ -459,6 +461,7 @@ module tmc_top
       .i_seq_yield       (seq_yield[s]),
       .o_seq_maint_ack   (seq_maint_ack[s]),
       .i_dram_reset      (dram_reset[s]),
+      .i_seq_parked      (seq_parked),
       .o_ref_urgent      (ref_urgent[s]),
       .o_issue           (issue[s]),
       .o_wake            (wake[s]),

@@ -275,7 +275,7 @@ module refresh_debt_env
     .i_ref_cfg       (ref_cfg_r),
     .i_prac_cfg      (prac_cfg),
     .i_temp_high     (i_temp_high),
-    .i_dram_reset    (1'b0),
+    .i_hold          (1'b0),
     .i_issue         (issue_r),
     .i_pwr           (pwr_seen_r),
     .i_rank_pending  (i_rank_pending),

@@ -62,6 +62,7 @@ module tb_init_seq;
   logic            [   NUM_SC-1:0]                       clk_chg_ack;
   logic            [   NUM_SC-1:0]                       dram_reset_reg_n;
   logic            [   NUM_SC-1:0]                       dram_reset_n_hold;
+  logic                                                  seq_parked;
   tmc_seq_status_t                                       status;
 
   // As in tmc_subch, the request, ownership and yield reach the issue stage through a register,
@@ -111,6 +112,7 @@ module tb_init_seq;
     .i_phy_clk_chg_ack  (clk_chg_ack),
     .i_dram_reset_n     (dram_reset_reg_n),
     .o_dram_reset_n     (dram_reset_n_hold),
+    .o_parked           (seq_parked),
     .o_status           (status)
   );
 
@@ -619,6 +621,7 @@ module tb_init_seq;
   bit          parked;
   int          parked_at;
   int          parks;
+  int          parked_cycles;
   bit          prev_hold;
   logic [NUM_SC-1:0] prev_req;
   logic [NUM_SC-1:0] prev_ack;
@@ -768,6 +771,12 @@ module tb_init_seq;
     end else if (seq_kind == SEQ_DRESET && dram_reset_n_hold !== '1) begin
       error("pin low before the park");
     end
+    // The refresh engines are held while parked, so the park flag must drop exactly in the
+    // cycle after the cold start is taken (cycle 0 after a reset, or the release of a DRAM reset).
+    if (seq_parked !== (cycle == 0 || parked)) begin
+      error($sformatf("o_parked is %b, expected %b", seq_parked, cycle == 0 || parked));
+    end
+    if (seq_parked === 1'b1) parked_cycles++;
     if (status.cmd_rejected !== rejected_expect) begin
       error($sformatf("cmd_rejected is %b, the pulses of the previous cycle give %b",
                       status.cmd_rejected, rejected_expect));
@@ -1541,6 +1550,7 @@ module tb_init_seq;
     parked    = 1'b0;
     parked_at = NEVER;
     parks     = 0;
+    parked_cycles = 0;
     if (seed == 0) seed = 1;
     trace = $test$plusargs("trace");
     pulse_all = $test$plusargs("pulse_all");
@@ -1765,6 +1775,7 @@ module tb_init_seq;
     end
     if (sequences_done != sequences_started) error("sequences started but not done");
     if ($test$plusargs("dreset_at") && parks != 1) error("the DRAM reset never parked");
+    if ($test$plusargs("dreset_at") && parked_cycles <= dreset_len) error("park too short");
     if (test_name inside {"speed", "apply"} && sequences_done < 3) error("too few sequences");
     if ((stray_pulses || pulse_all) && rejects == 0) error("no rejected command seen");
     if (urgent_permil > 0 && urgents == 0) error("no urgent REF raised");

@@ -23,6 +23,9 @@ module tb_refresh;
   tmc_prac_cfg_t                        prac_cfg;
   logic                                 temp_high;
   logic                                 dram_reset;
+  // the sequencer parked before a cold start, which holds the engine as a low pin does
+  logic                                 parked;
+  logic                                 hold;
   tmc_issue_t     [NUM_SLOTS-1:0]       issue;
   tmc_pwr_e       [MAX_RANKS-1:0]       pwr;
   // the power state as the sequencer decides it, which the refresh engine sees a cycle later
@@ -46,7 +49,7 @@ module tb_refresh;
     .i_ref_cfg       (ref_cfg),
     .i_prac_cfg      (prac_cfg),
     .i_temp_high     (temp_high),
-    .i_dram_reset    (dram_reset),
+    .i_hold          (hold),
     .i_issue         (issue_prev),
     .i_pwr           (pwr),
     .i_rank_pending  (rank_pending),
@@ -80,6 +83,15 @@ module tb_refresh;
   int          reset_len;
   int          reset_left;
   int          reset_due;
+  // Parks: one every park_period cycles, each starting with the pin low for up to reset_len
+  // cycles (every third one without, as when software sets the bit again before the pin falls)
+  // and then parked with the pin high for park_len / 2 to park_len cycles. A run with
+  // park_first starts parked for that many cycles, as at bring-up.
+  int          park_period;
+  int          park_len;
+  int          park_first;
+  int          park_left;
+  int          park_due;
 
   // model
   rank_model_t model            [MAX_RANKS];
@@ -128,6 +140,13 @@ module tb_refresh;
   int          n_reset_debt;
   int          n_reset_urgent;
   int          n_reset_request;
+  int          n_parks;
+  int          n_long_parks;
+  int          n_pinless_parks;
+  int          n_park_debt;
+  int          n_park_urgent;
+  int          n_park_request;
+  int          n_releases;
 
   // Another unit's REFab goes through the subchannel's gate: none while the debt is at the
   // pull-in limit, and none right after a REF that the debt does not show yet. In pre_sre
@@ -242,7 +261,7 @@ module tb_refresh;
     bit             ts;
     int             step;
     row  = issue_prev[SLOT_ROW].cmd;
-    en   = ref_cfg.enable && !dram_reset;
+    en   = ref_cfg.enable && !hold;
     ts   = prac_cfg.ts_en;
     step = temp_high ? 16 : 8;
 
@@ -365,23 +384,23 @@ module tb_refresh;
     enable_prev = en;
   endfunction
 
-  bit          dram_reset_prev;
+  bit          hold_prev;
 
   // outputs against the model, each cycle
   task automatic check_outputs();
     tmc_maint_req_t exp;
     exp = expected_maint();
-    // From the cycle after the first one with the DRAM reset asserted, the subchannel's ranks
-    // have no debt, no request and no gate, whatever the model says.
-    if (dram_reset_prev) begin
+    // From the cycle after the first held one, the subchannel's ranks have no debt, no request
+    // and no gate, whatever the model says.
+    if (hold_prev) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (debt[r] != '0 || act_block[r] || wake[r]) begin
-          fail($sformatf("rank %0d keeps debt %0d, ACT block %0b or wake %0b in DRAM reset", r,
+          fail($sformatf("rank %0d keeps debt %0d, ACT block %0b or wake %0b in a hold", r,
                          $signed(debt[r]), act_block[r], wake[r]));
         end
       end
       if (maint.valid && !(prac_req.req.valid && maint == prac_req.req)) begin
-        fail($sformatf("refresh request %p in DRAM reset", maint));
+        fail($sformatf("refresh request %p in a hold", maint));
       end
     end
     if (maint !== exp) begin
@@ -498,8 +517,8 @@ module tb_refresh;
     bit           take;
     cmd  = '0;
     take = 0;
-    // The sequencer owns the slots around a DRAM reset, so nothing issues meanwhile.
-    if (dram_reset) begin
+    // The sequencer owns the slots around a DRAM reset and while parked, so nothing issues.
+    if (hold) begin
       issue = '0;
       for (int r = 0; r < MAX_RANKS; r++) ref_driven_prev[r] = 0;
       last_maint  = maint;
@@ -583,7 +602,7 @@ module tb_refresh;
   // issue stage left it free; a rank asking to wake leaves power-down within a few cycles
   task automatic drive_power(output tmc_pwr_e next[MAX_RANKS]);
     for (int r = 0; r < MAX_RANKS; r++) next[r] = pwr_live[r];
-    if (!(test inside {"sleep", "random", "pre_sre"}) || dram_reset) return;
+    if (!(test inside {"sleep", "random", "pre_sre"}) || hold) return;
     for (int r = 0; r < ranks; r++) begin
       if (pwr_hold[r] > 0) pwr_hold[r]--;
       if (wake[r]) wake_wait[r]++;
@@ -655,6 +674,9 @@ module tb_refresh;
     if (!$value$plusargs("act=%d", act_pct)) act_pct = 40;
     if (!$value$plusargs("reset_period=%d", reset_period)) reset_period = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 100;
+    if (!$value$plusargs("park_period=%d", park_period)) park_period = 0;
+    if (!$value$plusargs("park_len=%d", park_len)) park_len = 1000;
+    if (!$value$plusargs("park_first=%d", park_first)) park_first = 0;
     void'($urandom(seed));
 
     cfg = '0;
@@ -693,9 +715,13 @@ module tb_refresh;
     min_debt_seen = 0;
     errors = 0;
     dram_reset = 0;
-    dram_reset_prev = 0;
+    parked = 0;
+    hold = 0;
+    hold_prev = 0;
     reset_left = 0;
     reset_due = -1;
+    park_left = 0;
+    park_due = -1;
 
     rst_n = 0;
     repeat (3) @(posedge clk);
@@ -722,6 +748,36 @@ module tb_refresh;
       if (test == "enable" && cycle % 2000 == 1999 - urand(0, 400) && !ref_cfg.enable) begin
         ref_cfg.enable = 1;
       end
+      // A park starts at the debt and request it meets, and the issue stage then alternates
+      // between serving nothing and serving every REF, as in dram_reset below.
+      parked = 0;
+      if (park_period > 0 && park_left == 0 && cycle % park_period == park_period - 1) begin
+        park_due = cycle;
+      end
+      if (park_due >= 0 && (cycle - park_due > 400 ||
+                            (serve_pct == 0 ? act_block != '0 : maint.valid))) begin
+        park_due   = -1;
+        reset_left = n_parks % 3 == 1 ? 0 : urand(1, reset_len);
+        park_left  = reset_left + urand(park_len / 2, park_len);
+        n_parks++;
+        if (reset_left == 0) n_pinless_parks++;
+        if (park_left - reset_left > (limit_hi() + 1) * (refi + 7) / 8) n_long_parks++;
+        for (int r = 0; r < ranks; r++) begin
+          if (debt[r] != '0) n_park_debt++;
+          if (act_block[r]) n_park_urgent++;
+        end
+        if (maint.valid && maint.cmd inside {CMD_REFAB, CMD_REFSB}) n_park_request++;
+        serve_pct = chance(50) ? 0 : 100;
+      end
+      if (park_first > 0) begin
+        parked = 1;
+        park_first--;
+      end
+      if (park_left > 0) begin
+        parked = 1;
+        park_left--;
+      end
+
       // A DRAM reset starts at the debt and request it meets. In dram_reset the issue stage
       // alternates between serving nothing, so that the debt stands at the postponement limit,
       // and serving every REF, so that it stands at the pull-in limit.
@@ -745,6 +801,8 @@ module tb_refresh;
         dram_reset = 1;
         reset_left--;
       end
+      hold = dram_reset || parked;
+      if (hold_prev && !hold) n_releases++;
       for (int r = 0; r < MAX_RANKS; r++) begin
         rank_pending[r] = chance(pending_pct);
         if (busy[r] > 0) busy[r]--;
@@ -760,7 +818,7 @@ module tb_refresh;
       fits_hist[2] = fits_hist[1];
       fits_hist[1] = fits_hist[0];
       fits_hist[0] = refsb_fits();
-      dram_reset_prev = dram_reset;
+      hold_prev = hold;
 
       @(posedge clk);
       #1;
@@ -788,7 +846,7 @@ module tb_refresh;
         last_maint = '0;
         wait_cycles = 0;
         issued_prac = 0;
-        dram_reset_prev = 0;
+        hold_prev = 0;
       end
       @(negedge clk);
     end
@@ -803,6 +861,9 @@ module tb_refresh;
              n_pre_sre, n_first_tick, n_back_to_back);
     $display("DRAM resets %0d, met with debt %0d, urgent %0d, a REF request %0d", n_resets,
              n_reset_debt, n_reset_urgent, n_reset_request);
+    $display("parks %0d, long %0d, without the pin %0d, met with debt %0d, urgent %0d, a REF request %0d, releases %0d",
+             n_parks, n_long_parks, n_pinless_parks, n_park_debt, n_park_urgent, n_park_request,
+             n_releases);
 
     // what each test must have exercised
     if (n_ticks == 0) fail("no tREFI tick");
@@ -843,6 +904,20 @@ module tb_refresh;
         end
         if (min_debt_seen >= 0 || max_debt_seen < limit_hi()) fail("debt limits not reached");
         if (n_first_tick == 0) fail("no first tick after a DRAM reset checked");
+      end
+      // Every release must have shown the first tick of each rank exactly where an enable in
+      // the cycle before the release puts it.
+      "park": begin
+        if (n_parks < 4 || n_long_parks < 2 || n_pinless_parks == 0) begin
+          fail("too few parks, long parks or parks without the pin low");
+        end
+        if (n_park_urgent == 0 || n_park_request == 0) begin
+          fail("no park met an urgent rank or a pending REF request");
+        end
+        if (min_debt_seen >= 0 || max_debt_seen < limit_hi()) fail("debt limits not reached");
+        if (n_first_tick < ranks * n_releases) begin
+          fail($sformatf("%0d first ticks checked for %0d releases", n_first_tick, n_releases));
+        end
       end
       "temp", "tick_rate": begin
         if (test == "temp" && temp_period == 0) fail("temperature flag not toggled");
