@@ -1085,8 +1085,8 @@ Refresh engine testbench
 ``dv/unit/refresh`` drives one ``tmc_refresh`` directly. Its model is written from the Refresh
 section of the Interface document: the tREFI phase, the debt with its clamps, the same-bank
 round, the class and round-robin pick of the next request, the PRAC fallback three cycles
-behind the timing set, the ACT block, the wake request and a DRAM reset, which the model takes
-as a disable. Every cycle the testbench compares ``o_maint``, ``o_debt``, ``o_floor``,
+behind the timing set, the ACT block, the wake request and the hold of a DRAM reset or a parked
+sequencer, which the model takes as a disable. Every cycle the testbench compares ``o_maint``, ``o_debt``, ``o_floor``,
 ``o_act_block``, ``o_wake`` and ``o_refsb_fallback`` with the model.
 The tick and temperature tests also count the ticks of each rank against
 ``floor(counted CK / tREFI)``. With the flag clear, the first tick after an enable and after an
@@ -1152,6 +1152,12 @@ limit. A tick lost at the limit fails the test.
        meet the debt at both limits. From the second cycle of a reset the debt, ACT block, wake
        and refresh request must be clear, and the first tick after it is checked against its
        closed form. The second runs in same-bank mode, 16 banks and with the temperature flag
+   * - park_long, park_refsb, park_one_rank
+     - Parks of the sequencer with the pin high for longer than the postponement limit allows,
+       each begun with the pin low for a few cycles or, every third one, not at all, and started
+       at either debt limit. Two of them also start parked from reset, as at bring-up. Nothing
+       may tick or be requested while parked, and after every release the first tick of each
+       rank is checked against the closed form of an enable written in the cycle before it
 
 
 Formal
