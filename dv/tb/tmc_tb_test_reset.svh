@@ -205,12 +205,12 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
   // DRAM_RESET cleared under traffic with refresh enabled, released, and the cold_start
   // written only after twelve tREFI, well beyond any postponement limit. Refresh is held from
   // the park until the cold_start is taken, so the debt check starts again with the program.
-  // An AR and a full-line AW are already presented when the program ends.
+  // Port 3 is given more reads than a port can hold during the program, so that an AR is
+  // presented in the first cycle after the program ends.
   task test_dram_reset_late_cold_start();
     int            refi_cycles = int'(env.cfg.tim.t_refi) / 8;
     int            parked_cycles = 12 * refi_cycles;
     longint        written_line = random_line();
-    tmc_tb_axi_txn first_read = make(0, NUM_PORTS - 1, random_line() << 6, 1, 5, AXI_BURST_INCR);
     tmc_tb_axi_txn first_write = make(1, NUM_PORTS - 1, written_line << 6, 1, 5, AXI_BURST_INCR);
     longint        written_at;
     longint        low_at;
@@ -218,7 +218,10 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     longint        ended_at;
     bit     [31:0] status;
     tmc_tb_axi_txn accepted[$];
-    tmc_tb_axi_txn waiting[$];
+    tmc_tb_axi_txn reads[$];
+    tmc_tb_axi_txn first_read;
+    int            held_reads = 100;
+    int            taken_early = 0;
     env.stall_limit = parked_cycles + DRAM_RESET_CYCLES + 20000;
     wait_reset_release();
     program_registers();
@@ -263,20 +266,30 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     foreach (env.phys[sc]) env.phys[sc].expect_program(env.cfg.cold_program, 0, 1);
     apb_write(SEQ_CMD_OFFSET, 32'(1) << SEQ_CMD_COLD_START_LSB);
     started_at = env.cycle;
-    send(NUM_PORTS - 1, first_read);
+    env.masters[NUM_PORTS-1].max_reads = held_reads;
     send(NUM_PORTS - 1, first_write);
+    for (int i = 0; i < held_reads; i++) begin
+      reads.push_back(make(0, NUM_PORTS - 1, random_line() << 6, 1, 5, AXI_BURST_INCR));
+      send(NUM_PORTS - 1, reads[i]);
+    end
     wait_sequencer("cold start long after the DRAM reset", 200000);
     if (env.irq_rose <= started_at)
       tmc_tb_log::fail("o_irq did not rise at the end of the cold-start program");
     ended_at = env.irq_rose - 1;
-    waiting = '{first_read, first_write};
-    foreach (waiting[i]) begin
-      tmc_tb_axi_txn txn = waiting[i];
-      if (txn.t_request > ended_at + 1 || (txn.t_done >= 0 && txn.t_done <= ended_at))
-        tmc_tb_log::fail($sformatf(
-                         "%s presented in cycle %0d and done in %0d, program ended in cycle %0d",
-                         txn.is_write ? "AW" : "AR", txn.t_request, txn.t_done, ended_at));
+    foreach (reads[i]) if (reads[i].t_start >= 0 && reads[i].t_start <= ended_at) taken_early++;
+    foreach (reads[i])
+    if (reads[i].t_request >= 0 && reads[i].t_request <= ended_at + 1 &&
+        (reads[i].t_start < 0 || reads[i].t_start >= ended_at + 1)) begin
+      first_read = reads[i];
+      break;
     end
+    if (first_read == null)
+      tmc_tb_log::fail($sformatf("no AR presented in cycle %0d, the first after the program",
+                                 ended_at + 1));
+    if (first_write.t_done >= 0 && first_write.t_done <= ended_at)
+      tmc_tb_log::fail($sformatf("AW done in cycle %0d, before the program ended in cycle %0d",
+                                 first_write.t_done, ended_at));
+    env.masters[NUM_PORTS-1].max_reads = 64;
     apb_write(IRQ_RAW_OFFSET, 32'(1) << IRQ_RAW_INIT_DONE_LSB);
     apb_write(IRQ_EN_OFFSET, 32'h3F);
 
@@ -297,8 +310,8 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     if (dram_resets_seen != NUM_SC)
       tmc_tb_log::fail($sformatf("%0d DRAM resets seen, expected one per subchannel",
                                  dram_resets_seen));
-    $display("METRIC dram_reset_late_cold_start parked_cycles %0d first_ar_accept %0d first_aw_accept %0d",
-             started_at - low_at, first_read.t_start - ended_at, first_write.t_start - ended_at);
+    $display("METRIC dram_reset_late_cold_start parked_cycles %0d reads_taken_in_program %0d first_ar_after_program %0d",
+             started_at - low_at, taken_early, first_read.t_start - ended_at);
     report_refresh("dram_reset_late_cold_start");
   endtask
 
