@@ -79,8 +79,8 @@ Invariants checked on every run
   addresses, and the response its line must have. Every line of a read burst is also checked
   as a whole, so a read that sees part of a write is caught.
 * Each rank sees exactly the cold-start program before any other command, no command reaches
-  a subchannel while its DRAM reset is asserted, and the refresh debt of every rank stays
-  within its programmed limits.
+  a subchannel while its DRAM reset is asserted or the sequencer is parked, and the refresh
+  debt of every rank stays within its programmed limits.
 * No AXI transaction is lost, duplicated or reordered within an ID. R beats must belong to
   the oldest outstanding read of their ID, RLAST must fall on the last beat, and bursts of one
   port are never interleaved. B responses must leave each port in AW order. At the end of a
@@ -225,6 +225,17 @@ For example, with tREFI 6243 CK and refresh enabled by a write whose access phas
 w, rank 0 ticks in cycles ``w + 781`` and ``w + 1561``. At a postponement limit of 1 the second
 tick is lost unless a REF to the rank is on the slots in cycle ``w + 1561``, and a REF at phase
 0 of the next cycle, one CK later, fails the test.
+
+Refresh is held at its start values in every cycle in which the subchannel's
+``o_dram_reset_n`` is low or the init sequencer is parked, and no command may reach the
+subchannel while it is parked. We place the park from the ports alone. The sequencer is parked
+from reset. A write to ``DRAM_RESET`` that clears a bit outside the park starts a quiesce, and
+the park begins in the cycle in which the pins of the cleared bits fall, on both subchannels.
+A ``SEQ_CMD.cold_start`` written in cycle w while parked and with both ``DRAM_RESET`` bits set
+is taken, and the rank models count from cycle w + 2, as after an enable written in cycle
+w + 1. A hold that ends when a pin rises outside the park (a RESET instruction) counts from the
+cycle of the rise. If software sets both bits again before any pin falls, the park cannot be
+seen at the ports, and a later ``cold_start`` fails the test rather than guess its cycle.
 
 Power states and init
 ~~~~~~~~~~~~~~~~~~~~~
@@ -796,6 +807,17 @@ Test plan
        quiet wait of 480 cycles must come at least 480 cycles after the last command to any
        rank. The quiet wait is longer than half a tREFI, so the run hangs if an urgent REF
        restarts it
+   * - dram_reset_late_cold_start, dram_reset_late_cold_start_7600_2r
+     - ``DRAM_RESET`` cleared under mixed traffic with refresh on, the park seen in
+       ``SEQ_STATUS``, the reset held for 500 cycles and released, then twelve tREFI with the
+       sequencer parked before ``cold_start``. Port 3 then queues more reads than a port can
+       hold during the program, so an AR is presented in the first cycle after the program
+       ends (the cycle before ``o_irq`` rises on ``init_done``). Traffic and read-back follow,
+       and every burst accepted before the write must complete. At DDR5-3200 and at DDR5-7600
+       with two ranks
+   * - bringup_refresh_early
+     - ``REF_CTRL.enable`` set before the first cold start and the ``cold_start`` written
+       twelve tREFI after ``DRAM_RESET`` releases the pins, then traffic for two more tREFI
    * - seq_dram_reset
      - Cold restarts with PRAC on whose program starts with a RESET of 200 cycles. In each,
        one Alert edge in the middle of the reset and one at 3 cycles before to 6 cycles after
@@ -932,7 +954,12 @@ shorter than the design's or a postponement limit of 0.
    * - Init, reset and clock
      - ACT before the init program, a wrong program command, a program wait too short, a
        program command repeated after the program, a REFab inside a program that follows a
-       drain, a command with DRAM reset asserted, a clock-change request with a rank awake
+       drain, a command with DRAM reset asserted, a clock-change request with a rank awake.
+       For the park, with postponement limit 1 and pull-in limit 0 after a park of three
+       tREFI: an MRW in cycle w + 2 after the ``cold_start`` and a REFab at the first tick
+       (both pass), a REFab one cycle before that tick, a REFab right after the park as if
+       refresh had run through it, an MRW in cycle w + 1, and on the subchannel whose pin
+       stays high in a park through ``DRAM_RESET`` the first tick and an early REFab
    * - Reference model
      - A line torn between two writes, and a whole line that must pass
 
