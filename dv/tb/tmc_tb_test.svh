@@ -1132,7 +1132,7 @@ class tmc_tb_test;
     expect_caught(what, part, cases);
   endfunction
 
-  // a PHY model with DRAM reset released and no init program to follow
+  // a PHY model out of the park, with DRAM reset released and no init program to follow
   function tmc_tb_phy_model fresh_phy(int sc = 0);
     tmc_tb_phy_model phy = new(sc, env.cfg, env.ecc, env.scoreboard, null);
     phy.init_armed = 0;
