@@ -906,8 +906,10 @@ an access phase, and under APB the cycle before an access phase is always its se
 the same address. That is why mutant M44, which also loads it in idle and access cycles, cannot
 be told apart by any legal bus sequence. It is proved equivalent with the Yosys equivalence
 passes on a wrapper (``dv/unit/regs/equiv_regs.sv``) that builds that one rule into the inputs.
-The ports, the images and the interrupt flop are matched by name and proved equal by induction,
-while the decode registers are left unmatched and followed through two cycles. The
+The ports, the images, the interrupt flop and the write enables are matched by name and proved
+equal by induction, while the decode registers are left unmatched and followed through two
+cycles. Logic past the matched points is the same in both copies, so it is merged into one
+before the SAT passes, and only the cones that reach back to the decode registers are solved. The
 ``apb_corners`` unit test runs the bus corners around it (setup phases held for several cycles
 with other addresses, back-to-back transfers with PSEL held high, and idle cycles with junk on
 every other signal) on every register.
