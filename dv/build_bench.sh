@@ -14,7 +14,7 @@ jobs=${4:-1}
 
 # The DFG peephole pass is slow on the scheduler pick logic and buys the simulation little
 flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -fno-dfg-peephole
-       --x-assign unique --x-initial unique --output-groups 0)
+       --x-assign unique --x-initial unique)
 
 # Line and branch points and covergroups for make test (--lines), and expression and toggle
 # points as well for make coverage. Toggle points go to signals up to 1280 bits wide, the width
@@ -51,6 +51,15 @@ make_flags="OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$global"
 # because the compile lines hold no absolute path of the copy.
 if command -v ccache > /dev/null; then
   make_flags+=" OBJCACHE=ccache"
+fi
+
+# The top-level bench has no mutant rows and is always built whole, so its small files are
+# compiled in groups instead. Every compile loads the precompiled header (130 MB for tb_top),
+# which takes about a second, and most of its 200 files take far less than that to compile.
+if [ "$top" = tb_top ]; then
+  flags+=(--output-groups 16)
+else
+  flags+=(--output-groups 0)
 fi
 
 exec verilator "${flags[@]}" -j "$jobs" -f "$flist" --top-module "$top" -Mdir "$obj" -o sim \
