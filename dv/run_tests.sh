@@ -22,7 +22,7 @@ done
 selected() { [ -z "$filter" ] || [ "$filter" = all ] || grep -q "^$1" <<< "$filter"; }
 
 # benches, the slowest builds first so that two cores stay busy to the end
-slow_first=(sched top prac timing)
+slow_first=(top sched timing rob prac)
 declare -a benches=()
 for name in "${slow_first[@]}" $(ls dv/unit); do
   [[ " ${benches[*]} " == *" $name:"* ]] && continue

@@ -18,7 +18,7 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "bench", "old", "new", "test"]
 NO_TEST = "-"
 UNKNOWN = "?"
 # benches whose builds take longest, started first so that no long build is left for the end
-SLOW_FIRST = ["sched", "top", "prac", "timing"]
+SLOW_FIRST = ["sched", "top", "rob", "timing", "prac"]
 
 
 def bench_paths(bench):
