@@ -29,12 +29,6 @@ module equiv_scrub
   logic     [LINE_W-1:0] mut_wr_data;
   logic                  first_cycle = 1'b1;
 
-  // scrub_state_e encodings, which a hierarchical reference cannot reach
-  localparam logic [2:0] STATE_OFF = 3'd0;
-  localparam logic [2:0] STATE_MAP = 3'd1;
-  localparam logic [2:0] STATE_RETURN = 3'd3;
-  localparam logic [2:0] STATE_WRITE = 3'd4;
-
   tmc_ras_scrub u_gold (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -86,29 +80,12 @@ module equiv_scrub
 
   always @(posedge clk) begin
     if (!first_cycle) begin
-      // what the scheduler sees
+      // What the scheduler sees. Internal state is left out because PDR finds its own
+      // invariant, and each internal assertion would only be another property to prove.
       assert (gold_rd_valid == mut_rd_valid);
       assert (gold_wr_valid == mut_wr_valid);
       if (gold_rd_valid != '0) assert (gold_rd == mut_rd);
       if (gold_wr_valid != '0) assert (gold_wr == mut_wr && gold_wr_data == mut_wr_data);
-
-      // Induction helpers: the copies agree on all state but the dirty flag, and that differs
-      // only before a read has been taken, which is before any write-back can be offered.
-      assert (u_gold.state_r == u_mut.state_r);
-      assert (u_gold.line_r == u_mut.line_r);
-      assert (u_gold.sc_r == u_mut.sc_r);
-      assert (u_gold.wait_r == u_mut.wait_r);
-      assert (u_gold.event_valid_r == u_mut.event_valid_r);
-      for (int e = 0; e < 2; e++) begin
-        if (u_gold.event_valid_r[e]) assert (u_gold.event_line_r[e] == u_mut.event_line_r[e]);
-      end
-      if (u_gold.state_r != STATE_MAP && u_gold.state_r != STATE_OFF) begin
-        assert (u_gold.addr_r == u_mut.addr_r);
-      end
-      if (u_gold.state_r == STATE_WRITE) assert (u_gold.data_r == u_mut.data_r);
-      if (u_gold.state_r == STATE_RETURN || u_gold.state_r == STATE_WRITE) begin
-        assert (u_gold.dirty_r == u_mut.dirty_r);
-      end
     end
   end
 
