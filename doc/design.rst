@@ -209,6 +209,12 @@ candidates in stage 3, since either of them may issue, so tCCD_S applies rather 
 Within the row class it prefers entries outside the bank groups of both row candidates in
 stage 3, which tRRD_L would hold back.
 
+Both queues share this logic. The class select and the class of a candidate set are functions
+of ``tmc_sched_pkg`` (``class_select``, ``class_of``) at the read queue's width, and the write
+queue passes its vectors zero-extended. Each entry of either queue has a
+``tmc_sched_entry_avoid``, which compares the entry's bank and bank group with the stage 3
+candidates and the avoided bank groups.
+
 Second candidate
 ~~~~~~~~~~~~~~~~
 

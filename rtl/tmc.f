@@ -30,6 +30,7 @@ rtl/tmc_timing_bank_column.sv
 rtl/tmc_timing_control.sv
 rtl/tmc_timing.sv
 rtl/tmc_wbuf.sv
+rtl/tmc_sched_entry_avoid.sv
 rtl/tmc_sched_rq.sv
 rtl/tmc_sched_rq_pick.sv
 rtl/tmc_sched_wq.sv

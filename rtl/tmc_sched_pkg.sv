@@ -145,6 +145,33 @@ package tmc_sched_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Class select of stage 2: aged, high QoS, another bank group than the stage 3 candidates,
+  // the rest. The write queue passes its vectors zero-extended and keeps the low WQ_DEPTH bits.
+  function automatic logic [RQ_DEPTH-1:0] class_select(
+    logic [RQ_DEPTH-1:0] base, logic [RQ_DEPTH-1:0] aged, logic [RQ_DEPTH-1:0] qos_high,
+    logic [RQ_DEPTH-1:0] same_bg);
+    if (|(base & aged)) begin
+      return base & aged;
+    end else if (|(base & qos_high)) begin
+      return base & qos_high;
+    end else if (|(base & ~same_bg)) begin
+      return base & ~same_bg;
+    end
+    return base;
+  endfunction
+
+  function automatic tmc_class_e class_of(logic [RQ_DEPTH-1:0] base, logic [RQ_DEPTH-1:0] aged,
+                                          logic [RQ_DEPTH-1:0] qos_high);
+    if (|(base & aged)) begin
+      return CLASS_AGED;
+    end else if (|(base & qos_high)) begin
+      return CLASS_QOS;
+    end else if (|base) begin
+      return CLASS_NORM;
+    end
+    return CLASS_NONE;
+  endfunction
+
   // number of set bits of a bank vector
   function automatic logic [BANK_IDX_W:0] count_banks(logic [NUM_BANKS-1:0] banks);
     logic [BANK_IDX_W:0] result;

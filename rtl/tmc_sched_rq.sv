@@ -263,6 +263,7 @@ module tmc_sched_rq
   // stage 3 candidates and the stage 1 readiness.
   for (genvar e = 0; e < RQ_DEPTH; e++) begin : g_entry
     logic [BANK_IDX_W-1:0] bank;
+    logic [   NUM_CHK-1:0] bank_match;
     logic                  col_blocked;
     logic                  open;
     logic                  port_blocked;
@@ -276,22 +277,23 @@ module tmc_sched_rq
     // from the row pick, because the bank state that stage 1 and stage 2 see does not show it
     // yet. An aged entry is not kept back by the column candidate's bank, or a stream of hits
     // to the open row would hide it from the row pick for good.
-    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
-      assign chk_match[k][e] = bank == i_chk_bank[k];
-    end
-    assign row_bank_busy[e] = (i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e]) ||
-      (i_chk_busy[CHK_ROW2] && chk_match[CHK_ROW2][e]);
-    assign col_bank_busy[e] = (i_chk_busy[CHK_COL] && chk_match[CHK_COL][e]) ||
-      (i_chk_busy[CHK_COL2] && chk_match[CHK_COL2][e]);
+    tmc_sched_entry_avoid u_avoid (
+      .i_addr         (addr_r[e]),
+      .i_avoid_valid  (i_avoid_valid),
+      .i_avoid_rank   (i_avoid_rank),
+      .i_avoid_bg     (i_avoid_bg),
+      .i_chk_bank     (i_chk_bank),
+      .i_chk_busy     (i_chk_busy),
+      .o_chk_match    (bank_match),
+      .o_row_bank_busy(row_bank_busy[e]),
+      .o_col_bank_busy(col_bank_busy[e]),
+      .o_same_bg      (same_bg[e]),
+      .o_row_same_bg  (row_same_bg[e])
+    );
 
-    // The column pick avoids the bank groups of both column candidates in stage 3, as either
-    // may issue, and the row pick those of both row candidates, which tRRD_L would hold back.
-    assign same_bg[e] = (i_avoid_valid[0] && addr_r[e].rank == i_avoid_rank[0] &&
-      addr_r[e].bg == i_avoid_bg[0]) || (i_avoid_valid[1] && addr_r[e].rank == i_avoid_rank[1] &&
-      addr_r[e].bg == i_avoid_bg[1]);
-    assign row_same_bg[e] = (i_chk_busy[CHK_ROW] &&
-      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W]) ||
-      (i_chk_busy[CHK_ROW2] && bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW2][BANK_IDX_W-1:BA_W]);
+    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
+      assign chk_match[k][e] = bank_match[k];
+    end
 
     // stage 1: ready soon
     assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||

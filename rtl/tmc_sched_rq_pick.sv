@@ -49,32 +49,6 @@ module tmc_sched_rq_pick
   tmc_col_cand_t [         1:0]               col_half;
   tmc_row_cand_t [         1:0]               row_half;
 
-  // class select: aged, high QoS, another bank group than stage 3's candidates, the rest
-  function automatic logic [RQ_DEPTH-1:0] class_select(
-    logic [RQ_DEPTH-1:0] base, logic [RQ_DEPTH-1:0] aged, logic [RQ_DEPTH-1:0] qos_high,
-    logic [RQ_DEPTH-1:0] same_bg);
-    if (|(base & aged)) begin
-      return base & aged;
-    end else if (|(base & qos_high)) begin
-      return base & qos_high;
-    end else if (|(base & ~same_bg)) begin
-      return base & ~same_bg;
-    end
-    return base;
-  endfunction
-
-  function automatic tmc_class_e class_of(logic [RQ_DEPTH-1:0] base, logic [RQ_DEPTH-1:0] aged,
-                                          logic [RQ_DEPTH-1:0] qos_high);
-    if (|(base & aged)) begin
-      return CLASS_AGED;
-    end else if (|(base & qos_high)) begin
-      return CLASS_QOS;
-    end else if (|base) begin
-      return CLASS_NORM;
-    end
-    return CLASS_NONE;
-  endfunction
-
   for (genvar e = 0; e < RQ_DEPTH; e++) begin : g_half
     assign upper[e] = i_addr[e].bg[HALF_BIT];
   end

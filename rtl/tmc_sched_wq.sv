@@ -177,32 +177,6 @@ module tmc_sched_wq
   logic                                              col_upper_first;
   logic                                              row_upper_first;
 
-  // class select: aged, high QoS, another bank group than stage 3's candidates, the rest
-  function automatic logic [WQ_DEPTH-1:0] class_select(
-    logic [WQ_DEPTH-1:0] base, logic [WQ_DEPTH-1:0] aged, logic [WQ_DEPTH-1:0] qos_high,
-    logic [WQ_DEPTH-1:0] other_bg);
-    if (|(base & aged)) begin
-      return base & aged;
-    end else if (|(base & qos_high)) begin
-      return base & qos_high;
-    end else if (|(base & ~other_bg)) begin
-      return base & ~other_bg;
-    end
-    return base;
-  endfunction
-
-  function automatic tmc_class_e class_of(logic [WQ_DEPTH-1:0] base, logic [WQ_DEPTH-1:0] aged,
-                                          logic [WQ_DEPTH-1:0] qos_high);
-    if (|(base & aged)) begin
-      return CLASS_AGED;
-    end else if (|(base & qos_high)) begin
-      return CLASS_QOS;
-    end else if (|base) begin
-      return CLASS_NORM;
-    end
-    return CLASS_NONE;
-  endfunction
-
   // allocation
   always_comb begin
     alloc_oh  = '0;
@@ -313,6 +287,7 @@ module tmc_sched_wq
   // stage 3 candidates and the stage 1 readiness.
   for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_entry
     logic [BANK_IDX_W-1:0] bank;
+    logic [   NUM_CHK-1:0] bank_match;
     logic                  col_blocked;
     logic                  col_soon;
     logic                  live;
@@ -328,20 +303,23 @@ module tmc_sched_wq
     // from the row pick, because the bank state that stage 1 and stage 2 see does not show it
     // yet. An aged entry is not kept back by the column candidate's bank, or a stream of hits
     // to the open row would hide it from the row pick for good.
-    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
-      assign chk_match[k][e] = bank == i_chk_bank[k];
-    end
-    assign row_bank_busy[e] = (i_chk_busy[CHK_ROW] && chk_match[CHK_ROW][e]) ||
-      (i_chk_busy[CHK_ROW2] && chk_match[CHK_ROW2][e]);
-    assign col_bank_busy[e] = (i_chk_busy[CHK_COL] && chk_match[CHK_COL][e]) ||
-      (i_chk_busy[CHK_COL2] && chk_match[CHK_COL2][e]);
+    tmc_sched_entry_avoid u_avoid (
+      .i_addr         (addr_r[e]),
+      .i_avoid_valid  (i_avoid_valid),
+      .i_avoid_rank   (i_avoid_rank),
+      .i_avoid_bg     (i_avoid_bg),
+      .i_chk_bank     (i_chk_bank),
+      .i_chk_busy     (i_chk_busy),
+      .o_chk_match    (bank_match),
+      .o_row_bank_busy(row_bank_busy[e]),
+      .o_col_bank_busy(col_bank_busy[e]),
+      .o_same_bg      (same_bg[e]),
+      .o_row_same_bg  (row_same_bg[e])
+    );
 
-    assign same_bg[e] = (i_avoid_valid[0] && addr_r[e].rank == i_avoid_rank[0] &&
-      addr_r[e].bg == i_avoid_bg[0]) || (i_avoid_valid[1] && addr_r[e].rank == i_avoid_rank[1] &&
-      addr_r[e].bg == i_avoid_bg[1]);
-    assign row_same_bg[e] = (i_chk_busy[CHK_ROW] &&
-      bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW][BANK_IDX_W-1:BA_W]) ||
-      (i_chk_busy[CHK_ROW2] && bank[BANK_IDX_W-1:BA_W] == i_chk_bank[CHK_ROW2][BANK_IDX_W-1:BA_W]);
+    for (genvar k = 0; k < NUM_CHK; k++) begin : g_chk
+      assign chk_match[k][e] = bank_match[k];
+    end
 
     // stage 1: ready soon
     assign col_blocked = (i_close_valid && bank == i_close_bank && !aged_r[e]) ||
@@ -487,15 +465,25 @@ module tmc_sched_wq
     assign upper[e] = addr_r[e].bg[HALF_BIT];
   end
 
+  // The class functions are as wide as the read queue, so our vectors go in zero-extended and
+  // the picks come back truncated.
   always_comb begin
-    pick_req[0] = class_select(col_base, aged_r, qos_high_r, same_bg);
-    pick_req[1] = class_select(row_base, aged_r, qos_high_r, row_same_bg);
+    logic [RQ_DEPTH-1:0] aged;
+    logic [RQ_DEPTH-1:0] qos_high;
+    logic [RQ_DEPTH-1:0] col_bg;
+    logic [RQ_DEPTH-1:0] row_bg;
+    aged        = RQ_DEPTH'(aged_r);
+    qos_high    = RQ_DEPTH'(qos_high_r);
+    col_bg      = RQ_DEPTH'(same_bg);
+    row_bg      = RQ_DEPTH'(row_same_bg);
+    pick_req[0] = WQ_DEPTH'(class_select(RQ_DEPTH'(col_base), aged, qos_high, col_bg));
+    pick_req[1] = WQ_DEPTH'(class_select(RQ_DEPTH'(row_base), aged, qos_high, row_bg));
     for (int h = 0; h < 2; h++) begin
       logic [WQ_DEPTH-1:0] half;
-      half            = h == 1 ? upper : ~upper;
-      pick_req[2+2*h] = class_select(col_base & half, aged_r, qos_high_r, same_bg);
-      pick_req[3+2*h] = class_select(row_base & half, aged_r, qos_high_r, row_same_bg);
-      row_prio[h]     = class_of(row_base & half, aged_r, qos_high_r);
+      half = h == 1 ? upper : ~upper;
+      pick_req[2+2*h] = WQ_DEPTH'(class_select(RQ_DEPTH'(col_base & half), aged, qos_high, col_bg));
+      pick_req[3+2*h] = WQ_DEPTH'(class_select(RQ_DEPTH'(row_base & half), aged, qos_high, row_bg));
+      row_prio[h] = class_of(RQ_DEPTH'(row_base & half), aged, qos_high);
     end
   end
 

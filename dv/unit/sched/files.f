@@ -2,6 +2,7 @@ rtl/tmc_pkg.sv
 rtl/tmc_sched_pkg.sv
 rtl/tmc_timing_pkg.sv
 rtl/tmc_age_matrix.sv
+rtl/tmc_sched_entry_avoid.sv
 rtl/tmc_sched_rq.sv
 rtl/tmc_sched_rq_pick.sv
 rtl/tmc_sched_wq.sv
