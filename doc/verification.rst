@@ -182,6 +182,15 @@ cycle with the pin low drops every open one, and an Alert whose reference cycle 
 before it has the pin low opens none, so an RFMab sent for such an Alert fails by the rule
 above. Both cases are counted for the tests.
 
+With RAA mode on, the rank model also keeps the rolling count of every bank as the controller
+must keep it: plus one per ACT up to 2047, minus the RFM amount from every bank at RFMab, minus
+the REF amount from every bank at REFab and from bank ``ba`` of every bank group at REFsb, never
+below zero, and zero in every cycle with the DRAM reset asserted. Outside timing-safe mode an
+RFMab to a rank with no open obligation must then come from these counts, so a bank of the rank
+must be at or above the initial threshold, or must have been within the last 40 CK, because the
+request runs a few cycles behind the counts. An RFMab drawn by a count that the controller kept
+through a DRAM reset, or that a REFsb should have lowered, fails this rule.
+
 A second Alert reloads the obligation of every awake rank with a full new window, and a rank
 that had already received the first RFMab of its sequence gets no ACT until the reloaded count
 is served. An RFMab before cycle R still belongs to the earlier obligation. The checker takes
@@ -723,6 +732,26 @@ Test plan
    * - raa_mode
      - RAA mode with PRAC off on a hot set. Requires RAA RFMab, and no bank above the maximum
        threshold
+   * - raa_same_bank_refresh, raa_same_bank_refresh_7600_2r
+     - PRAC-2 and RAA mode with same-bank refresh, and the ABO window widened until REFsb is
+       kept (360 CK at DDR5-3200, 820 CK at DDR5-7600). Closed pages and single-line bursts to
+       one hot bank per bank address and rank, six rows each, so every access is an ACT and
+       each REFsb of a round lowers a different hot bank. Requires REFsb with no fallback, RAA
+       RFMab and REFsb that lowered a count. ``IRQ_RAW.raa_rfm`` must match the RFMab that the
+       model saw with a bank at the initial threshold, and once traffic stops no bank of an
+       awake rank may stay at that threshold
+   * - raa_dram_reset
+     - Counts built as above under PRAC-1 with no pull-in, a hot bank within two of the initial
+       threshold and an Alert forced just before DRAM_RESET is written under traffic. In the
+       first cycles of the reset the model holds no count and PRAC_STATUS shows no obligation.
+       After the release and the cold start, reads bring every hot bank to one below the
+       initial threshold, and no RFMab and no ``IRQ_RAW.raa_rfm`` may follow. Hammering then
+       resumes and must draw RAA RFMab again
+   * - raa_dram_reset_restart
+     - Six cold restarts under the same traffic and settings, each with a program whose RESET
+       instruction follows an MRW and an Alert edge placed 1 to 6 cycles after that MRW, then
+       the check of raa_dram_reset after each reset. Requires Alerts that the reset kept from
+       opening an obligation
    * - temp_double, temp_double_sb
      - REF count over 16 tREFI with the temperature flag low and then high, the second about
        twice the first, with all-bank and with same-bank refresh. The counts may differ from

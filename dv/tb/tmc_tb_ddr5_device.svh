@@ -10,6 +10,8 @@ class tmc_tb_ddr5_device;
   // the controller's own share of the alert quiet time (Interface, Alert quiet time)
   localparam int ALERT_CTRL_CK = 16;
   localparam int GROUPS = 8;
+  localparam int RAA_LIMIT = 2047;
+  localparam int RAA_LAG_CK = 40;
 
   int                 sc;
   int                 rank;
@@ -59,6 +61,9 @@ class tmc_tb_ddr5_device;
   bit                 alert;
   int                 raa          [     BANKS];
   int                 raa_worst;
+  longint             raa_over_ck;
+  longint             raa_rfms;
+  longint             refsb_lowered;
   longint             activates;
   longint             refreshes;
   longint             rfms;
@@ -120,6 +125,7 @@ class tmc_tb_ddr5_device;
     power      = POWER_ACTIVE;
     foreach (raa[b]) raa[b] = 0;
     raa_worst  = 0;
+    raa_over_ck = LONG_AGO;
     refresh_on = 0;
     hot        = 0;
     restart_debt(0);
@@ -234,8 +240,9 @@ class tmc_tb_ddr5_device;
         count_row(b, int'(cmd.row));
         if (rows_over > 0) alert = 1;
         if (cfg.prac_cfg.raa_en) begin
-          raa[b]++;
+          if (raa[b] < RAA_LIMIT) raa[b]++;
           if (raa[b] > raa_worst) raa_worst = raa[b];
+          if (raa_over()) raa_over_ck = t;
           rule(raa[b] <= int'(cfg.prac_cfg.raa_mmt), $sformatf(
                "ACT RAA count of bank %0d is %0d, above the maximum threshold %0d",
                b,
@@ -294,11 +301,12 @@ class tmc_tb_ddr5_device;
         if (kind == CMD_RFMAB) begin
           mitigate();
           rfms++;
-          raa_lower(-1, int'(cfg.prac_cfg.raa_rfm_dec));
+          if (raa_over()) raa_rfms++;
+          raa_lower(-1, int'(cfg.prac_cfg.raa_rfm_dec), t);
         end else begin
           refreshes++;
           refresh_counted(t, 1);
-          raa_lower(-1, int'(cfg.prac_cfg.raa_ref_dec));
+          raa_lower(-1, int'(cfg.prac_cfg.raa_ref_dec), t);
         end
       end
       CMD_REFSB: begin
@@ -313,7 +321,7 @@ class tmc_tb_ddr5_device;
         refsb_end[cmd.ba] = t + cfg.tim.t_rfcsb;
         last_refsb        = t;
         refreshes++;
-        raa_lower(int'(cmd.ba), int'(cfg.prac_cfg.raa_ref_dec));
+        raa_lower(int'(cmd.ba), int'(cfg.prac_cfg.raa_ref_dec), t);
         rule(!round_done[cmd.ba], $sformatf("REFsb of bank %0d twice in one round", cmd.ba));
         if (refresh_on) round_done[cmd.ba] = 1;
         refresh_counted(t, refresh_on && round_complete());
@@ -397,12 +405,35 @@ class tmc_tb_ddr5_device;
     end
   endfunction
 
-  // rolling activation counts, bank -1 for every bank
-  function void raa_lower(int bank_index, int amount);
+  // Rolling activation counts of the controller. A REFab or RFMab lowers every bank (bank
+  // index -1), a REFsb only bank ba of every bank group.
+  function void raa_lower(int bank_index, int amount, longint t);
+    bit lowered = 0;
+    if (raa_over()) raa_over_ck = t;
     for (int b = 0; b < BANKS; b++) begin
       if (bank_index >= 0 && b % 4 != bank_index) continue;
+      if (raa[b] > 0 && amount > 0) lowered = 1;
       raa[b] = raa[b] > amount ? raa[b] - amount : 0;
     end
+    if (lowered && bank_index >= 0) refsb_lowered++;
+  endfunction
+
+  function bit raa_over();
+    if (!cfg.prac_cfg.raa_en) return 0;
+    foreach (raa[b]) if (raa[b] >= int'(cfg.prac_cfg.raa_imt)) return 1;
+    return 0;
+  endfunction
+
+  // The RAA request runs a few cycles behind the counts, so an RFMab may still come just after
+  // a REF has taken the last bank below the initial threshold.
+  function bit raa_rfm_due(longint t);
+    return raa_over() || t - raa_over_ck <= RAA_LAG_CK;
+  endfunction
+
+  function int raa_highest();
+    int result = 0;
+    foreach (raa[b]) if (raa[b] > result) result = raa[b];
+    return result;
   endfunction
 
   function bit round_complete();
@@ -498,6 +529,7 @@ class tmc_tb_ddr5_device;
     rows_over       = 0;
     alert           = 0;
     foreach (raa[b]) raa[b] = 0;
+    raa_over_ck     = LONG_AGO;
     foreach (round_done[i]) round_done[i] = 0;
   endfunction
 

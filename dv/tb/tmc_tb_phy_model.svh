@@ -633,6 +633,11 @@ class tmc_tb_phy_model;
         !obligation[cmd.rank].open)
       fail($sformatf("%s with no Alert obligation open, more than %0d for the last Alert",
                      show(cmd, t), cfg.rfm_needed()));
+    if (kind == CMD_RFMAB && cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
+        !obligation[cmd.rank].open && !device.raa_rfm_due(t))
+      fail($sformatf(
+           "%s with no Alert obligation open and no bank of rank %0d at the initial threshold %0d (highest count %0d)",
+           show(cmd, t), cmd.rank, cfg.prac_cfg.raa_imt, device.raa_highest()));
     if (is_column(kind)) key = device.key_of(cmd);
     burst = device.command(cmd, t, row_hit);
     if (shadow_pending) shadow_command(cmd, t, device);
