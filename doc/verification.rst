@@ -1005,6 +1005,14 @@ It also fails a run in which a row and a column command go to one bank in one cy
      - Hits in four bank groups with tCCD_L 16 CK, and misses in eight with tRRD_L 16 CK, held
        by a gate until the queue is full. The next pick keeps out of the bank groups of both
        candidates in stage 3, so the first candidate is never held by tCCD_L or tRRD_L
+   * - col_avoid_first
+     - Hits to bank groups 0 and 2 of rank 0, and in a second run to bank group 0 of rank 1
+       as well, are held by the gate and then let go, first as reads and then as a write
+       batch. All of them are in the even half, so only the first column candidate is in
+       stage 3. The bench takes the entries it knows to be ready (leaving out the stage 3
+       candidates of the last two cycles) and fails a pick in the candidate's rank and bank
+       group while another entry was ready, or a pick that passed over an older entry outside
+       it. An entry of the other rank in the candidate's bank group must not be avoided
 
 The engine's split into ``tmc_timing_control`` and its three bank rows changed no logic, and
 ``dv/unit/timing/equiv_engine.sh <revision>`` checks that. Yosys reads ``tmc_timing`` of the

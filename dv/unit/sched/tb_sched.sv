@@ -2595,6 +2595,188 @@ module tb_sched;
     end
   endtask
 
+  // Column picks against the bank groups of the stage 3 column candidates. The model takes the
+  // entries that the testbench knows to be column-ready and applies the rule of stage 2: the
+  // oldest outside the bank groups of the candidates of the same rank, or the oldest of all when
+  // every one is inside. An entry in stage 3 goes back through stage 1, so we leave out the
+  // candidates of the cycle of the pick and of the cycle before. Timing is not modelled here,
+  // which is safe only where every hit stays ready soon, as at the default timing set.
+  int     pick_order[longint];
+  int     pick_pushed;
+  bit     pick_watch_stop;
+  longint n_pick_checked;
+  longint n_pick_steered;
+  longint n_pick_other_rank;
+
+  function automatic bit col_avoided(tmc_sched_pkg::tmc_col_cand_t [1:0] stage3, tmc_daddr_t a);
+    for (int k = 0; k < 2; k++) begin
+      if (stage3[k].valid && stage3[k].kind != tmc_sched_pkg::COL_FWD &&
+          stage3[k].addr.rank == a.rank && stage3[k].addr.bg == a.bg) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_stage3(tmc_sched_pkg::tmc_col_cand_t [1:0] stage3, bit wq, int id);
+    for (int k = 0; k < 2; k++) begin
+      if (stage3[k].valid && stage3[k].wq == wq &&
+          (wq ? int'(stage3[k].idx) : int'(stage3[k].slot)) == id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_col_pick(bit wq, tmc_sched_pkg::tmc_col_cand_t pick,
+                                         tmc_sched_pkg::tmc_col_cand_t [1:0] prior,
+                                         tmc_sched_pkg::tmc_col_cand_t [1:0] older);
+    logic [LINE_ADDR_W-1:0] picked;
+    logic [LINE_ADDR_W-1:0] line;
+    tmc_daddr_t a;
+    int oldest;
+    bit oldest_avoided;
+    int oldest_free;
+    int entries;
+    entries = wq ? WQ_DEPTH : ROB_DEPTH;
+    picked = wq ? sh_line[pick.idx[WQ_IDX_W-1:0]] : slot_line[pick.slot];
+    if (!pick_order.exists(longint'(picked))) begin
+      fail($sformatf("column pick of line %h, which this test did not queue", picked));
+      return;
+    end
+
+    // column-ready entries in the pick's cycle
+    oldest = -1;
+    oldest_avoided = 1'b0;
+    oldest_free = -1;
+    for (int id = 0; id < entries; id++) begin
+      int o;
+      if (wq ? !sh_alloc[id] || sh_wr_issued[id] : !slot_busy[id] || slot_issued[id]) continue;
+      if (in_stage3(prior, wq, id) || in_stage3(older, wq, id)) continue;
+      line = wq ? sh_line[id] : slot_line[id];
+      a = decode(line);
+      if (!pick_order.exists(longint'(line)) || !tb_open[bank_index(a)] ||
+          tb_row[bank_index(a)] != a.row) begin
+        continue;
+      end
+      o = pick_order[longint'(line)];
+      if (oldest < 0 || o < oldest) begin
+        oldest = o;
+        oldest_avoided = col_avoided(prior, a);
+      end
+      if (!col_avoided(prior, a) && (oldest_free < 0 || o < oldest_free)) oldest_free = o;
+    end
+
+    n_pick_checked++;
+    if (oldest_avoided && oldest_free >= 0) n_pick_steered++;
+    a = decode(picked);
+    if (!col_avoided(prior, a) && prior[0].valid && a.bg == prior[0].addr.bg) n_pick_other_rank++;
+    if (col_avoided(prior, a) && oldest_free >= 0) begin
+      fail($sformatf("cycle %0d: column pick in rank %0d bank group %0d of a stage 3 candidate, while an entry outside was ready",
+                     cycle, a.rank, a.bg));
+    end else if (!col_avoided(prior, a) && oldest_free >= 0 &&
+                 oldest_free < pick_order[longint'(picked)]) begin
+      fail($sformatf("cycle %0d: column pick in rank %0d bank group %0d passed over an older ready entry",
+                     cycle, a.rank, a.bg));
+    end
+  endfunction
+
+  task automatic watch_col_picks(bit wq);
+    tmc_sched_pkg::tmc_col_cand_t [1:0] now;
+    tmc_sched_pkg::tmc_col_cand_t [1:0] prior;
+    tmc_sched_pkg::tmc_col_cand_t [1:0] older;
+    prior = '0;
+    older = '0;
+    while (!pick_watch_stop) begin
+      @(negedge clk);
+      now = u_sched.u_issue.col_r;
+      if (now[0].valid && now[0].wq == wq && (prior[0].valid || prior[1].valid)) begin
+        check_col_pick(wq, now[0], prior, older);
+      end
+      older = prior;
+      prior = now;
+    end
+  endtask
+
+  // Six hits to each bank (row 5, bank 0) of bank group 0 and then of bank group 2 of rank 0,
+  // with bank group 0 of rank 1 between them in the two-rank run. They wait behind the gate
+  // until all are queued and are then let go at once. Both bank groups are in the even half, so
+  // stage 3 never holds a second column candidate and the first one alone sets what is avoided.
+  task automatic col_pick_run(bit wq, bit two_ranks, int first_col);
+    int ranks[3];
+    int groups[3];
+    int banks;
+    longint checked;
+    longint steered;
+    longint other_rank;
+    string  what;
+    checked    = n_pick_checked;
+    steered    = n_pick_steered;
+    other_rank = n_pick_other_rank;
+    ranks  = '{0, 1, 0};
+    groups = '{0, 0, 2};
+    banks  = 3;
+    if (!two_ranks) begin
+      ranks[1]  = 0;
+      groups[1] = 2;
+      banks     = 2;
+    end
+
+    gate.rd_block <= '1;
+    gate.wr_block <= '1;
+    for (int b = 0; b < banks; b++) begin
+      for (int i = 0; i < 6; i++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        line = compose(ranks[b], groups[b], 0, 5, first_col + i);
+        pick_order[longint'(line)] = pick_pushed;
+        pick_pushed++;
+        if (wq) push_write(line);
+        else push_read(line);
+      end
+    end
+    while (rd_q.size() != 0 || rd_cur_valid || wr_q.size() != 0 || wr_cur_valid) @(posedge clk);
+    wait_cycles(4);
+
+    pick_watch_stop = 1'b0;
+    fork
+      watch_col_picks(wq);
+      begin
+        gate.rd_block <= '0;
+        gate.wr_block <= '0;
+        wait_idle();
+        pick_watch_stop = 1'b1;
+      end
+    join
+
+    checked    = n_pick_checked - checked;
+    steered    = n_pick_steered - steered;
+    other_rank = n_pick_other_rank - other_rank;
+    what = wq ? "writes" : "reads";
+    what = {what, two_ranks ? " in two ranks" : " in one rank"};
+    $display("%s: %0d column picks checked, %0d moved out of a candidate's bank group, %0d to its bank group in the other rank",
+             what, checked, steered, other_rank);
+    if (steered == 0) fail("no column pick had to leave the bank group of a stage 3 candidate");
+    if (two_ranks && other_rank == 0) begin
+      fail("no column pick went to a stage 3 candidate's bank group in the other rank");
+    end
+  endtask
+
+  // the read queue, then a write batch, each in one rank and in two
+  task automatic test_col_avoid_first();
+    gap_pct = 0;
+    cfg.age_cap = 16'd4000;
+    cfg.idle_timer = 16'd60000;
+    for (int r = 0; r < 2; r++) begin
+      for (int g = 0; g < 4; g += 2) push_read(compose(r, g, 0, 5, 0));
+    end
+    wait_idle();
+
+    col_pick_run(1'b0, 1'b0, 1);
+    col_pick_run(1'b0, 1'b1, 10);
+    col_pick_run(1'b1, 1'b0, 20);
+    col_pick_run(1'b1, 1'b1, 30);
+  endtask
+
 
   // Writes to closed banks while the model's masks have random holes, so that many a row
   // candidate fails stage 3. Only a PRE refused for waiting hits may mark an entry blocked, so
@@ -2905,6 +3087,7 @@ module tb_sched;
       "aged_stream": test_aged_stream();
       "col_avoid":   test_col_avoid();
       "row_avoid":   test_row_avoid();
+      "col_avoid_first": test_col_avoid_first();
       "wr_unblocked": test_wr_unblocked();
       "aged_stream_busy": test_aged_stream_busy();
       "aged_close":  test_aged_close();
