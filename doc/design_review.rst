@@ -680,3 +680,37 @@ here.
      - Low (testbench)
      - The lines that a test damages are distinct.
      - Top-level ras_log_x4_s360734326 and the ECC, RAS and scrub tests
+   * - 54
+     - After a DRAM reset through the register the sequencer parks until the next
+       ``cold_start``, but refresh ran again from zero debt as soon as the pin rose. A parked
+       sequencer lets no command out, so a wait of more than the postponement limit before the
+       ``cold_start`` left a REF urgent and lost a tick. Enabling refresh before the first
+       ``cold_start`` had the same effect.
+     - Medium
+     - The refresh engine holds a subchannel as with refresh disabled while its pin is low or
+       the sequencer is parked, so refresh starts with the cold-start program. The sequencer
+       exports a registered park flag, and the subchannel asserts that no command leaves while
+       it is set.
+     - Refresh unit park_long, park_refsb and park_one_rank, init sequencer unit dreset_long,
+       top-level dram_reset_late_cold_start (3200 and 7600 two-rank) and bringup_refresh_early,
+       checker_selftest (six park cases)
+   * - 55
+     - In RAA mode the checker tied no RFMab to the RAA counts, so a controller that kept its
+       counts through a DRAM reset or let a REFsb lower every bank of a rank would have passed
+       every test.
+     - Medium (testbench)
+     - The checker fails an RFMab to a rank with no open obligation unless a bank of that rank
+       is at or above ``RAA_IMT``, or was within the last 40 CK, and the device model caps its
+       counts at 2047 as the specification does.
+     - Top-level raa_same_bank_refresh (3200 and 7600 two-rank), raa_dram_reset,
+       raa_dram_reset_restart, checker_selftest (five RAA cases)
+   * - 56
+     - The read and write queues carried their own copies of the class select and of the
+       per-entry bank and bank-group compares against the stage 3 candidates, so a fix to one
+       could miss the other.
+     - Low
+     - One class select in ``tmc_sched_pkg`` and one per-entry compare module
+       (``tmc_sched_entry_avoid``) serve both queues. Each changed module was proved equivalent
+       to its previous version with Yosys at full size. Mutant M69, which now reaches both
+       queues, is killed by a new directed test.
+     - ``dv/unit/sched/equiv_dedupe.sh``, scheduler unit col_avoid_first, the scheduler bench
