@@ -395,9 +395,8 @@ module tmc_refresh
   end
 
   a_idle_after_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_d |-> !ref_req_r.req.valid && act_block_r == '0 && wake_r == '0 && debt_r == '0
-      && round_r == '0)
+  assert property (@(posedge clk) !rst_n || !hold_d || (!ref_req_r.req.valid &&
+    act_block_r == '0 && wake_r == '0 && debt_r == '0 && round_r == '0))
   else $error("refresh request, gate or debt in the cycle after a hold");
 
   a_refi_range :
