@@ -67,7 +67,8 @@ Built and tested at the top level:
   RFMab. A DRAM reset clears the obligations, windows and RAA counts of its ranks, and a
   sequencer command written while a sequence runs sets a status bit. A write that clears
   `DRAM_RESET` under traffic quiesces the subchannels as a cold restart does before the pin
-  falls, and refresh starts again from zero debt when the pin rises.
+  falls. Refresh is held while the pin is low and while the sequencer is parked, so it starts
+  with the cold-start program however long software waits before `cold_start`.
 - PHY interface unit with write-data placement, in-order read assembly, a read timeout that
   fences the subchannel, and the registered Alert input.
 - RS(10,8) ECC over GF(2^8): single-device correction in x4 mode, single-symbol correction in
@@ -262,9 +263,11 @@ instances see in the linked netlist. The sections in `syn/ports/` are those of `
 (TOP=tmc_top), which fails when one of them differs from what the run wrote.
 
 The linked `make synth` of this version, at the slow corner and 2,080 ps, has no negative
-endpoint: the worst slack is +132.1 ps, from the read queue's address fields into the issue
-stage's column bank select, over 1,212,689 cells. The run took 40 minutes of wall time with
-JOBS=3 on the shared machine and at most 6.0 GB, most of it in the linked timing. Per unit,
+endpoint: the worst slack is +104.2 ps, from the read queue's address fields into the issue
+stage's column bank select, over 1,213,117 cells. The run took 37 minutes of wall time with
+JOBS=3 on the shared machine and at most 6.0 GB, most of it in the linked timing. The per-unit
+table below is of the previous version, except that the scheduler's read queue now has 58,112
+cells and its write queue 46,755, after their shared bank compares moved into one module. Per unit,
 linked (worst slack of any path ending in the unit, and of the paths that enter it through its
 inputs):
 
@@ -320,7 +323,13 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_rob_beat | 11,150 | 1,480 µm² | 34.6% | 0 | 0 | +359.1 ps | +51.5 ps | 72 min, 3.8 GB | pass |
 | tmc_timing_bank_column | 11,287 | 1,357 µm² | 40.8% | 0 | 0 | +303.8 ps | +59.8 ps | 42 min, 3.6 GB | pass |
 | tmc_timing_bank_act | 19,510 | 2,324 µm² | 40.9% | 0 | 0 | +58.2 ps | +70.1 ps | 139 min, 6.4 GB | pass (previous port section) |
-| tmc_prac | 26,670 | 3,186 µm² | 40.1% | - | 1,486 (second pass) | +5.3 ps (global routing) | +50.8 ps (global routing) | 60 min, 8.8 GB | stopped in detailed routing |
+| tmc_refresh (this version) | 1,920 | 227 µm² | 44.7% | 0 | 0 | +56.0 ps | +49.4 ps | 6 min, 1.4 GB | pass |
+| tmc_init_seq (this version) | 11,138 | - | 18.1% | 0 | 0 | +62.8 ps | +46.3 ps | 26 min, 4.2 GB | pass |
+| tmc_rob_beat (this version) | 11,008 | 1,480 µm² | 34.0% | 0 | 0 | +392.0 ps | +50.0 ps | 48 min, 4.7 GB | pass |
+| tmc_wbuf (this version) | 27,819 | 5,490 µm² | 42.1% | 0 | 0 | +41.1 ps | +49.9 ps | 80 min, 11.1 GB | pass |
+| tmc_timing_bank_pre | 19,633 | 2,331 µm² | 41.0% | 0 | 0 | +24.6 ps | +69.6 ps | 86 min, 6.4 GB | pass (previous port section) |
+| tmc_prac (this version) | 26,670 | 3,186 µm² | 40.1% | 0 | 0 | −23.4 ps | +49.3 ps | 92 min, 8.8 GB | fails setup |
+| tmc_prac (earlier run) | 26,670 | 3,186 µm² | 40.1% | - | 1,486 (second pass) | +5.3 ps (global routing) | +50.8 ps (global routing) | 60 min, 8.8 GB | stopped in detailed routing |
 | tmc_timing_bank_pre | 19,633 | 2,331 µm² | 41.0% | - | 455 (half of fourth pass) | +5.2 ps (global routing) | +72.1 ps (global routing) | 55 min, 6.4 GB | stopped in detailed routing (previous port section) |
 | tmc_wbuf | 27,819 | 5,490 µm² | 42.1% | - | 10,670 (second pass) | +25.5 ps (global routing) | +51.3 ps (global routing) | over 200 min, 9.6 GB | stopped in detailed routing |
 | tmc_regs | 31,683 | 4,343 µm² | 31.3% | - | 9,230 (second pass) | +2.2 ps (global routing) | +54.7 ps (global routing) | over 200 min, 11.0 GB | stopped in detailed routing |
@@ -329,6 +338,12 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_sched_rq_pick | 21,195 | 2,683 µm² | 46.8% | - | 12,401 (first pass) | +2.4 ps (global routing) | +55.3 ps (global routing) | 98 min, 6.1 GB | stopped in detailed routing |
 | tmc_timing_control | 38,678 | 5,007 µm² | 27.1% | - | 1,877 (40% of first pass) | +80.5 ps (global routing) | +21.6 ps (global routing) | 136 min, 11.6 GB | stopped in detailed routing (previous port section) |
 | tmc_sched_issue | 35,156 | 4,744 µm² | 35.3% | - | - | −9.2 ps (global routing) | +49.6 ps (CTS) | 70 min | stopped in global routing |
+
+The rows marked this version ran on the RTL and port sections of this version. In the latest
+round, tmc_axi_port, tmc_phy_if_rdata and tmc_phy_if_wdata were stopped by the machine running
+out of memory in detailed routing (13.5, 11.9 and 12.3 GB), and a tmc_rob_bank run collided
+with a second run in the same folder, so its figures are not counted. tmc_prac's third layout
+routed cleanly but missed setup by 23.4 ps.
 
 The figures come from `make pnr UNIT=<unit>` and `syn/report.py layout`, or for a run that did
 not finish, from the flow's metrics of its last finished step (named in brackets). The runs
@@ -404,7 +419,7 @@ equivalence proof, and the top-level tests were run on both versions with their 
 
 ### Verification
 
-`make test` runs 481 tests and checks in 13 testbenches (the top level and the units with
+`make test` runs 492 tests and checks in 13 testbenches (the top level and the units with
 benches of their own), of which perf_mix_7600, listed under Known issues, fails. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
@@ -486,6 +501,13 @@ test in Verilator. On the previous version's netlist its build passed 7 GB while
 netlist within a minute, both with the cells beside the netlist and with every unit built on
 its own (`GLS_HIER=1`), and both attempts were stopped there. `gls_bringup`, the test named for
 it (reads and writes on all four ports over both subchannels), passes on the RTL.
+
+CI time on two cores: `.ci/run` with `JOBS=2` on a fresh clone of this version with an empty
+HOME, pinned to two cores of the shared machine (`taskset -c 6,7`), took 25 minutes 15
+seconds and ended with 497 passed, 0 failed (492 tests, with perf_mix_7600 failing as
+listed). Shorter watchdogs on the two hung mutant tests, cheaper equivalence proofs of M32 and
+M44 and grouped compiles of the top-level bench's small files brought its processor time
+down from 84 minutes. The paragraph below is of the previous version.
 
 CI time: `.ci/run` on a fresh clone of this version with an empty HOME, on all eight cores of
 the shared machine with the netlist checks beside it, took 14 minutes 29 seconds of wall time
@@ -666,12 +688,12 @@ Missed targets and open weaknesses:
   instruction of a program waits until its subchannels' timers have all run out, also the
   short ones such as tMRD, so programs run a little slower. The timing-safe cadence's REFs wait
   while a program runs.
-- After a DRAM reset through the register, the sequencer parks until the next `cold_start`,
-  while refresh runs from zero debt once the pin rises. If software leaves more than the
-  postponement limit of tREFI between the release and the `cold_start`, a REF stays urgent
-  and a tick is lost, which the refresh engine's `a_no_lost_tick` assertion reports in
-  simulation. The devices hold no data then, so nothing is lost, but the specification asks
-  software to pulse `cold_start` soon after the release. Clearing one bit of `DRAM_RESET`
+- After a DRAM reset through the register, the sequencer parks until the next `cold_start`.
+  An Alert between the release and the end of the program opens an obligation whose RFMab
+  waits for the program's first boundary, so with PRAC on the specification asks software to
+  pulse `cold_start` soon after the release. The top-level checker cannot place a park that
+  begins with no pin falling (both bits set again during the quiesce), and fails such a
+  `cold_start` rather than guess. Clearing one bit of `DRAM_RESET`
   quiesces and parks both subchannels. A burst that a port accepted before the write but had
   not yet queued is served after the next cold start, from the re-initialized devices.
 - The precharge gate of a drain also holds PREpb under refresh, RAA and sequencer drains, and
@@ -680,8 +702,8 @@ Missed targets and open weaknesses:
 - Weak checks: the checker finds the copy cycle of a shadow apply by trying every six-cycle
   gap without commands after the pulse, applies the new tREFI from the fourth cycle after a
   candidate copy rather than the first, and keeps the bus rules and ABO windows on the old set
-  until done. RAA checking under same-bank refresh and RAA clearing at a DRAM reset at the top
-  level have not been run. The `aged_close` scheduler test, which kills M72, allows the aged
+  until done. No top-level test has an Alert obligation open in the cycle in which a DRAM
+  reset pin falls (the checker self-test has it). The `aged_close` scheduler test, which kills M72, allows the aged
   close four cycles and its PRE two cycles beyond the bench model's first legal cycle, from the
   depth of the pick pipeline. The ABO proof covers awake ranks only (no power-down or
   self-refresh), no REFsb and no SRX, and ignores the precharge gate (which only widens its
@@ -692,8 +714,11 @@ Missed targets and open weaknesses:
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
   be open ahead, which the specification states.
-- CI on two cores was not measured on this version. Its 84 minutes of processor time need at
-  least 42 minutes on two cores, and the previous version, with 72 minutes, took 55 minutes
-  there, over the 45-minute aim (see CI time).
+- Layouts of this version still missing or failing: tmc_prac (−23.4 ps), tmc_axi_port,
+  tmc_phy_if_rdata and tmc_phy_if_wdata (out of memory in detailed routing), tmc_rob_bank,
+  tmc_rob_fetch, tmc_regs, tmc_timing_control, tmc_timing_bank_act, tmc_timing_bank_column and
+  the four scheduler parts (see Layout). The per-unit synthesis table, the expression and
+  toggle coverage and the unbounded refresh proof are of the previous version; the ABO proof
+  (`make formal`, 1 hour 18 minutes) passed on this version's PRAC manager.
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line (dv/model/README.rst).
