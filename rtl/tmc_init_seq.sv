@@ -31,6 +31,8 @@ module tmc_init_seq
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_ref_urgent,
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_quiet,
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_ref_floor,
+  input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_debt_due,
+  input  logic            [   NUM_SC-1:0]                i_ts_window,
   input  logic            [   NUM_SC-1:0]                i_idle,
   input  logic            [   NUM_SC-1:0]                i_settled,
   input  logic            [   NUM_SC-1:0]                i_mrr_valid,
@@ -178,6 +180,8 @@ module tmc_init_seq
       .i_rank_pending(i_rank_pending[sc]),
       .i_obligation  (i_obligation[sc]),
       .i_quiet       (i_quiet[sc]),
+      .i_debt_due    (i_debt_due[sc]),
+      .i_ts_window   (i_ts_window[sc]),
       .o_pwr         (pwr[sc]),
       .o_req         (auto_req[sc])
     );

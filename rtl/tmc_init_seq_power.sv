@@ -21,6 +21,8 @@ module tmc_init_seq_power
   input  logic           [MAX_RANKS-1:0] i_rank_pending,
   input  logic           [MAX_RANKS-1:0] i_obligation,
   input  logic           [MAX_RANKS-1:0] i_quiet,
+  input  logic           [MAX_RANKS-1:0] i_debt_due,
+  input  logic                           i_ts_window,
   output tmc_pwr_e       [MAX_RANKS-1:0] o_pwr,
   output tmc_maint_req_t                 o_req
 );
@@ -59,7 +61,8 @@ module tmc_init_seq_power
     for (int r = 0; r < MAX_RANKS; r++) begin
       present[r] = (r == 0) || i_two_ranks;
       idle_now[r] = i_enable && present[r] && i_pd_en && pwr_r[r] == PWR_AWAKE && !i_sr_req[r]
-        && !i_rank_pending[r] && !i_wake[r] && !i_obligation[r] && i_quiet[r];
+        && !i_rank_pending[r] && !i_wake[r] && !i_obligation[r] && i_quiet[r]
+        && !i_debt_due[r] && !i_ts_window;
       if (!idle_now[r]) begin
         idle_nxt[r] = '0;
       end else if (idle_r[r] != '1) begin
@@ -77,7 +80,7 @@ module tmc_init_seq_power
         && (i_rank_pending[r] || i_wake[r] || i_sr_req[r]))
         || (pwr_nxt[r] == PWR_SR && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
       want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r]
-        && !(|i_obligation);
+        && !(|i_obligation) && !i_ts_window;
       want_pde[r] = pwr_nxt[r] == PWR_AWAKE && idle_now[r] && idle_r[r] >= i_pd_idle;
     end
   end

@@ -429,6 +429,10 @@ package tmc_pkg;
   localparam int SEQ_DEPTH = 64;
   localparam int SEQ_IDX_W = 6;
 
+  // The sequencer's requests reach the slots a few cycles after it decides them, so the cadence
+  // window it sees opens this many cycles ahead of the cadence lead.
+  localparam int TS_SEQ_AHEAD = 4;
+
   // init and power sequencer settings and requests
   typedef struct packed {
     logic [SEQ_IDX_W-1:0] cold_entry;

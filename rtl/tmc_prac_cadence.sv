@@ -24,6 +24,7 @@ module tmc_prac_cadence
   input  logic     [MAX_RANKS-1:0] i_rfm,
   input  logic     [MAX_RANKS-1:0] i_refab,
   output logic                     o_window,
+  output logic                     o_ts_window,
   output logic                     o_req_valid_nxt,
   output tmc_cmd_e                 o_req_cmd_nxt,
   output logic     [   RANK_W-1:0] o_req_rank_nxt,
@@ -35,6 +36,7 @@ module tmc_prac_cadence
   logic                     on_r;
   logic     [         15:0] until_r;
   logic                     lead_r;
+  logic                     ahead_r;
   logic                     seq_r;
   logic     [   SLOT_W-1:0] gap_r;
   logic     [   SLOT_W-1:0] slot_cyc_r;
@@ -50,6 +52,7 @@ module tmc_prac_cadence
   logic     [MAX_RANKS-1:0] awake;
   logic                     point;
   logic                     lead_start;
+  logic                     ahead_start;
   logic                     slot_cmd;
   logic                     slot_last;
   logic                     seq_end;
@@ -76,19 +79,21 @@ module tmc_prac_cadence
   end
 
   // cadence counter
-  assign point      = on_r && until_r == '0;
-  assign lead_start = on_r && until_r == {4'd0, i_lead};
+  assign point       = on_r && until_r == '0;
+  assign lead_start  = on_r && until_r == {4'd0, i_lead};
+  assign ahead_start = on_r && until_r == {4'd0, i_lead} + 16'(TS_SEQ_AHEAD);
 
   // sequence slots
-  assign slot_cmd   = seq_r && slot_cyc_r < SLOT_W'(MAX_RANKS) && ranks[slot_cyc_r[RANK_W-1:0]];
-  assign slot_last  = slot_cyc_r == gap_r - SLOT_W'(1);
-  assign seq_end    = seq_r && slot_r == count && slot_cyc_r == SLOT_W'(MAX_RANKS);
+  assign slot_cmd    = seq_r && slot_cyc_r < SLOT_W'(MAX_RANKS) && ranks[slot_cyc_r[RANK_W-1:0]];
+  assign slot_last   = slot_cyc_r == gap_r - SLOT_W'(1);
+  assign seq_end     = seq_r && slot_r == count && slot_cyc_r == SLOT_W'(MAX_RANKS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       on_r        <= 1'b0;
       until_r     <= '0;
       lead_r      <= 1'b0;
+      ahead_r     <= 1'b0;
       seq_r       <= 1'b0;
       gap_r       <= SLOT_W'(2);
       slot_cyc_r  <= '0;
@@ -99,8 +104,9 @@ module tmc_prac_cadence
       gap_r <= rfm_cycles <= SLOT_W'(MAX_RANKS) ? SLOT_W'(MAX_RANKS + 1) : rfm_cycles;
       on_r  <= i_enable;
       if (!i_enable) begin
-        lead_r <= 1'b0;
-        seq_r  <= 1'b0;
+        lead_r  <= 1'b0;
+        ahead_r <= 1'b0;
+        seq_r   <= 1'b0;
       end else if (!on_r) begin
         until_r   <= i_period - 16'd2;
         ref_cnt_r <= '0;
@@ -108,6 +114,9 @@ module tmc_prac_cadence
         until_r <= point ? i_period - 16'd1 : until_r - 16'd1;
         if (lead_start) begin
           lead_r <= 1'b1;
+        end
+        if (ahead_start) begin
+          ahead_r <= 1'b1;
         end
 
         if (point) begin
@@ -118,7 +127,8 @@ module tmc_prac_cadence
           ref_point_r <= ref_cnt_r + 4'd1 >= ref_every;
           ref_cnt_r   <= ref_cnt_r + 4'd1 >= ref_every ? '0 : ref_cnt_r + 4'd1;
         end else if (seq_end) begin
-          seq_r <= 1'b0;
+          seq_r   <= 1'b0;
+          ahead_r <= 1'b0;
         end else if (seq_r) begin
           slot_cyc_r <= slot_last ? '0 : slot_cyc_r + SLOT_W'(1);
           if (slot_last) begin
@@ -200,6 +210,7 @@ module tmc_prac_cadence
   end
 
   assign o_window        = lead_r || seq_r;
+  assign o_ts_window     = ahead_r || lead_r || seq_r;
   assign o_req_valid_nxt = req_valid_nxt;
   assign o_req_cmd_nxt   = req_cmd_nxt;
   assign o_req_rank_nxt  = req_rank_nxt;

@@ -29,6 +29,8 @@ module tmc_subch
   output logic              [MAX_RANKS-1:0]                  o_obligation,
   output logic              [MAX_RANKS-1:0]                  o_quiet,
   output logic              [MAX_RANKS-1:0]                  o_ref_floor,
+  output logic              [MAX_RANKS-1:0]                  o_debt_due,
+  output logic                                               o_ts_window,
   output tmc_maint_status_t                                  o_maint_status,
   output logic                                               o_mrr_valid,
   output logic              [     MR_W-1:0]                  o_mrr_data,
@@ -195,6 +197,7 @@ module tmc_subch
     .o_obligation (o_obligation),
     .o_abo_start  (abo_start),
     .o_wake       (prac_wake),
+    .o_ts_window  (o_ts_window),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
     .o_throttled  (throttled),
@@ -254,6 +257,12 @@ module tmc_subch
   // every REF granted up to two cycles ago, and tRFC or tRFCsb keeps a REF granted in the
   // previous cycle from meeting a second one to its rank, so the gate is exact.
   assign o_ref_floor = ref_floor;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      o_debt_due[r] = $signed(ref_debt[r]) > 0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -98,6 +98,8 @@ module tmc_top
   tmc_pwr_e          [   NUM_SC-1:0][MAX_RANKS-1:0]                  pwr;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  wake;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  ref_floor;
+  logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  debt_due;
+  logic              [   NUM_SC-1:0]                                 ts_window;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  rank_pending;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  ref_urgent;
@@ -287,6 +289,8 @@ module tmc_top
     .i_ref_urgent     (ref_urgent),
     .i_quiet          (quiet),
     .i_ref_floor      (ref_floor),
+    .i_debt_due       (debt_due),
+    .i_ts_window      (ts_window),
     .i_idle           (idle),
     .i_settled        (settled),
     .i_mrr_valid      (mrr_valid),
@@ -470,6 +474,8 @@ module tmc_top
       .o_obligation      (obligation[s]),
       .o_quiet           (quiet[s]),
       .o_ref_floor       (ref_floor[s]),
+      .o_debt_due        (debt_due[s]),
+      .o_ts_window       (ts_window[s]),
       .o_maint_status    (maint_status[s]),
       .o_mrr_valid       (mrr_valid[s]),
       .o_mrr_data        (mrr_data[s]),

@@ -14,6 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'alert_
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'throttled'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'throttle_on'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'raa_rfm'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'ts_window'"
 
 // The ACT block, the pull-in floor and the REFsb fallback of tmc_refresh play no part in the
 // debt, and the environment keeps the whole granted request but compares only its command and

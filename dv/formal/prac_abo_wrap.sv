@@ -96,6 +96,7 @@ module prac_abo_wrap
   logic                           throttled;
   logic                           throttle_on;
   logic                           raa_rfm;
+  logic                           ts_window;
 
   assign pwr = {PWR_AWAKE, PWR_AWAKE};
 
@@ -116,6 +117,7 @@ module prac_abo_wrap
     .o_obligation (obligation),
     .o_abo_start  (abo_start),
     .o_wake       (wake),
+    .o_ts_window  (ts_window),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
     .o_throttled  (throttled),

@@ -52,6 +52,8 @@ module tb_init_seq;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        ref_urgent;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        quiet;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        ref_floor;
+  logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        debt_due = '0;
+  logic            [   NUM_SC-1:0]                       ts_window = '0;
   logic            [   NUM_SC-1:0]                       idle;
   logic            [   NUM_SC-1:0]                       settled;
   logic            [   NUM_SC-1:0]                       mrr_valid;
@@ -102,6 +104,8 @@ module tb_init_seq;
     .i_ref_urgent       (ref_urgent),
     .i_quiet            (quiet),
     .i_ref_floor        (ref_floor),
+    .i_debt_due         (debt_due),
+    .i_ts_window        (ts_window),
     .i_idle             (idle),
     .i_settled          (settled),
     .i_mrr_valid        (mrr_valid),

@@ -68,6 +68,7 @@ module tb_prac;
   logic throttled;
   logic throttle_on;
   logic raa_rfm;
+  logic ts_window;
 
   tmc_prac u_dut (
     .clk          (clk),
@@ -86,6 +87,7 @@ module tb_prac;
     .o_obligation (obligation),
     .o_abo_start  (abo_start),
     .o_wake       (wake),
+    .o_ts_window  (ts_window),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
     .o_throttled  (throttled),
