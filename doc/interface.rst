@@ -246,8 +246,10 @@ For an RD, RDA or MRR at CK ``T`` the PHY returns UI k of the burst at UI time
 ``2 * (T + CL + PHY_RD_LAT) + k`` in the normal case, with its bit of ``i_phy_rdata_valid``
 set. The controller does not depend on that exact position. It takes valid UIs strictly in
 order (lower UI first within a cycle), 16 to a burst, and matches bursts to reads in issue
-order, so the PHY may deliver a burst early, late or with gaps. For MRR the mode register
-value is in bits 7:0 of UI 0.
+order, so the PHY may deliver a burst early, late or with gaps. The PHY returns exactly one
+burst for every read, in issue order. A lost burst shows only as a timeout of the last
+outstanding read, and the reads before it take the bursts of the reads after them. For MRR the
+mode register value is in bits 7:0 of UI 0.
 
 A read is outstanding from the cycle in which its command is on the slots until its sixteenth
 UI has been taken. Let E be the cycle that holds UI time ``2 * (T + CL + PHY_RD_LAT) + 15``. If
@@ -262,7 +264,8 @@ A read timeout fences the subchannel until the next reset:
 
 * ``STATUS.fenced`` and ``IRQ_RAW.phy_timeout`` of the subchannel are set.
 * Every outstanding and queued read completes with SLVERR, and returned data is dropped.
-* No further RD, RDA, WR or WRA is issued on that subchannel (row commands may still issue).
+* No RD, RDA, WR or WRA is on the slots of that subchannel after cycle ``E + RD_WINDOW`` (row
+  commands may still issue).
 * Queued writes and partial-write reads are discarded, and ``IRQ_RAW.wq_discard`` is set if
   any write was lost.
 * New reads to the subchannel complete with SLVERR, and new writes are accepted, answered with
@@ -475,7 +478,7 @@ Responses
    * - FIXED burst, read
      - SLVERR
      - None
-     - ``len + 1`` beats of zero data
+     - ``len + 1`` beats with every byte lane zero
    * - FIXED burst, write
      - SLVERR
      - None
@@ -488,7 +491,7 @@ Responses
    * - Read, any line of the burst out of range
      - DECERR
      - None
-     - ``len + 1`` beats of zero data
+     - ``len + 1`` beats with every byte lane zero
    * - Write, any line of the burst out of range
      - DECERR
      - None
@@ -668,7 +671,8 @@ Requests to different lines may issue in any order. Within a batch the scheduler
 hits, and it batches reads and writes by watermark. The rules that bound waiting are:
 
 * A write batch starts when the write queue reaches its high watermark, when writes are queued
-  and no reads are, or when a write passes the age cap. It ends at the low watermark, when a
+  and no reads are, or when a write passes the age cap. It ends when the writes queued and not
+  yet issued fall to ``WQ_WM.low``, when a
   read passes the age cap, or after ``BATCH.max`` WR commands. After a batch has ended, the
   high watermark starts a new one only once ``BATCH.max`` reads have issued.
 * A request is ready soon when its column command, or its ACT to a closed bank, could be on
@@ -867,8 +871,8 @@ which refreshes that bank address in every bank group. The engine asks for the l
 address not yet done in the current round. Every REFsb to the rank, from any unit, marks its
 bank address, and the REFsb that marks the last one completes the round and subtracts one from
 the debt. A REFab leaves the round as it is. For example, with 32 banks and a debt of 1 the
-engine asks for REFsb BA 0, 1, 2 and 3 in turn, and the debt drops to 0 with BA 3. tREFSBRD and
-tRFCsb are kept by the timing engine.
+engine asks for REFsb BA 0, 1, 2 and 3 in turn, and the debt drops to 0 with BA 3. tREFSBRD
+(REFsb to ACT or REFsb in another bank, 30 ns) and tRFCsb are kept by the timing engine.
 
 With ``prac.prac_en`` set, same-bank refresh is used only if it cannot push an Alert response
 past the ABO window, because a rank inside tRFCsb does not postpone the window. The drain time
@@ -981,16 +985,17 @@ subchannel is low, the counts of all its banks are cleared, so from the second c
 reset on no RAA request is presented and no ACT is blocked by a count.
 
 Alert-rate throttling counts Alerts, one per rising edge of the Alert bit, in intervals of
-``THR_INTERVAL`` cycles that start in the cycle after throttling is enabled. An interval with
+``THR_INTERVAL`` cycles, which start in cycle w + 2 for a write of ``thr_en`` in cycle w. An interval with
 more than ``THR_ALERTS`` Alerts throttles the next interval, and one with at most that many
 ends throttling. In a throttled interval each AXI port may cause ``THR_BUDGET`` ACTs, counted
-by the port of the request each ACT opens a row for. Once a port has spent its budget, its
+by the port of the request each ACT opens a row for. Each subchannel throttles on its own
+Alerts, and each port has ``THR_BUDGET`` ACTs on each subchannel. Once a port has spent its budget, its
 requests cannot cause an ACT until the interval ends, while row hits are not affected. The
 scrubber's reads and write-backs belong to no port. Their ACTs are not counted against any
 budget, and the throttle never holds them back. The
 throttle interrupt source pulses in the first cycle of a throttled interval that follows an
 unthrottled one. The Alert counter counts every Alert, whatever the PRAC settings, and the
-Alert interrupt source pulses once per Alert, in cycle A + 1.
+Alert interrupt source pulses once per Alert, in cycle A + 2.
 
 Timing-safe mode
 ~~~~~~~~~~~~~~~~

@@ -379,7 +379,9 @@ bound is 1.0, and for a random 2:1 mix at DDR5-7600 with one rank it is set by t
 four ACTs, so about 0.63 before the turnaround).
 
 Utilization is measured from the data-bus start of every burst on both subchannels. The first
-and last tenth of the bursts are left out, and the rest are divided by the time between them.
+and last tenth of the bursts are left out. Utilization is 8 CK per kept burst divided by twice
+the time between the first and the last kept start, so two fully busy subchannels give 1.0. It
+is compared with the mean of the two subchannels' bounds.
 
 
 Timing sets

@@ -142,9 +142,9 @@ At 20 drawn seeds (`make regress SEEDS=20 FILTER='^perf_mix'`, seeds 2173616, 61
 | perf_mix_7600 | 76.5% | 88.5% | 96.7% | 7 of 20 |
 | perf_mix_3200 | 81.4% | 86.6% | 90.0% | 3 of 20 |
 
-The tests program `WQ_WM` high 24 and low 8, `BATCH.max` 32 and `AHEAD` at its reset values
-(10 rows opened ahead for the running batch and 4 for the next), the settings we recommend for
-production.
+The random-mix tests program the closed page policy (`PAGE`), `WQ_WM` high 24 and low 8,
+`BATCH.max` 32 and `AHEAD` at its reset values (10 rows opened ahead for the running batch and 4
+for the next), the settings we recommend for production.
 
 Each perf test gives every idle CK of the data bus one cause, over the middle 80% of its
 bursts, and every cycle in which tFAW and tRRD_S would have allowed an ACT but none issued one
