@@ -1,10 +1,13 @@
-// ABO window of one rank: remaining RFMab count, ACT count and deadline of the open obligation
+// ABO window of one rank: remaining RFMab count, and the ACT count and deadline of the
+// earliest Alert still waiting for the first RFMab
 //
 // The start pulse comes in cycle R, whose commands on the pins are the ones we see. The window
 // therefore already covers the commands of the start cycle: its ACT is counted and its RFMab is
 // the first of the new sequence. The deadline is kept as a CK countdown from phase 0 of the
 // cycle on the pins, and the gates are registered from next-state values, the ACT gate also
-// for one more ACT than we have seen.
+// for one more ACT than we have seen. Until the first RFMab the earliest Alert's window binds,
+// because it has counted every ACT that a later one has, so we keep its count and the earliest
+// deadline.
 module tmc_prac_abo
   import tmc_pkg::*;
 #(
@@ -54,6 +57,14 @@ module tmc_prac_abo
   logic                     hold_nxt;
   logic signed [LEFT_W-1:0] left_r;
   logic signed [LEFT_W-1:0] left_nxt;
+  logic signed [LEFT_W-1:0] kept_left;
+  logic                     waiting;
+  logic                     restart;
+  logic                     use_kept;
+  logic                     act_cut_nxt;
+  logic                     rd_cut_nxt;
+  logic                     wr_cut_nxt;
+  logic                     drain_cut_nxt;
   logic        [BUSY_W-1:0] busy_r;
   logic        [BUSY_W-1:0] busy_nxt;
   logic        [  BUSY_W:0] busy_load;
@@ -98,12 +109,15 @@ module tmc_prac_abo
   assign start_need = i_rfm ? i_count - 3'd1 : i_count;
 
   // obligation state
+  assign waiting    = need_r != '0 && !first_r;
+  assign restart    = i_start && i_pwr != PWR_SR;
+
   always_comb begin
     need_nxt  = need_r;
     acts_nxt  = acts_r;
     first_nxt = first_r;
     hold_nxt  = hold_r;
-    left_nxt  = left_r;
+    kept_left = left_r;
 
     if (need_r != '0) begin
       if (i_rfm) begin
@@ -114,17 +128,20 @@ module tmc_prac_abo
         acts_nxt = acts_r + 2'd1;
       end
       if (left_r > LEFT_MIN + LEFT_W'(8)) begin
-        left_nxt = left_r - LEFT_W'(8);
+        kept_left = left_r - LEFT_W'(8);
       end
     end
 
-    // A rank already inside its RFM sequence stays closed to ACTs after a reload.
-    if (i_start && i_pwr != PWR_SR) begin
+    // A new Alert reloads the count. While an earlier Alert still waits for its first RFMab,
+    // that Alert's ACT count and deadline stay in force, and a rank already inside its RFM
+    // sequence stays closed to ACTs until the reloaded count is served.
+    if (restart) begin
       need_nxt  = start_need;
-      acts_nxt  = {1'b0, i_act};
       first_nxt = i_rfm;
-      hold_nxt  = need_r != '0 && first_r;
-      left_nxt  = start_left;
+      hold_nxt  = hold_r || first_r;
+      if (!waiting) begin
+        acts_nxt = {1'b0, i_act};
+      end
     end
 
     if (i_pwr == PWR_SR) begin
@@ -137,8 +154,21 @@ module tmc_prac_abo
     end
   end
 
+  // earliest deadline
+  assign use_kept = !restart || waiting;
+  assign left_nxt = restart && (!waiting || start_left < kept_left) ? start_left : kept_left;
+
+  // The cut-offs compare both deadlines rather than the earlier one, to keep the compare of
+  // the two off the gate paths.
+  always_comb begin
+    act_cut_nxt   = (use_kept && kept_left < i_act_thr) || (restart && start_left < i_act_thr);
+    rd_cut_nxt    = (use_kept && kept_left < i_rd_thr) || (restart && start_left < i_rd_thr);
+    wr_cut_nxt    = (use_kept && kept_left < i_wr_thr) || (restart && start_left < i_wr_thr);
+    drain_cut_nxt = (use_kept && kept_left < i_drain_thr) || (restart && start_left < i_drain_thr);
+  end
+
   assign open_nxt  = need_nxt != '0;
-  assign drain_nxt = open_nxt && (first_nxt || hold_nxt || left_nxt < i_drain_thr);
+  assign drain_nxt = open_nxt && (first_nxt || hold_nxt || drain_cut_nxt);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,12 +189,11 @@ module tmc_prac_abo
       hold_r <= hold_nxt;
       left_r <= left_nxt;
       busy_r <= busy_nxt;
-      act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= i_limit ||
-        left_nxt < i_act_thr);
+      act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= i_limit || act_cut_nxt);
       act_block_next_r <= open_nxt && (first_nxt || hold_nxt || {1'b0, acts_nxt} + 3'd1 >=
-        {1'b0, i_limit} || left_nxt < i_act_thr);
-      rd_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_rd_thr);
-      wr_block_r <= open_nxt && (first_nxt || hold_nxt || left_nxt < i_wr_thr);
+        {1'b0, i_limit} || act_cut_nxt);
+      rd_block_r <= open_nxt && (first_nxt || hold_nxt || rd_cut_nxt);
+      wr_block_r <= open_nxt && (first_nxt || hold_nxt || wr_cut_nxt);
     end
   end
 

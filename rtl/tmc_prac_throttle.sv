@@ -19,8 +19,12 @@ module tmc_prac_throttle
 );
 
   logic [         19:0]       timer_r;
+  logic [         19:0]       timer_nxt;
   logic [          8:0]       alerts_r;
+  logic [          8:0]       alerts_sum;
   logic                       throttled_r;
+  logic                       ahead_r;
+  logic                       ahead_nxt;
   logic                       on_pulse_r;
   logic                       run_r;
   logic [NUM_PORTS-1:0][11:0] spent_r;
@@ -28,23 +32,29 @@ module tmc_prac_throttle
   logic [NUM_PORTS-1:0]       block_r;
   logic [NUM_PORTS-1:0]       block_next_r;
   logic                       interval_end;
-  logic                       throttled_nxt;
+  logic                       end_next;
 
+  // An ACT the issue stage picks goes on the slots a cycle later, so the gates it sees in
+  // cycle c are for slot cycle c + 1, and the decision for an interval is registered two cycles
+  // before its first cycle. An Alert counts in the interval that holds its reference cycle, a
+  // cycle after we see its edge, so the decision still sees every Alert of its interval.
   assign interval_end = run_r && timer_r == '0;
+  assign timer_nxt    = !run_r || interval_end ? (i_interval == '0 ? '0 : i_interval - 20'd1) :
+    timer_r - 20'd1;
+  assign end_next = !run_r || interval_end ? i_interval <= 20'd1 : timer_r == 20'd1;
+  assign alerts_sum = alerts_r + 9'(i_alert && alerts_r != '1);
 
-  // A new interval starts after the cycle with timer zero. Its Alert count and budgets restart
-  // there, and the throttle decision takes the count that includes that last cycle.
   always_comb begin
-    throttled_nxt = throttled_r;
-    if (interval_end) begin
-      throttled_nxt = alerts_r + 9'(i_alert) > {1'b0, i_alerts};
+    ahead_nxt = run_r && ahead_r;
+    if (end_next) begin
+      ahead_nxt = alerts_sum > {1'b0, i_alerts};
     end
-    if (!i_enable || !run_r) begin
-      throttled_nxt = 1'b0;
+    if (!i_enable) begin
+      ahead_nxt = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       spent_nxt[p] = spent_r[p];
-      if (interval_end || !throttled_nxt) begin
+      if (!run_r || interval_end || !ahead_r) begin
         spent_nxt[p] = '0;
       end else if (i_act && i_act_port == PORT_W'(p) && spent_r[p] != '1) begin
         spent_nxt[p] = spent_r[p] + 12'd1;
@@ -57,28 +67,30 @@ module tmc_prac_throttle
       timer_r      <= '0;
       alerts_r     <= '0;
       throttled_r  <= 1'b0;
+      ahead_r      <= 1'b0;
       on_pulse_r   <= 1'b0;
       run_r        <= 1'b0;
       spent_r      <= '0;
       block_r      <= '0;
       block_next_r <= '0;
     end else begin
-      run_r <= i_enable;
-      if (!i_enable || !run_r || interval_end) begin
-        timer_r  <= i_interval == '0 ? '0 : i_interval - 20'd1;
-        alerts_r <= '0;
-      end else begin
-        timer_r <= timer_r - 20'd1;
-        if (i_alert && alerts_r != '1) begin
-          alerts_r <= alerts_r + 9'd1;
-        end
-      end
-      throttled_r <= throttled_nxt;
-      on_pulse_r  <= throttled_nxt && !throttled_r;
+      run_r       <= i_enable;
+      timer_r     <= timer_nxt;
+      alerts_r    <= !i_enable || end_next ? '0 : alerts_sum;
+      ahead_r     <= ahead_nxt;
+      throttled_r <= i_enable && run_r && ahead_r;
+      on_pulse_r  <= i_enable && run_r && ahead_r && !throttled_r;
       spent_r     <= spent_nxt;
+      // Where the next cycle ends the interval, the issue stage's ACT on the slots then still
+      // belongs to the old interval, so the gate for one more ACT is the plain gate.
       for (int p = 0; p < NUM_PORTS; p++) begin
-        block_r[p]      <= throttled_nxt && spent_nxt[p] >= i_budget;
-        block_next_r[p] <= throttled_nxt && {1'b0, spent_nxt[p]} + 13'd1 >= {1'b0, i_budget};
+        if (end_next) begin
+          block_r[p]      <= ahead_nxt && i_budget == '0;
+          block_next_r[p] <= ahead_nxt && i_budget == '0;
+        end else begin
+          block_r[p]      <= ahead_nxt && spent_nxt[p] >= i_budget;
+          block_next_r[p] <= ahead_nxt && {1'b0, spent_nxt[p]} + 13'd1 >= {1'b0, i_budget};
+        end
       end
     end
   end
@@ -90,7 +102,8 @@ module tmc_prac_throttle
 
 `ifndef SYNTHESIS
   a_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) !(i_act && block_r[i_act_port]))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(i_act && throttled_r && spent_r[i_act_port] >= i_budget))
   else $error("ACT from a port past its budget");
 `endif
 
