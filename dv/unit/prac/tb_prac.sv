@@ -517,6 +517,17 @@ module tb_prac;
   bit     ref_hold[MAX_RANKS];
   longint ref_deadline[MAX_RANKS];
   longint busy_end[MAX_RANKS];
+  // Every Alert keeps its own window start, deadline and ACT count until the rank's first RFMab
+  // after it. ref_acts and ref_deadline are the largest count and the earliest deadline of them.
+  typedef struct {
+    longint start;
+    longint deadline;
+    int acts;
+  } wait_rec_t;
+  wait_rec_t ref_wait[MAX_RANKS][$];
+  int     waiting_reloads;
+  int     hold_reloads;
+  int     reload_acts;
   bit     alert_prev;
   longint pending_r[$];
   int     rises;
@@ -559,6 +570,15 @@ module tb_prac;
     resets++;
   endfunction
 
+  function automatic void wait_summary(int r);
+    ref_acts[r] = 0;
+    ref_deadline[r] = NEVER;
+    foreach (ref_wait[r][i]) begin
+      if (ref_wait[r][i].acts > ref_acts[r]) ref_acts[r] = ref_wait[r][i].acts;
+      if (ref_wait[r][i].deadline < ref_deadline[r]) ref_deadline[r] = ref_wait[r][i].deadline;
+    end
+  endfunction
+
   task automatic reference_step();
     int n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
     // The bit driven here is the registered pin, and our issue slots reach the pins one cycle
@@ -583,12 +603,16 @@ module tb_prac;
           end
           if (refsb_end[r] > 8 * cycle) refsb_alerts++;
           if (ref_need[r] > 0) reloads++;
+          if (ref_need[r] > 0 && !ref_first[r]) waiting_reloads++;
+          if (ref_need[r] > 0 && ref_hold[r]) hold_reloads++;
           edge_clean[r] = ref_need[r] == 0;
-          ref_hold[r] = ref_need[r] > 0 && ref_first[r];
+          // a rank inside its RFM sequence stays closed to ACTs until the reloaded count is served
+          ref_hold[r] = ref_hold[r] || (ref_need[r] > 0 && ref_first[r]);
+          if (ref_need[r] == 0 || ref_first[r]) ref_wait[r].delete();
+          ref_wait[r].push_back('{s, s + tim.t_abo, 0});
           ref_need[r] = n;
-          ref_acts[r] = 0;
           ref_first[r] = 0;
-          ref_deadline[r] = s + tim.t_abo;
+          wait_summary(r);
           pending_since[r] = cycle;
           if (trace_from >= 0) begin
             $display("cycle %0d: window of rank %0d, deadline %0d, busy to %0d", cycle, r,
@@ -627,20 +651,28 @@ module tb_prac;
       if (!c.valid) continue;
       if (c.cmd == CMD_ACT && ref_need[r] > 0) begin
         if (ref_first[r] || ref_hold[r]) fail($sformatf("ACT to rank %0d inside its RFM sequence", r));
-        ref_acts[r]++;
+        if (ref_wait[r].size() > 1) reload_acts++;
+        foreach (ref_wait[r][i]) begin
+          if (t < ref_wait[r][i].start) continue;
+          ref_wait[r][i].acts++;
+          if (ref_wait[r][i].acts > int'(pcfg.act_limit))
+            fail($sformatf("ACT %0d to rank %0d from CK %0d before the first RFMab, limit %0d",
+                           ref_wait[r][i].acts, r, ref_wait[r][i].start, pcfg.act_limit));
+        end
+        wait_summary(r);
         if (ref_acts[r] > max_acts) max_acts = ref_acts[r];
-        if (ref_acts[r] > int'(pcfg.act_limit))
-          fail($sformatf("ACT %0d to rank %0d before the first RFMab, limit %0d", ref_acts[r], r,
-                         pcfg.act_limit));
       end
       if (c.cmd == CMD_RFMAB && ref_need[r] > 0) begin
         if (!ref_first[r]) begin
           first_rfms++;
-          if (t > ref_deadline[r])
-            fail($sformatf("first RFMab to rank %0d at CK %0d, deadline %0d", r, t,
-                           ref_deadline[r]));
+          foreach (ref_wait[r][i]) begin
+            if (t > ref_wait[r][i].deadline)
+              fail($sformatf("first RFMab to rank %0d at CK %0d, deadline %0d of the window from CK %0d",
+                             r, t, ref_wait[r][i].deadline, ref_wait[r][i].start));
+          end
         end
         ref_first[r] = 1;
+        ref_wait[r].delete();
         ref_need[r]--;
         if (ref_need[r] == 0) begin
           ref_first[r] = 0;
@@ -662,6 +694,7 @@ module tb_prac;
         ref_acts[r] = 0;
         ref_first[r] = 0;
         ref_hold[r] = 0;
+        ref_wait[r].delete();
       end
       if (obligation != 0) fail("obligation shown while the DRAM reset is asserted");
       if (in_dram_reset(cycle - 1) && (gate.act_block != 0 || gate.act_block_next != 0 ||
@@ -757,7 +790,10 @@ module tb_prac;
   longint thr_start;
   int thr_alerts_now;
   bit thr_on;
+  bit thr_ahead;
   int thr_spent[NUM_PORTS];
+  int thr_acts_first;
+  int thr_acts_before;
   int thr_intervals_on;
   int thr_blocked;
   int thr_on_pulses;
@@ -766,38 +802,57 @@ module tb_prac;
   int scrub_acts_throttled;
   int scrub_acts_blocked;
 
+  // Intervals are counted in cycles on the slots, so an ACT belongs to the interval of the
+  // cycle in which the manager sees it, and an Alert to the interval of its reference cycle,
+  // the cycle after the manager sees its edge. The gates seen in cycle c are for an ACT picked
+  // in c, which is on the slots in c + 1.
   task automatic throttle_step();
+    longint len = longint'(pcfg.thr_interval == 0 ? 20'd1 : pcfg.thr_interval);
     longint pos;
+    bit last;
+    bit next_last;
+    bit after;
     bit rise_now = alert && !alert_prev;
     if (!pcfg.thr_en) return;
-    pos = (cycle - thr_start) % longint'(pcfg.thr_interval);
+    pos = (cycle - thr_start) % len;
+    last = pos == len - 1;
+    next_last = pos == len - 2 || len == 1;
     if (throttled != thr_on) fail($sformatf("throttled %0b, expected %0b", throttled, thr_on));
     for (int p = 0; p < NUM_PORTS; p++) begin
-      bit exp = thr_on && thr_spent[p] >= int'(pcfg.thr_budget);
+      int spent = last ? 0 : thr_spent[p];
+      bit on = last ? thr_ahead : thr_on;
+      bit exp = on && spent >= int'(pcfg.thr_budget);
+      // our ACT now on the slots belongs to the old interval when the next cycle starts one
+      bit exp_next = on && (last ? spent : spent + 1) >= int'(pcfg.thr_budget);
       if (gate.port_act_block[p] != exp)
-        fail($sformatf("port %0d block %0b, spent %0d", p, gate.port_act_block[p], thr_spent[p]));
+        fail($sformatf("port %0d block %0b, spent %0d", p, gate.port_act_block[p], spent));
+      if (gate.port_act_block_next[p] != exp_next)
+        fail($sformatf("port %0d block after one more ACT %0b, spent %0d", p,
+                       gate.port_act_block_next[p], spent));
       if (exp) thr_blocked++;
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      bit exp = thr_on && thr_spent[p] + 1 >= int'(pcfg.thr_budget);
-      if (gate.port_act_block_next[p] != exp)
-        fail($sformatf("port %0d block after one more ACT %0b, spent %0d", p,
-                       gate.port_act_block_next[p], thr_spent[p]));
-    end
     if (throttle_on) thr_on_pulses++;
-    // the manager counts an ACT in the cycle after it issues
     if (issue_r[1].cmd.valid && issue_r[1].cmd.cmd == CMD_ACT && !act_scrub_r) begin
+      if (thr_on && thr_spent[act_port_r] >= int'(pcfg.thr_budget))
+        fail($sformatf("ACT %0d of port %0d in a throttled interval, budget %0d",
+                       thr_spent[act_port_r] + 1, act_port_r, pcfg.thr_budget));
       thr_spent[act_port_r]++;
+      if (thr_on && pos == 0) thr_acts_first++;
+      if (thr_ahead && !thr_on && last) thr_acts_before++;
     end
     if (rise_now) thr_alerts_now++;
-    if (pos == longint'(pcfg.thr_interval) - 1) begin
-      bit was = thr_on;
-      thr_on = thr_alerts_now > int'(pcfg.thr_alerts);
-      if (thr_on && !was) thr_on_exp++;
-      if (thr_on) thr_intervals_on++;
+    after = thr_ahead;
+    if (next_last) begin
+      after = thr_alerts_now > int'(pcfg.thr_alerts);
       thr_alerts_now = 0;
+    end
+    if (last) begin
+      if (thr_ahead && !thr_on) thr_on_exp++;
+      if (thr_ahead) thr_intervals_on++;
       thr_spent = '{default: 0};
     end
+    thr_on = thr_ahead;
+    thr_ahead = after;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -808,9 +863,91 @@ module tb_prac;
   bit cut_short;
   int trace_to = -1;
 
+  // Scripted Alerts (+alert_script). With "second", a second Alert comes while the first still
+  // waits for its RFMab. With "third", a second one comes just after a rank's first RFMab and a
+  // third (sometimes a fourth) before the next RFMab. With "intervals", each throttle interval
+  // gets three Alerts (the last at its last cycle) or at most two (at its first and last
+  // cycles), by reference cycle.
+  string  alert_script;
+  int     script_state;
+  longint script_at;
+  longint script_interval;
+  bit     script_busy;
+
+  function automatic bit script_fire();
+    bit idle = 1;
+    bit first_seen = 0;
+    int window_cycles = int'(tim.t_abo / 8);
+    int rfm_cycles = int'(tim.t_rfm / 8);
+    for (int r = 0; r < ranks; r++) begin
+      if (ref_need[r] > 0) idle = 0;
+      if (ref_first[r]) first_seen = 1;
+    end
+    if (alert_script == "intervals") begin
+      longint len = longint'(pcfg.thr_interval == 0 ? 20'd1 : pcfg.thr_interval);
+      longint pos = (cycle + 1 - thr_start) % len;
+      longint k = (cycle + 1 - thr_start) / len;
+      if (k != script_interval) begin
+        script_interval = k;
+        script_busy = $urandom_range(1);
+      end
+      if (script_busy) return pos == 2 || pos == len / 2 || pos == len - 1;
+      return (pos == 0 || pos == len - 1) && $urandom_range(1) == 1;
+    end
+    unique case (script_state)
+      0: begin
+        if (idle) begin
+          script_at = cycle + $urandom_range(10, 60);
+          script_state = 1;
+        end
+        return 0;
+      end
+      1: begin
+        if (cycle < script_at) return 0;
+        script_at = cycle + $urandom_range(2, window_cycles - 4);
+        script_state = alert_script == "second" ? 4 : 2;
+        return 1;
+      end
+      2: begin
+        if (first_seen) begin
+          script_at = cycle + $urandom_range(0, 3);
+          script_state = 3;
+        end
+        return 0;
+      end
+      3: begin
+        if (cycle < script_at) return 0;
+        script_at = cycle + $urandom_range(2, rfm_cycles - 4);
+        script_state = 4;
+        return 1;
+      end
+      4: begin
+        if (cycle < script_at) return 0;
+        script_at = cycle + $urandom_range(2, rfm_cycles - 4);
+        script_state = alert_script == "third" && $urandom_range(1) == 1 ? 5 : 0;
+        return 1;
+      end
+      default: begin
+        if (cycle < script_at) return 0;
+        script_state = 0;
+        return 1;
+      end
+    endcase
+  endfunction
+
   task automatic drive_alert(bit enable);
     if (xs_test) begin
       alert = cycle >= xs_alert_at && cycle < xs_alert_at + 2;
+      return;
+    end
+    if (alert_script != "") begin
+      if (alert_hold > 0) begin
+        alert_hold--;
+        alert = 0;
+      end else begin
+        alert = enable && script_fire();
+        if (alert) alert_hold = 1;
+      end
       return;
     end
     if (enable && dram_reset_test && alert_after_reset && cycle == reset_to + 1) begin
@@ -848,6 +985,7 @@ module tb_prac;
       ref_acts[r] = 0;
       ref_first[r] = 0;
       ref_hold[r] = 0;
+      ref_wait[r].delete();
       busy_end[r] = 0;
       refsb_end[r] = 0;
       wake_delay[r] = 0;
@@ -887,6 +1025,7 @@ module tb_prac;
     start = cycle + 1;
     thr_start = cycle + 1;
     thr_on = 0;
+    thr_ahead = 0;
     thr_alerts_now = 0;
     thr_spent = '{default: 0};
     for (int i = 0; i < n + tail; i++) begin
@@ -954,6 +1093,9 @@ module tb_prac;
     scrub_acts_blocked = 0;
     sr_rank1 = $test$plusargs("sr_rank1");
     act_check = $test$plusargs("act_check");
+    if (!$value$plusargs("alert_script=%s", alert_script)) alert_script = "";
+    script_state = 0;
+    script_interval = -1;
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     void'($urandom(seed));
@@ -989,6 +1131,14 @@ module tb_prac;
         if (prepb_drained == 0) fail("no PREpb close to a deadline");
       end
       if (act_check) $display("%0d ACT gate checks, %0d in the cycle a window opened", edge_checks, edge_first);
+      if (alert_script != "") begin
+        $display("reloads while a first RFMab was due %0d, with ACTs after them %0d, reloads while held %0d",
+                 waiting_reloads, reload_acts, hold_reloads);
+        if (alert_script == "second" && (waiting_reloads == 0 || (pcfg.act_limit != 0 && reload_acts == 0)))
+          fail("no ACT after a second Alert while the first waited for its RFMab");
+        if (alert_script == "third" && hold_reloads == 0)
+          fail("no Alert while a reloaded sequence was held");
+      end
       begin
         int refs[3] = '{0, 0, 0};
         foreach (maint_log[i]) refs[maint_log[i].cmd == CMD_RFMAB ? 0 : maint_log[i].cmd == CMD_REFAB ? 1 : 2]++;
@@ -1181,6 +1331,26 @@ module tb_prac;
                  scrub_acts_blocked);
         if (scrub_acts_blocked == 0) fail("no scrub ACT met a blocked port 0");
       end
+    end else if (test_name == "throttle_edge") begin
+      // Alert-rate throttling alone, with short intervals that alternate between throttled and
+      // not, and ACTs in nearly every cycle, so that ACTs meet every interval boundary
+      pcfg.prac_en = 0;
+      pcfg.thr_en = 1;
+      begin
+        int v;
+        pcfg.thr_interval = $value$plusargs("interval=%d", v) ? 20'(v) : 20'd40;
+        pcfg.thr_budget = $value$plusargs("budget=%d", v) ? 12'(v) : 12'd0;
+      end
+      begin
+        int v;
+        pcfg.thr_alerts = $value$plusargs("thr_alerts=%d", v) ? 8'(v) : 8'd2;
+      end
+      run(cycles, 1, 200, start);
+      if (thr_on_pulses != thr_on_exp) fail($sformatf("%0d throttle-on pulses, expected %0d", thr_on_pulses, thr_on_exp));
+      $display("throttled intervals %0d, started %0d, ACTs just before one %0d, in its first cycle %0d",
+               thr_intervals_on, thr_on_exp, thr_acts_before, thr_acts_first);
+      if (thr_on_exp < 10 || thr_acts_before == 0 || (pcfg.thr_budget != 0 && thr_acts_first == 0))
+        fail("interval boundaries not exercised");
     end else begin
       fail({"unknown test ", test_name});
     end
