@@ -1089,9 +1089,12 @@ request names the draining rank only every other cycle. A timing-safe window set
 The request alternates between the two ranks every cycle while both have obligations,
 because we cannot see which of them the timing engine would let through first. Requests that
 do not drain issue an RFMab only when every bank of the rank is already closed, so a quiet
-rank is served early at no cost. A second Alert reloads the remaining count. A rank that was
-already inside its RFM sequence keeps its ACTs closed, which is stricter than the window rule
-needs and keeps the device from seeing an ACT between the RFMab of one burst.
+rank is served early at no cost. A second Alert reloads the remaining count. While an earlier
+Alert still waits for its first RFMab, the window keeps that Alert's ACT count, because it has
+counted every ACT the new one has, and the earlier of the two deadlines (``left_r``). Each
+cut-off compares both deadlines and ORs the results, so the pick of the earlier one stays off
+the gate paths. A rank that was already inside its RFM sequence sets ``hold_r``, which keeps
+its ACTs closed until the reloaded count is served, whatever further Alerts reload it.
 
 ``i_dram_reset`` is the inverted DRAM reset pin of the subchannel, decoded from flops of the
 sequencer and the register block. While it is high we mask the Alert edge and the window
@@ -1143,7 +1146,11 @@ one of the results. A count ends at or above a threshold T after an ACT when it 
 above, and after a decrement d when it was at T + d or above (any count does when T is zero).
 The throttle keeps one interval timer, an Alert count and a 12-bit ACT count per port. The
 per-port gate is the compare of the next ACT count against the budget, so a port is stopped in
-the cycle after its last allowed ACT.
+the cycle after its last allowed ACT. The issue stage uses the gate for an ACT that is on the
+slots a cycle later, so we register the decision for an interval two cycles before it starts,
+and the gate seen in an interval's last cycle is already the next interval's, with nothing
+spent. Counting each Alert in the interval of its reference cycle, one cycle after we see the
+edge, leaves that decision every Alert of its interval.
 
 Scrub requests carry port 0 in their request, because the port field has no spare code. We
 mark them instead with the scrub bit that the read queue keeps per entry for the tag, and with

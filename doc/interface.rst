@@ -300,11 +300,14 @@ For every Alert and every rank that is awake at ``8R``, with ``L`` the programme
 * It receives ``N`` RFMab with no ACT to the rank between them.
 
 An Alert that arrives while an obligation is still open reloads the remaining count of every
-awake rank to ``N``, and the window of the new Alert applies in full. A rank that had already
-received the first RFMab of its sequence gets no further ACT until the reloaded count is
-served. Any RFMab counts toward an open obligation, whatever caused it. An RFMab counts for
-the new Alert only from cycle R on, so one in cycle A + 1 still belongs to the earlier
-obligation and postpones the new window by its tRFM.
+awake rank to ``N``, and the window of the new Alert applies in full. The limits of an earlier
+Alert still hold until the rank's first RFMab after it, so before that RFMab the ACTs are
+counted from the earliest ``S`` and the RFMab is due by the earliest deadline. A rank that had
+already received the first RFMab of its sequence gets no further ACT until the reloaded count
+is served, however many more Alerts reload it meanwhile. Any RFMab counts toward an open
+obligation, whatever caused it. An RFMab counts for the new Alert only from cycle R on, so one
+in cycle A + 1 still belongs to the earlier obligation and postpones the new window by its
+tRFM.
 
 A rank in self-refresh at ``8R`` is excluded, because the quiet time below guarantees that it
 did not alert. A rank in power-down receives PDX first and then its RFMab, within the same
@@ -947,7 +950,8 @@ of 32 cycles before its PREab. A drain request of any other source (refresh, RAA
 sequencer) holds PREpb off its rank the same way while it is presented, and so does a
 timing-safe window for every rank.
 
-Commands to a rank with an open obligation are cut off before its deadline ``D = S + tABO``.
+Commands to a rank with an open obligation are cut off before its deadline ``D = S + tABO``,
+the earliest one while several Alerts wait for the first RFMab.
 A command in cycle c may be at any phase, so each rule takes the last CK of the cycle,
 ``8c + 7``, and keeps a margin of 48 CK for the turn-taking of the two ranks and the CA bus.
 With ``D`` known from cycle R on:
@@ -983,9 +987,11 @@ reset on no RAA request is presented and no ACT is blocked by a count.
 Alert-rate throttling counts Alerts, one per rising edge of the Alert bit, in intervals of
 ``THR_INTERVAL`` cycles that start in the cycle after throttling is enabled. An interval with
 more than ``THR_ALERTS`` Alerts throttles the next interval, and one with at most that many
-ends throttling. In a throttled interval each AXI port may cause ``THR_BUDGET`` ACTs, counted
-by the port of the request each ACT opens a row for. Once a port has spent its budget, its
-requests cannot cause an ACT until the interval ends, while row hits are not affected. The
+ends throttling. An Alert counts in the interval that holds its reference cycle R, and an ACT
+in the interval of the cycle in which it is on the slots. In a throttled interval each AXI port
+may cause ``THR_BUDGET`` ACTs, counted by the port of the request each ACT opens a row for.
+Once a port has spent its budget, its requests cannot cause an ACT until the interval ends,
+while row hits are not affected. The
 scrubber's reads and write-backs belong to no port. Their ACTs are not counted against any
 budget, and the throttle never holds them back. The
 throttle interrupt source pulses in the first cycle of a throttled interval that follows an
