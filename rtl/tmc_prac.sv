@@ -272,6 +272,7 @@ module tmc_prac
     .i_count        (count),
     .i_t_rfm        (i_tim.t_rfm),
     .i_pwr          (i_pwr),
+    .i_obligation   (|o_obligation),
     .i_prea         (prea),
     .i_rfm          (rfm),
     .i_refab        (refab),

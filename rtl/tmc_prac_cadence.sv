@@ -3,9 +3,11 @@
 // Cadence point k is ts_period * k cycles after entry, less one because our commands reach
 // the pins a cycle after they issue. From ts_lead cycles before each point every rank is closed
 // to ACT and column commands and gets one PREab. From the point on the sequence runs in slots
-// of G = max(ceil(tRFM / 8), 3) cycles: slot j holds the j-th RFMab of rank r in its cycle r,
-// and on every ts_ref_every-th point slot N holds the REFab of each rank. Since only our own
-// commands reach a rank inside the window, each request lands at phase 0 of its own cycle.
+// of G = max(ceil(tRFM / 8), 3) cycles: slot j makes the j-th RFMab of rank r owed in its cycle
+// r, and on every ts_ref_every-th point slot N makes the REFab of each rank owed. An Alert
+// obligation can hold owed commands back, so the window stays closed after the last slot until
+// every owed command has issued. Since only our own commands reach a rank inside the window,
+// each request lands at phase 0 of its own cycle unless an obligation delays it.
 module tmc_prac_cadence
   import tmc_pkg::*;
 (
@@ -19,6 +21,7 @@ module tmc_prac_cadence
   input  logic     [          2:0] i_count,
   input  logic     [    TIM_W-1:0] i_t_rfm,
   input  tmc_pwr_e [MAX_RANKS-1:0] i_pwr,
+  input  logic                     i_obligation,
   // commands of this cycle
   input  logic     [MAX_RANKS-1:0] i_prea,
   input  logic     [MAX_RANKS-1:0] i_rfm,
@@ -32,40 +35,54 @@ module tmc_prac_cadence
 );
 
   localparam int SLOT_W = TIM_W - 2;
+  localparam int RFM_OWED_W = 3;
+  localparam int REF_OWED_W = 2;
+  localparam int GRACE_W = 4;
 
-  logic                     on_r;
-  logic     [         15:0] until_r;
-  logic                     lead_r;
-  logic                     ahead_r;
-  logic                     seq_r;
-  logic     [   SLOT_W-1:0] gap_r;
-  logic     [   SLOT_W-1:0] slot_cyc_r;
-  logic     [          2:0] slot_r;
-  logic     [          3:0] ref_cnt_r;
-  logic                     ref_point_r;
-  logic     [MAX_RANKS-1:0] pre_pend_r;
-  logic     [MAX_RANKS-1:0] rfm_pend_r;
-  logic     [MAX_RANKS-1:0] ref_pend_r;
+  logic                                     on_r;
+  logic     [         15:0]                 until_r;
+  logic     [         11:0]                 lead_at_r;
+  logic                                     lead_r;
+  logic                                     ahead_r;
+  logic                                     seq_r;
+  logic                                     tail_r;
+  logic     [   SLOT_W-1:0]                 gap_r;
+  logic     [   SLOT_W-1:0]                 seq_gap_r;
+  logic     [   SLOT_W-1:0]                 slot_cyc_r;
+  logic     [          2:0]                 slot_r;
+  logic     [          2:0]                 count_r;
+  logic     [  GRACE_W-1:0]                 grace_r;
+  logic     [          3:0]                 ref_cnt_r;
+  logic                                     ref_point_r;
+  logic     [MAX_RANKS-1:0]                 pre_pend_r;
+  logic     [MAX_RANKS-1:0][RFM_OWED_W-1:0] rfm_owed_r;
+  logic     [MAX_RANKS-1:0][REF_OWED_W-1:0] ref_owed_r;
 
-  logic     [MAX_RANKS-1:0] ranks;
-  logic     [   SLOT_W-1:0] rfm_cycles;
-  logic     [MAX_RANKS-1:0] awake;
-  logic                     point;
-  logic                     lead_start;
-  logic                     ahead_start;
-  logic                     slot_cmd;
-  logic                     slot_last;
-  logic                     seq_end;
-  logic     [          2:0] count;
-  logic     [          3:0] ref_every;
-  logic     [MAX_RANKS-1:0] pre_pend_nxt;
-  logic     [MAX_RANKS-1:0] rfm_pend_nxt;
-  logic     [MAX_RANKS-1:0] ref_pend_nxt;
-  logic                     req_valid_nxt;
-  tmc_cmd_e                 req_cmd_nxt;
-  logic     [   RANK_W-1:0] req_rank_nxt;
-  logic     [MAX_RANKS-1:0] asked_r;
-  logic     [MAX_RANKS-1:0] ready;
+  logic     [MAX_RANKS-1:0]                 ranks;
+  logic     [   SLOT_W-1:0]                 rfm_cycles;
+  logic     [MAX_RANKS-1:0]                 awake;
+  logic                                     point;
+  logic                                     lead_start;
+  logic                                     ahead_next;
+  logic                                     slot_cmd;
+  logic                                     slot_last;
+  logic                                     slot_end;
+  logic     [  GRACE_W-1:0]                 grace_max;
+  logic                                     give_up;
+  logic                                     owed_left;
+  logic                                     seq_end;
+  logic     [          2:0]                 count;
+  logic     [          3:0]                 ref_every;
+  logic     [MAX_RANKS-1:0]                 pre_pend_nxt;
+  logic     [MAX_RANKS-1:0][RFM_OWED_W-1:0] rfm_owed_nxt;
+  logic     [MAX_RANKS-1:0][REF_OWED_W-1:0] ref_owed_nxt;
+  logic     [MAX_RANKS-1:0]                 rfm_pend_nxt;
+  logic     [MAX_RANKS-1:0]                 ref_pend_nxt;
+  logic                                     req_valid_nxt;
+  tmc_cmd_e                                 req_cmd_nxt;
+  logic     [   RANK_W-1:0]                 req_rank_nxt;
+  logic     [MAX_RANKS-1:0]                 asked_r;
+  logic     [MAX_RANKS-1:0]                 ready;
 
   assign rfm_cycles = i_t_rfm[TIM_W-1:3] + SLOT_W'(i_t_rfm[2:0] != '0);
   assign ranks      = i_two_ranks ? 2'b11 : 2'b01;
@@ -79,88 +96,126 @@ module tmc_prac_cadence
   end
 
   // cadence counter
-  assign point       = on_r && until_r == '0;
-  assign lead_start  = on_r && until_r == {4'd0, i_lead};
-  assign ahead_start = on_r && until_r == {4'd0, i_lead} + 16'(TS_SEQ_AHEAD);
+  assign point = on_r && until_r == '0;
+  assign lead_start = on_r && until_r == {4'd0, lead_at_r};
+  // A compare rather than an event, so that the flag stays up when the lead and the margin
+  // reach back past the previous point.
+  assign ahead_next = on_r && until_r <= {4'd0, lead_at_r} + 16'(TS_SEQ_AHEAD);
 
-  // sequence slots
-  assign slot_cmd    = seq_r && slot_cyc_r < SLOT_W'(MAX_RANKS) && ranks[slot_cyc_r[RANK_W-1:0]];
-  assign slot_last   = slot_cyc_r == gap_r - SLOT_W'(1);
-  assign seq_end     = seq_r && slot_r == count && slot_cyc_r == SLOT_W'(MAX_RANKS);
+  // sequence slots, then the tail that waits for owed commands
+  assign slot_cmd    = seq_r && !tail_r && slot_cyc_r < SLOT_W'(MAX_RANKS)
+    && ranks[slot_cyc_r[RANK_W-1:0]];
+  assign slot_last = slot_cyc_r == seq_gap_r - SLOT_W'(1);
+  assign slot_end = seq_r && !tail_r && slot_r == count_r && slot_cyc_r == SLOT_W'(MAX_RANKS);
+  assign grace_max = {count_r, 1'b0} + GRACE_W'(2);
+  assign give_up = tail_r && grace_r == grace_max;
+  assign seq_end = tail_r && (!owed_left || give_up);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       on_r        <= 1'b0;
       until_r     <= '0;
+      lead_at_r   <= '0;
       lead_r      <= 1'b0;
       ahead_r     <= 1'b0;
       seq_r       <= 1'b0;
+      tail_r      <= 1'b0;
       gap_r       <= SLOT_W'(2);
+      seq_gap_r   <= SLOT_W'(MAX_RANKS + 1);
       slot_cyc_r  <= '0;
       slot_r      <= '0;
+      count_r     <= 3'd4;
+      grace_r     <= '0;
       ref_cnt_r   <= '0;
       ref_point_r <= 1'b0;
     end else begin
-      gap_r <= rfm_cycles <= SLOT_W'(MAX_RANKS) ? SLOT_W'(MAX_RANKS + 1) : rfm_cycles;
-      on_r  <= i_enable;
+      gap_r   <= rfm_cycles <= SLOT_W'(MAX_RANKS) ? SLOT_W'(MAX_RANKS + 1) : rfm_cycles;
+      on_r    <= i_enable;
+      ahead_r <= i_enable && ahead_next;
       if (!i_enable) begin
-        lead_r  <= 1'b0;
-        ahead_r <= 1'b0;
-        seq_r   <= 1'b0;
+        lead_r <= 1'b0;
+        seq_r  <= 1'b0;
+        tail_r <= 1'b0;
       end else if (!on_r) begin
         until_r   <= i_period - 16'd2;
+        lead_at_r <= i_lead;
         ref_cnt_r <= '0;
       end else begin
         until_r <= point ? i_period - 16'd1 : until_r - 16'd1;
         if (lead_start) begin
           lead_r <= 1'b1;
         end
-        if (ahead_start) begin
-          ahead_r <= 1'b1;
-        end
 
+        // The settings of a point are taken at the point, so a write during a sequence
+        // applies from the next one.
         if (point) begin
           lead_r      <= 1'b0;
+          lead_at_r   <= i_lead;
           seq_r       <= 1'b1;
+          tail_r      <= 1'b0;
+          seq_gap_r   <= gap_r;
+          count_r     <= count;
           slot_cyc_r  <= '0;
           slot_r      <= '0;
           ref_point_r <= ref_cnt_r + 4'd1 >= ref_every;
           ref_cnt_r   <= ref_cnt_r + 4'd1 >= ref_every ? '0 : ref_cnt_r + 4'd1;
         end else if (seq_end) begin
-          seq_r   <= 1'b0;
-          ahead_r <= 1'b0;
+          seq_r  <= 1'b0;
+          tail_r <= 1'b0;
         end else if (seq_r) begin
           slot_cyc_r <= slot_last ? '0 : slot_cyc_r + SLOT_W'(1);
-          if (slot_last) begin
+          if (slot_last && !tail_r) begin
             slot_r <= slot_r + 3'd1;
+          end
+          if (slot_end) begin
+            tail_r  <= 1'b1;
+            grace_r <= '0;
+          end else if (i_obligation) begin
+            grace_r <= '0;
+          end else if (tail_r && slot_last) begin
+            grace_r <= grace_r + GRACE_W'(1);
           end
         end
       end
     end
   end
 
-  // Pending commands per rank. Any RFMab or REFab to the rank retires its pending one.
+  // Owed commands per rank. Any RFMab or REFab to the rank retires one that it owes. Whatever
+  // is still owed when the window gives up is dropped, so that no drain request is left to
+  // meet the traffic outside the window.
   always_comb begin
     pre_pend_nxt = pre_pend_r & ~i_prea;
-    rfm_pend_nxt = rfm_pend_r & ~i_rfm;
-    ref_pend_nxt = ref_pend_r & ~i_refab;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rfm_owed_nxt[r] = rfm_owed_r[r] - RFM_OWED_W'(i_rfm[r] && rfm_owed_r[r] != '0);
+      ref_owed_nxt[r] = ref_owed_r[r] - REF_OWED_W'(i_refab[r] && ref_owed_r[r] != '0);
+    end
+    if (give_up) begin
+      pre_pend_nxt = '0;
+      rfm_owed_nxt = '0;
+      ref_owed_nxt = '0;
+    end
     for (int r = 0; r < MAX_RANKS; r++) begin
       if (lead_start && ranks[r]) begin
         pre_pend_nxt[r] = 1'b1;
       end
       if (slot_cmd && int'(slot_cyc_r) == r) begin
-        if (slot_r < count) begin
-          rfm_pend_nxt[r] = 1'b1;
-        end else if (ref_point_r) begin
-          ref_pend_nxt[r] = 1'b1;
+        if (slot_r < count_r) begin
+          if (rfm_owed_nxt[r] != '1) begin
+            rfm_owed_nxt[r] = rfm_owed_nxt[r] + RFM_OWED_W'(1);
+          end
+        end else if (ref_point_r && ref_owed_nxt[r] != '1) begin
+          ref_owed_nxt[r] = ref_owed_nxt[r] + REF_OWED_W'(1);
         end
       end
       if (!i_enable || i_pwr[r] == PWR_SR) begin
         pre_pend_nxt[r] = 1'b0;
-        rfm_pend_nxt[r] = 1'b0;
-        ref_pend_nxt[r] = 1'b0;
+        rfm_owed_nxt[r] = '0;
+        ref_owed_nxt[r] = '0;
       end
+      rfm_pend_nxt[r] = rfm_owed_nxt[r] != '0;
+      ref_pend_nxt[r] = ref_owed_nxt[r] != '0;
     end
+    owed_left = |{rfm_pend_nxt, ref_pend_nxt};
   end
 
   // One request at a time: precharge, then RFMab, then REFab, lower rank first. The rank asked
@@ -198,18 +253,20 @@ module tmc_prac_cadence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pre_pend_r <= '0;
-      rfm_pend_r <= '0;
-      ref_pend_r <= '0;
+      rfm_owed_r <= '0;
+      ref_owed_r <= '0;
       asked_r    <= '0;
     end else begin
       pre_pend_r <= pre_pend_nxt;
-      rfm_pend_r <= rfm_pend_nxt;
-      ref_pend_r <= ref_pend_nxt;
+      rfm_owed_r <= rfm_owed_nxt;
+      ref_owed_r <= ref_owed_nxt;
       asked_r    <= req_valid_nxt ? MAX_RANKS'(1) << req_rank_nxt : '0;
     end
   end
 
-  assign o_window        = lead_r || seq_r;
+  // The window drops in the cycle that sees the last owed command, so the gates, registered
+  // once more in the manager, open a cycle after that command is on the pins.
+  assign o_window        = i_enable && (lead_r || (seq_r && !seq_end));
   assign o_ts_window     = ahead_r || lead_r || seq_r;
   assign o_req_valid_nxt = req_valid_nxt;
   assign o_req_cmd_nxt   = req_cmd_nxt;
@@ -223,12 +280,16 @@ module tmc_prac_cadence
 
 `ifndef SYNTHESIS
   a_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) !(seq_r && slot_r > count))
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_r && slot_r > count_r))
   else $error("cadence slot past the sequence");
 
   a_request_in_mode :
   assert property (@(posedge clk) disable iff (!rst_n) !(req_valid_nxt && !i_enable))
   else $error("cadence request outside timing-safe mode");
+
+  a_tail_after_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_r |-> seq_r && slot_r == count_r)
+  else $error("cadence tail outside its sequence");
 `endif
 
 endmodule
