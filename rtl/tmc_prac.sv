@@ -105,6 +105,7 @@ module tmc_prac
   logic           [   RANK_W-1:0]              cad_rank;
   logic           [MAX_RANKS-1:0]              cad_wake;
   logic                                        window_r;
+  logic                                        window_on;
   logic           [MAX_RANKS-1:0]              raa_need;
   logic           [MAX_RANKS-1:0]              raa_ready;
   logic           [NUM_BANKS-1:0]              raa_block;
@@ -386,16 +387,19 @@ module tmc_prac
   // ahead of it. In R it holds the ACT issued in A + 1, which is the one we have not seen.
   assign start_block  = rank_start & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}};
 
+  // Clearing ts_en opens the window at once.
+  assign window_on    = window_r && i_prac_cfg.ts_en;
+
   always_comb begin
     o_gate = '0;
     // no PREpb to a drained rank
-    o_gate.pre_block = drain_r | {MAX_RANKS{window_r}};
+    o_gate.pre_block = drain_r | {MAX_RANKS{window_on}};
     o_gate.act_block           = abo_act_block | start_block |
-      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}}) | {MAX_RANKS{window_r}};
+      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}}) | {MAX_RANKS{window_on}};
     o_gate.act_block_next      = abo_act_block_next | start_block |
-      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit <= 2'd1}}) | {MAX_RANKS{window_r}};
-    o_gate.rd_block = abo_rd_block | {MAX_RANKS{window_r}};
-    o_gate.wr_block = abo_wr_block | {MAX_RANKS{window_r}};
+      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit <= 2'd1}}) | {MAX_RANKS{window_on}};
+    o_gate.rd_block = abo_rd_block | {MAX_RANKS{window_on}};
+    o_gate.wr_block = abo_wr_block | {MAX_RANKS{window_on}};
     o_gate.bank_act_block = raa_block;
     o_gate.port_act_block = port_block;
     o_gate.port_act_block_next = port_block_next;

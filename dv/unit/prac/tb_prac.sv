@@ -813,6 +813,10 @@ module tb_prac;
       alert = cycle >= xs_alert_at && cycle < xs_alert_at + 2;
       return;
     end
+    if (ts_script) begin
+      ts_script_step();
+      return;
+    end
     if (enable && dram_reset_test && alert_after_reset && cycle == reset_to + 1) begin
       alert = 1;
       alert_hold = 3;
@@ -1145,6 +1149,8 @@ module tb_prac;
           $display("cadence commands identical in both runs: %0d", maint_log.size());
         end
       end
+    end else if (test_name == "ts_point") begin
+      ts_point_test();
     end else if (test_name == "raa") begin
       pcfg.prac_en = 0;
       pcfg.raa_en = 1;
@@ -1229,6 +1235,250 @@ module tb_prac;
         break;
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Timing-safe points checked one by one: an Alert obligation served at a point, a PRAC_CTRL
+  // write inside a sequence (+ts_write=off or count) and a lead that reaches past the previous
+  // point (+ts_lead_over). Each point k at pin cycle P = E + k * period + 2 must give one REFab
+  // per rank, no earlier than its slot, a point without an Alert must be exact, no ACT, RD or
+  // WR may be on the pins from P - lead through W = max(P + N*G + 2, L + 1), with L the pin
+  // cycle of the point's last REFab, and o_ts_window must be high from P - lead - 6 through
+  // W - 1 and low between windows. Slot cycle s reaches the pins in s + 1, and the manager
+  // sees those commands in s + 1 as well.
+  bit     ts_probe;
+  bit     ts_script;
+  longint ts_e = -1;
+  int     ts_period;
+  int     ts_lead;
+  longint ts_alert_at[$];
+  bit     ts_alert_point[int];
+  string  ts_write;
+  longint ts_write_at = -1;
+  int     ts_n_old;
+  int     ts_n_new;
+  bit     ts_flag[longint];
+  bit     ts_traffic[longint];
+  bit     ts_gate_open[longint];
+
+  always @(negedge clk) begin
+    #2;
+    if (ts_probe && rst_n) begin
+      ts_flag[cycle] = ts_window;
+      ts_gate_open[cycle] = gate.act_block == '0 && gate.rd_block == '0 && gate.wr_block == '0 &&
+        gate.pre_block == '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (issue[s].cmd.valid && issue[s].cmd.cmd inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA})
+          ts_traffic[cycle] = 1;
+      end
+    end
+  end
+
+  function automatic int ts_slot_len();
+    int g = int'((tim.t_rfm + 7) / 8);
+    return g < 3 ? 3 : g;
+  endfunction
+
+  function automatic longint ts_point_at(int k);
+    return ts_e + longint'(k) * ts_period + 2;
+  endfunction
+
+  // the count a point runs with: settings are taken three cycles before its pin cycle
+  function automatic int ts_count_of(int k);
+    return ts_write_at >= 0 && ts_point_at(k) - 3 >= ts_write_at ? ts_n_new : ts_n_old;
+  endfunction
+
+  // Alerts and the register write, relative to the first cycle of the run
+  task automatic ts_script_step();
+    if (ts_e < 0) begin
+      longint g = ts_slot_len();
+      int offsets[$] = '{2, 23, 9, 5, 14, -3, -(int'(g) + 4)};
+      ts_e = cycle - 1;
+      if ($test$plusargs("ts_alert_points")) begin
+        for (int k = 2; ts_point_at(k) < ts_e + cycles - 600; k += 2) begin
+          ts_alert_at.push_back(ts_point_at(k) - offsets[(k / 2) % offsets.size()]);
+          ts_alert_point[k] = 1;
+        end
+      end
+      if (ts_write != "") ts_write_at = ts_point_at(2) + 2 * g + 5;
+    end
+    alert = 0;
+    foreach (ts_alert_at[i]) if (cycle >= ts_alert_at[i] && cycle < ts_alert_at[i] + 2) alert = 1;
+    if (cycle == ts_write_at) begin
+      // PRAC_CTRL 0x100 clears ts_en and sets rfm_count 1, the other write keeps ts_en
+      if (ts_write == "off") pcfg.ts_en = 0;
+      pcfg.rfm_count = 3'(ts_n_new);
+    end
+  endtask
+
+  task automatic ts_point_test();
+    longint start;
+    int g = ts_slot_len();
+    int rfc = int'((tim.t_rfc + 7) / 8);
+    longint cut = max2(max2(tim.t_rc, tim.t_ras + tim.t_rp),
+                       max2(tim.t_rtp + tim.t_rp, tim.cwl + 8 + tim.t_wr + tim.t_rp));
+    int every = 1;
+    bit lead_over = $test$plusargs("ts_lead_over");
+    bit alerts = $test$plusargs("ts_alert_points");
+    ts_n_old = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
+    ts_n_new = 1;
+    if (!$value$plusargs("ts_write=%s", ts_write)) ts_write = "";
+    ts_lead = int'((cut + 8) / 8) + 3;
+    // the period rule plus room for an obligation to move a point by N + 2 slots
+    ts_period = ts_lead + (ts_n_old + 1) * g + 3 + rfc + 40 + (alerts ? (ts_n_old + 2) * g : 0);
+    if (lead_over) begin
+      ts_period = 40;
+      ts_lead = 36;
+      every = 15;
+    end
+    $display("cadence period %0d, lead %0d, G %0d", ts_period, ts_lead, g);
+    fake_refresh = 0;
+    pcfg.prac_en = alerts;
+    pcfg.ts_period = 16'(ts_period);
+    pcfg.ts_lead = 12'(ts_lead);
+    pcfg.ts_ref_every = 4'(every);
+    pcfg.ts_en = 1;
+    ts_script = 1;
+    ts_probe = 1;
+    run(cycles, 0, 1500, start);
+    ts_probe = 0;
+    if (ts_e != start - 1) fail($sformatf("entry cycle %0d, run started in %0d", ts_e, start));
+    ts_point_check(lead_over);
+  endtask
+
+  task automatic ts_point_check(bit lead_over);
+    int g = ts_slot_len();
+    longint last = cycle - 4;
+    int clean = 0;
+    int moved = 0;
+    int checked = 0;
+    bit off_seen = 0;
+    if (lead_over) begin
+      int low = 0;
+      for (longint c = ts_e + 2; c < last; c++) if (!ts_flag[c]) low++;
+      if (low != 0) fail($sformatf("o_ts_window low in %0d cycles with the windows overlapping", low));
+      if (maint_log.size() == 0) fail("no cadence command");
+      $display("o_ts_window checked over %0d cycles, %0d cadence commands", last - ts_e - 2,
+               maint_log.size());
+      return;
+    end
+    for (longint c = ts_e + 1; c <= ts_point_at(1) - ts_lead - 7; c++)
+      if (ts_flag[c]) fail($sformatf("o_ts_window high in cycle %0d before the first window", c - ts_e));
+    for (int k = 1; ; k++) begin
+      longint p = ts_point_at(k);
+      longint next_lead = p + ts_period - ts_lead;
+      int n = ts_count_of(k);
+      bit alerted = ts_alert_point.exists(k);
+      bit off_here = ts_write == "off" && p + longint'(n + 1) * g + 8 > ts_write_at;
+      longint refab[MAX_RANKS];
+      int refabs[MAX_RANKS];
+      maint_rec_t cmds[$];
+      maint_rec_t exp[$];
+      longint l = -1;
+      longint w;
+      if (next_lead + 10 > last) break;
+      foreach (refab[r]) begin
+        refab[r] = -1;
+        refabs[r] = 0;
+      end
+      foreach (maint_log[i]) begin
+        longint pin = maint_log[i].ck / 8 + 1;
+        if (pin >= p - ts_lead && pin < next_lead) begin
+          cmds.push_back(maint_log[i]);
+          if (maint_log[i].cmd == CMD_REFAB) begin
+            refabs[maint_log[i].rank]++;
+            refab[maint_log[i].rank] = max2(refab[maint_log[i].rank], pin);
+          end
+        end
+      end
+      for (int j = 0; j <= n; j++) begin
+        for (int r = 0; r < ranks; r++) begin
+          exp.push_back('{8 * (p - 1 + j * g + r), j < n ? CMD_RFMAB : CMD_REFAB, r});
+        end
+      end
+
+      if (off_here) begin
+        // ts_en seen clear in cycle D: what was on the slots up to D is the schedule, then nothing
+        while (exp.size() > 0 && exp[$].ck / 8 > ts_write_at) void'(exp.pop_back());
+        if (cmds.size() != exp.size())
+          fail($sformatf("point %0d: %0d cadence commands up to the write, expected %0d", k, cmds.size(), exp.size()));
+        for (int i = 0; i < cmds.size() && i < exp.size(); i++)
+          if (cmds[i] != exp[i]) fail($sformatf("point %0d: command %0d at CK %0d, expected %0d", k, i, cmds[i].ck, exp[i].ck));
+        foreach (maint_log[i])
+          if (maint_log[i].ck / 8 > ts_write_at)
+            fail($sformatf("%s to rank %0d in slot cycle %0d after ts_en cleared in %0d", maint_log[i].cmd.name(),
+                           maint_log[i].rank, maint_log[i].ck / 8 - ts_e, ts_write_at - ts_e));
+        for (longint c = ts_write_at; c < last; c++) begin
+          if (!ts_gate_open[c]) begin
+            fail($sformatf("window still closed in cycle %0d, ts_en cleared in %0d", c - ts_e, ts_write_at - ts_e));
+            break;
+          end
+        end
+        for (longint c = ts_write_at + 1; c < last; c++) begin
+          if (ts_flag[c]) begin
+            fail($sformatf("o_ts_window high in cycle %0d, ts_en cleared in %0d", c - ts_e, ts_write_at - ts_e));
+            break;
+          end
+        end
+        if (!ts_flag[ts_write_at]) fail("o_ts_window low in the cycle ts_en was cleared");
+        off_seen = 1;
+        checked++;
+        break;
+      end
+
+      for (int r = 0; r < ranks; r++) begin
+        if (refabs[r] != 1) fail($sformatf("point %0d: %0d REFab to rank %0d", k, refabs[r], r));
+        if (refab[r] >= 0 && refab[r] < p + n * g + r)
+          fail($sformatf("point %0d: REFab to rank %0d in cycle %0d, before its slot", k, r, refab[r] - p));
+        l = max2(l, refab[r]);
+      end
+      w = max2(p + n * g + 2, l + 1);
+      if (!alerted) begin
+        if (cmds.size() != exp.size())
+          fail($sformatf("point %0d: %0d commands, expected %0d", k, cmds.size(), exp.size()));
+        for (int i = 0; i < cmds.size() && i < exp.size(); i++) begin
+          if (cmds[i] != exp[i]) begin
+            fail($sformatf("point %0d: %s rank %0d at CK %0d, expected %s rank %0d at %0d", k,
+                           cmds[i].cmd.name(), cmds[i].rank, cmds[i].ck - 8 * ts_e, exp[i].cmd.name(),
+                           exp[i].rank, exp[i].ck - 8 * ts_e));
+            break;
+          end
+        end
+        if (!ts_gate_open[w]) fail($sformatf("point %0d: window still closed in cycle %0d", k, w - p));
+        clean++;
+      end else if (w > p + n * g + 2) begin
+        moved++;
+      end
+      for (longint c = p - ts_lead - 1; c <= w - 1; c++) begin
+        if (ts_traffic.exists(c)) begin
+          fail($sformatf("point %0d: ACT, RD or WR on the pins in cycle %0d, window to %0d", k, c + 1 - p, w - p));
+          break;
+        end
+      end
+      if (ts_gate_open[w - 1]) fail($sformatf("point %0d: window open in its last cycle %0d", k, w - p));
+      for (longint c = p - ts_lead - 6; c <= w - 1; c++) begin
+        if (!ts_flag[c]) begin
+          fail($sformatf("point %0d: o_ts_window low in cycle %0d, window %0d to %0d", k, c - p,
+                         -ts_lead, w - p));
+          break;
+        end
+      end
+      for (longint c = w; c <= next_lead - 7; c++) begin
+        if (ts_flag[c]) begin
+          fail($sformatf("point %0d: o_ts_window high in cycle %0d, window ended in %0d", k, c - p, w - p));
+          break;
+        end
+      end
+      checked++;
+    end
+    $display("points checked %0d, exact %0d, moved by an obligation %0d", checked, clean, moved);
+    if (ts_write == "off") begin
+      if (!off_seen) fail("the point of the register write was not reached");
+    end else if (checked < 4 || clean < 2) begin
+      fail("too few points checked");
+    end
+    if ($test$plusargs("ts_alert_points") && moved == 0) fail("no point moved by an obligation");
+    if (ts_write == "count" && ts_count_of(checked) == ts_n_old) fail("no point after the register write");
   endtask
 
 endmodule
