@@ -1028,7 +1028,7 @@ Module                       Contents
                              gate OR
 ``tmc_prac_abo``             One per rank: remaining RFMab, ACT count, deadline countdown,
                              REFab, RFMab and SRX busy time, gates
-``tmc_prac_cadence``         Timing-safe cadence counter, slots and pending commands
+``tmc_prac_cadence``         Timing-safe cadence counter, slots, owed commands and window
 ``tmc_prac_raa``             Rolling activation count and threshold flags per bank
 ``tmc_prac_throttle``        Alert count per interval and ACT budget per port
 ============================ ===============================================================
@@ -1119,7 +1119,23 @@ reach them a cycle after they issue. At the
 lead it raises a window flag, which closes the gates of every rank in the next cycle, and
 makes one PREab pending per rank. At the point it runs a slot counter of ``G`` cycles per
 slot, and in cycle r of each slot it makes the RFMab (or, in the last slot of a refresh
-point, the REFab) of rank r pending. A pending command is requested in the next cycle.
+point, the REFab) of rank r owed. An owed command is requested in the next cycle.
+
+The point also latches ``N``, ``G`` and the refresh decision for its own slots and the lead
+for the next point, so a register write during a sequence cannot move the slot counter past
+the count it started with. Owed commands are counts per rank (three bits of RFMab, two of
+REFab), and every RFMab or REFab seen on the slots retires one. An Alert obligation wins the
+request register, and its RFMab retire the owed cadence RFMab, so the point's remaining
+commands come late rather than twice. After the last slot the sequence therefore stays in a
+tail until nothing is owed, and the window flag drops in the cycle that sees the last command,
+so the registered gates open a cycle after that command is on the pins. A grace count of
+``2N + 2`` slots, restarted while any obligation is open, ends a tail whose commands cannot
+issue (the sequencer holding the slots, a DRAM reset) and drops what is still owed, so the
+window cannot stay shut and no drain request is left outside it.
+
+``o_ts_window`` is the OR of three flops: the lead and sequence flags and a flag set while
+the counter is within ``TS_LEAD + TS_SEQ_AHEAD`` of the point. It is a compare rather than an
+event so that it stays up when that margin reaches back past the previous point.
 
 The schedule is exact because nothing else can reach a rank inside the window. ACT and
 column commands are gated, PREpb has no open bank left after the PREab, the refresh engine

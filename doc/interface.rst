@@ -1003,8 +1003,9 @@ on, and ``G = max(ceil(tRFM / 8), 3)`` cycles. Then:
 * The j-th RFMab (j = 0 to N - 1) of cadence point k to rank r is at CK ``8 * (P_k + j*G + r)``.
 * On every ``TS_REF_EVERY``-th point (k a multiple of it, 0 behaves as 1) rank r receives one
   REFab at CK ``8 * (P_k + N*G + r)``.
-* From cycle ``P_k - TS_LEAD`` to cycle ``P_k + N*G + 2`` no ACT, RD or WR is issued to any
-  rank, and every rank receives one PREab, presented from cycle ``P_k - TS_LEAD - 1``.
+* From cycle ``P_k - TS_LEAD`` through cycle ``W_k`` no ACT, RD or WR is issued to any rank,
+  and every rank receives one PREab, presented from cycle ``P_k - TS_LEAD - 1``. Unless an
+  obligation delays the point, ``W_k = P_k + N*G + 2``.
 
 For example, at DDR5-3200 with tRFM 472 CK, N = 2 and one rank, G is 59, so the RFMab of point
 k are at ``8 * P_k`` and ``8 * (P_k + 59)``.
@@ -1019,9 +1020,51 @@ fits before the next drain:
 
 A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must fit in the
 lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
-own in this mode, and the init sequencer issues nothing inside the window. Alerts are still
-answered and counted. An Alert obligation takes precedence over the cadence, and only an
-obligation being served at a cadence point can move a cadence command.
+own in this mode. Alerts are still answered and counted.
+
+The init and power sequencer keeps out of the windows by a flag from the PRAC manager of each
+subchannel (``o_ts_window``). The flag is high from cycle ``P_k - TS_LEAD - 6``, but not before
+cycle E + 2, through cycle ``W_k - 1``, and low in every other cycle and from the cycle after
+ts_en is seen clear. Windows that come closer than that, for example with ``TS_LEAD + 4 >=
+TS_PERIOD``, keep the flag high throughout. The init sequencer starts no program instruction
+or quiesce step, and the power sequencer issues no PDE or SRE, in a cycle in which the flag of
+the subchannel is high.
+
+Obligations at a cadence point
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An Alert obligation takes precedence over the cadence, and only an obligation can move a
+cadence command. While a rank owes cadence RFMab, every RFMab it receives counts as one of
+them, so the RFMab of an obligation served at a point stand in for the point's RFMab. The
+commands that remain follow in their order as soon as the rank is free, never before their own
+slot. The window then lasts until they have issued, so ``W_k = max(P_k + N*G + 2, L_k + 1)``,
+where ``L_k`` is the cycle in which the last RFMab or REFab of the point is on the pins. Take
+the DDR5-3200 example with REFab at every point and an Alert shortly before ``P_k``. If the
+obligation's two RFMab are on the pins in cycles ``P_k + 2`` and ``P_k + 61``, they stand in
+for the cadence RFMab, the REFab follows tRFM after the second one in ``P_k + 120`` instead of
+``P_k + 118``, and the window ends in cycle ``P_k + 121``.
+
+The next point keeps its fixed times as long as ``L_k <= P_(k+1) - TS_LEAD - ceil(tRFC / 8) -
+2``. A later ``L_k``, which needs Alerts through most of a period, can move the next point's
+commands as well, and a command still owed at the next lead makes the two windows one. No
+command is lost this way. Once no obligation has been open on the subchannel for 2N + 2 slots
+after the point's last slot, whatever the point still owes is dropped and the window ends.
+That happens only if something outside the cadence holds the slots, such as a DRAM reset.
+
+Changing the settings
+^^^^^^^^^^^^^^^^^^^^^
+
+Each point takes its settings in cycle ``P_k - 3``. N (``prac.rfm_count``), ``TS_REF_EVERY``
+and tRFM of the active timing set apply to that point's own sequence, and ``TS_PERIOD`` and
+``TS_LEAD`` to the next point, which is at ``P_(k+1) = P_k + TS_PERIOD``. The first point takes
+``TS_PERIOD`` and ``TS_LEAD`` in cycle E. A write inside a sequence therefore changes nothing
+before the next point. After a change of ``TS_REF_EVERY`` the next REFab point is the first
+whose count of points since the last one reaches the new value.
+
+Clearing ts_en ends the mode at once. In the first cycle D in which ts_en is seen clear, the
+window stops holding commands back, so ACT, RD and WR may be on the pins from cycle D + 1.
+Commands of the point that were not yet requested are dropped. A cadence command requested in
+cycle D - 1 is still on the pins in cycle D + 1, and none follows.
 
 RAS and scrubbing
 ~~~~~~~~~~~~~~~~~
