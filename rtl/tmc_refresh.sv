@@ -28,6 +28,7 @@ module tmc_refresh
   output logic           [MAX_RANKS-1:0]      o_act_block,
   output logic           [MAX_RANKS-1:0]      o_wake,
   output logic           [MAX_RANKS-1:0][4:0] o_debt,
+  output logic           [MAX_RANKS-1:0]      o_tick_near,
   output logic           [MAX_RANKS-1:0]      o_floor,
   output logic                                o_refsb_fallback
 );
@@ -38,6 +39,9 @@ module tmc_refresh
   localparam int DRAIN_W = TIM_W + 3;
   localparam int NUM_BAS = 1 << BA_W;
   localparam int SLOT_ROW = 1;
+  // The power sequencer decides a PDE three cycles before it is on the slots, and the flag is
+  // registered, so it looks five steps of the hot rate ahead of the phase.
+  localparam int NEAR_CK = 5 * 2 * NUM_PHASES;
 
   typedef logic signed [DEBT_W-1:0] debt_t;
 
@@ -70,6 +74,8 @@ module tmc_refresh
   logic           [MAX_RANKS-1:0]              act_block_nxt;
   logic           [MAX_RANKS-1:0]              wake_r;
   logic           [MAX_RANKS-1:0]              wake_nxt;
+  logic           [MAX_RANKS-1:0]              near_r;
+  logic           [MAX_RANKS-1:0]              near_nxt;
 
   // per rank events of this cycle
   logic           [MAX_RANKS-1:0]              running;
@@ -172,6 +178,17 @@ module tmc_refresh
       end else begin
         acc_nxt[r] = sum;
       end
+    end
+  end
+
+  // tick within the next four cycles, from the phase the rank counts on in the next cycle
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      logic [ACC_W-1:0] base;
+      logic [  ACC_W:0] ahead;
+      base        = (!active || !rank_on[r]) ? (r[0] ? ACC_W'(i_tim.t_refi >> 1) : '0) : acc_r[r];
+      ahead       = {1'b0, base} + (ACC_W + 1)'(NEAR_CK);
+      near_nxt[r] = ahead >= {2'b0, i_tim.t_refi};
     end
   end
 
@@ -278,6 +295,7 @@ module tmc_refresh
       round_r     <= '0;
       act_block_r <= '0;
       wake_r      <= '0;
+      near_r      <= '0;
       ref_req_r   <= '0;
       rr_r        <= '0;
     end else begin
@@ -286,6 +304,7 @@ module tmc_refresh
       round_r     <= round_nxt;
       act_block_r <= act_block_nxt;
       wake_r      <= wake_nxt;
+      near_r      <= near_nxt;
       ref_req_r   <= ref_req_nxt;
       rr_r        <= rr_nxt;
     end
@@ -299,6 +318,7 @@ module tmc_refresh
 
   assign o_act_block = act_block_r;
   assign o_wake      = wake_r;
+  assign o_tick_near = near_r;
 
   // ranks at the pull-in limit, for the REFab gate of the sequencer
   always_comb begin

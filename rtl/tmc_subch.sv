@@ -177,6 +177,7 @@ module tmc_subch
   logic                                            raa_rfm;
   logic                                            refsb_fallback;
   logic            [MAX_RANKS-1:0][           4:0] ref_debt;
+  logic            [MAX_RANKS-1:0]                 ref_tick_near;
   logic            [MAX_RANKS-1:0]                 ref_floor;
   logic                                            ref_hold;
 
@@ -225,6 +226,7 @@ module tmc_subch
     .o_act_block     (ref_act_block),
     .o_wake          (ref_wake),
     .o_debt          (ref_debt),
+    .o_tick_near     (ref_tick_near),
     .o_floor         (ref_floor),
     .o_refsb_fallback(refsb_fallback)
   );
@@ -232,10 +234,12 @@ module tmc_subch
   // The sequencer takes the slot whenever it has a request and for as long as it owns the
   // subchannel, which holds the PRAC and refresh requests back. While it yields the subchannel
   // to an open obligation or an urgent REF, only an RFMab to a rank with an open obligation or
-  // the REFab of an urgent rank may take the slot, in the usual maintenance order. The PRAC and
-  // refresh requests come from registers of their units, and the sequencer's request, decided
-  // from the queues of the same cycle, is registered here on its way to the issue stage. The
-  // acknowledge is registered on its way back.
+  // the REFab of an urgent rank may take the slot, in the usual maintenance order. In
+  // timing-safe mode every such request is the PRAC manager's and is served, so the cadence keeps
+  // its times while a program waits out the window. The PRAC and refresh requests come from
+  // registers of their units, and the sequencer's request, decided from the queues of the same
+  // cycle, is registered here on its way to the issue stage. The acknowledge is registered on its
+  // way back.
   logic           [MAX_RANKS-1:0] abo_start_d;
   logic           [MAX_RANKS-1:0] refab_hold;
   tmc_maint_req_t                 seq_maint_r;
@@ -245,7 +249,7 @@ module tmc_subch
   assign seq_sel = seq_own_r || seq_maint_r.valid;
   always_comb begin
     logic served;
-    served = (ref_maint.cmd == CMD_RFMAB && o_obligation[ref_maint.rank])
+    served = i_prac_cfg.ts_en || (ref_maint.cmd == CMD_RFMAB && o_obligation[ref_maint.rank])
       || (ref_maint.cmd == CMD_REFAB && ref_act_block[ref_maint.rank]);
     yield_req = ref_maint;
     yield_req.valid = ref_maint.valid && served;
@@ -258,9 +262,11 @@ module tmc_subch
   // previous cycle from meeting a second one to its rank, so the gate is exact.
   assign o_ref_floor = ref_floor;
 
+  // A PDE decided now is on the slots three cycles later, so a rank at debt 0 also counts as due
+  // while its next tick may come before then. Two ticks are at least four cycles apart.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      o_debt_due[r] = $signed(ref_debt[r]) > 0;
+      o_debt_due[r] = $signed(ref_debt[r]) > 0 || (ref_debt[r] == '0 && ref_tick_near[r]);
     end
   end
 
