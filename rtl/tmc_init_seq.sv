@@ -158,6 +158,17 @@ module tmc_init_seq
   logic                                          load;
   target_t                                       load_targets;
 
+  // subchannels whose part of the current command instruction has not started, and the
+  // subchannels paused for a timing-safe window until their timers have run out after it
+  logic           [   NUM_SC-1:0]                part_r;
+  logic           [   NUM_SC-1:0]                part_nxt;
+  logic           [   NUM_SC-1:0]                part_ready;
+  target_t                                       part_load;
+  logic                                          any_window;
+  logic           [   NUM_SC-1:0]                pause_r;
+  logic           [   NUM_SC-1:0]                pause_nxt;
+  logic           [   NUM_SC-1:0]                pause;
+
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       present[r] = (r == 0) || i_cfg.two_ranks;
@@ -189,6 +200,7 @@ module tmc_init_seq
 
   // An urgent REF counts only for an awake rank, because no sequence step wakes a rank for it.
   always_comb begin
+    any_window     = |i_ts_window;
     auto_busy      = 1'b0;
     all_quiet      = 1'b1;
     any_obligation = |i_obligation;
@@ -198,6 +210,11 @@ module tmc_init_seq
       end
     end
     any_urgent = |urgent;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      pause[sc]      = i_ts_window[sc] || pause_r[sc];
+      pause_nxt[sc]  = i_ts_window[sc] || (pause_r[sc] && !i_settled[sc]);
+      part_ready[sc] = !any_obligation && !(|urgent[sc]) && i_settled[sc] && !pause[sc];
+    end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       auto_busy |= auto_req[sc].valid;
     end
@@ -276,6 +293,8 @@ module tmc_init_seq
     pulse_taken    = '0;
     load           = 1'b0;
     load_targets   = '0;
+    part_nxt       = part_r;
+    part_load      = '0;
     cmd_nxt        = cmd_r;
     mra_nxt        = mra_r;
     mrd_nxt        = mrd_r;
@@ -324,15 +343,16 @@ module tmc_init_seq
       ST_HOLD: begin
         if (step_r != STEP_W'(HOLD_CYCLES)) begin
           step_nxt = step_r + 1'b1;
-        end else if (&i_idle && !auto_busy && !any_obligation) begin
+        end else if (&i_idle && !auto_busy && !any_obligation && !any_window) begin
           pass_nxt   = PASS_PDX;
           start_pass = 1'b1;
         end
       end
 
-      // The next step waits while an obligation is open, as an instruction does.
+      // The next step waits while an obligation or a timing-safe window is open, as an
+      // instruction does.
       ST_PASS: begin
-        if (todo_r == '0 && !any_obligation) begin
+        if (todo_r == '0 && !any_obligation && !any_window) begin
           unique case (pass_r)
             PASS_PDX: begin
               pass_nxt   = (kind_r inside {KIND_COLD, KIND_RESET}) ? PASS_SRX : PASS_PREA;
@@ -369,7 +389,7 @@ module tmc_init_seq
       // self-refresh already and only needs the timers settled before the clock changes.
       ST_SETTLE: begin
         step_nxt = '0;
-        if (!any_obligation && !any_urgent && all_quiet) begin
+        if (!any_obligation && !any_urgent && all_quiet && !any_window) begin
           if (kind_r != KIND_SPEED || &chg_ack_r) begin
             state_nxt = ST_OWN;
           end else if (&i_settled) begin
@@ -393,11 +413,13 @@ module tmc_init_seq
       // its program only once a REFab that slipped in before the ownership has run out, because
       // a program command waiting out tRFC would hold the slot against a pre-emption's RFMab.
       // A DRAM reset parks here with nothing left on the slots, so its pin falls in a cycle with
-      // no command, and the DRAM counts as uninitialized until the next cold start.
+      // no command, and the DRAM counts as uninitialized until the next cold start. A timing-safe
+      // window also gives the slots back. It is seen TS_SEQ_AHEAD cycles before the cadence's
+      // first request, which leaves room for the four owned copy cycles.
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
-        end else if (any_obligation || any_urgent) begin
+        end else if (any_obligation || any_urgent || any_window) begin
           state_nxt = ST_SETTLE;
         end else if (&i_settled && kind_r == KIND_COLD) begin
           start_prog = 1'b1;
@@ -422,13 +444,14 @@ module tmc_init_seq
         end
       end
 
-      // Instruction boundary. An open obligation or an urgent REF pre-empts the program here,
-      // and the subchannels it is due on are yielded until it is served. A command instruction
-      // also waits until its subchannels have settled, because a command waiting out the tRFM or
-      // tRFC of a pre-emption would hold the slot against the RFMab of an Alert that comes
-      // meanwhile.
+      // Instruction boundary. An open obligation, an urgent REF or a timing-safe window pre-empts
+      // the program here, and the subchannels it is due on are yielded until it is served. A
+      // command instruction starts on each subchannel separately, once no REF is urgent there
+      // and its timers have run out, because a command waiting out the tRFM or tRFC of a
+      // pre-emption would hold the slot against the RFMab of an Alert that comes meanwhile. With
+      // staggered refresh the two subchannels may never be settled in the same cycle.
       ST_FETCH: begin
-        if (!any_obligation && !any_urgent && !(has_cmd && |(fetched.sc_mask & ~i_settled))) begin
+        if (!any_obligation && !any_window && (has_cmd || !any_urgent)) begin
           instr_nxt = fetched;
           state_nxt = ST_EXEC;
           wait_nxt  = fetched.wait_cycles;
@@ -436,7 +459,13 @@ module tmc_init_seq
             SEQ_MRW, SEQ_MRR, SEQ_MPC: begin
               load = 1'b1;
               for (int sc = 0; sc < NUM_SC; sc++) begin
-                load_targets[sc] = fetched.sc_mask[sc] ? fetched.rank_mask & present : '0;
+                if (fetched.sc_mask[sc] && |(fetched.rank_mask & present)) begin
+                  if (part_ready[sc]) begin
+                    part_load[sc] = fetched.rank_mask & present;
+                  end else begin
+                    part_nxt[sc] = 1'b1;
+                  end
+                end
               end
               cmd_nxt = (fetched.op == SEQ_MRW) ? CMD_MRW : (fetched.op == SEQ_MRR) ? CMD_MRR :
                 CMD_MPC;
@@ -465,7 +494,15 @@ module tmc_init_seq
               advance        = 1'b1;
             end
           end
-          default: advance = todo_r == '0;
+          default: begin
+            for (int sc = 0; sc < NUM_SC; sc++) begin
+              if (part_r[sc] && part_ready[sc]) begin
+                part_load[sc] = instr_r.rank_mask & present;
+                part_nxt[sc]  = 1'b0;
+              end
+            end
+            advance = todo_r == '0 && part_r == '0;
+          end
         endcase
       end
 
@@ -523,7 +560,7 @@ module tmc_init_seq
     // A rank that reaches the pull-in limit during the refresh step is done without its REFab,
     // which would pull in past the limit.
     skipped   = cmd_r == CMD_REFAB ? i_ref_floor : '0;
-    todo_nxt  = load ? load_targets : todo_r & ~issued & ~skipped;
+    todo_nxt  = (load ? load_targets : todo_r & ~issued & ~skipped) | part_load;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
       eng_req_nxt[sc]       = '0;
@@ -548,24 +585,30 @@ module tmc_init_seq
   // obligation is open on either subchannel the RFMab restart the wait anyway, so an urgent REF
   // then yields its subchannel inside a quiet wait too, and a yield lasts until its REFs are
   // out. Alerts on one subchannel could otherwise keep a wait on both going past a tREFI with
-  // the REF of the other held behind it.
+  // the REF of the other held behind it. A subchannel paused for a timing-safe window is yielded
+  // with commands left as well, and only a RESET that holds its pin keeps it.
   always_comb begin
     logic preempt_point;
     logic quiet_next;
+    logic reset_next;
     preempt_point = state_nxt == ST_FETCH || (state_nxt == ST_EXEC && instr_nxt.op != SEQ_RESET)
       || (state_nxt == ST_PASS && pass_nxt == PASS_WAKE);
     quiet_next = state_nxt == ST_EXEC && instr_nxt.op == SEQ_WAIT && |instr_nxt.sc_mask
       && |(instr_nxt.rank_mask & present);
+    reset_next = state_nxt == ST_EXEC && instr_nxt.op == SEQ_RESET;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      yield_nxt[sc] = preempt_point && todo_nxt[sc] == '0
-        && (|i_obligation[sc] || (|urgent[sc] && (!quiet_next || any_obligation || yield_r[sc])));
+      yield_nxt[sc] = (preempt_point && todo_nxt[sc] == '0
+        && (|i_obligation[sc] || (|urgent[sc] && (!quiet_next || any_obligation || yield_r[sc]))))
+        || ((preempt_point || (reset_next && !instr_nxt.sc_mask[sc])) && pause_nxt[sc]);
     end
   end
 
   // Entries to sleep, refreshes and precharges step aside while an Alert obligation is open on
   // the subchannel, because our request would otherwise hold the slot that its RFMs need. A
   // PREab of the precharge step can wait out a whole tRFC behind a REFab. Wake-ups stay, since
-  // the RFMab need awake ranks.
+  // the RFMab need awake ranks. Program and quiesce commands pause while a timing-safe window is
+  // open and until the timers have run out after it. The power units keep out of the window on
+  // their own.
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t pick;
@@ -584,6 +627,9 @@ module tmc_init_seq
         pick.valid = 1'b0;
       end
       if (state_r == ST_HOLD && !(pick.cmd inside {CMD_PDX, CMD_SRX})) begin
+        pick.valid = 1'b0;
+      end
+      if (!(state_r inside {ST_RUN, ST_HOLD}) && pause[sc]) begin
         pick.valid = 1'b0;
       end
       req[sc] = pick;
@@ -625,6 +671,8 @@ module tmc_init_seq
       mrd_r        <= '0;
       eng_req_r    <= '0;
       yield_r      <= '0;
+      part_r       <= '0;
+      pause_r      <= '0;
       reset_hold_r <= '0;
       chg_req_r    <= '0;
       chg_ack_r    <= '0;
@@ -647,6 +695,8 @@ module tmc_init_seq
       mrd_r        <= mrd_nxt;
       eng_req_r    <= eng_req_nxt;
       yield_r      <= yield_nxt;
+      part_r       <= part_nxt;
+      pause_r      <= pause_nxt;
       reset_hold_r <= reset_hold_nxt;
       chg_req_r    <= chg_req_nxt;
       chg_ack_r    <= chg_ack_nxt;
@@ -737,8 +787,32 @@ module tmc_init_seq
 
   a_no_start_under_urgent_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(any_urgent && state_r == ST_FETCH && state_nxt != ST_FETCH))
+    !(any_urgent && state_r == ST_FETCH && state_nxt != ST_FETCH && !load))
   else $error("instruction started while a REF is urgent");
+
+  logic [NUM_SC-1:0] part_early;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      part_early[sc] = part_load[sc] != '0
+        && (any_obligation || |urgent[sc] || !i_settled[sc] || pause[sc]);
+    end
+  end
+
+  a_part_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) part_early == '0)
+  else $error("command instruction started on a subchannel that is busy or urgent");
+
+  a_no_start_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(any_window && state_r != ST_COPY
+      && (load || (state_r == ST_FETCH && state_nxt != ST_FETCH))))
+  else $error("instruction or quiesce step started inside a timing-safe window");
+
+  a_no_request_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_r inside {ST_RUN, ST_HOLD} || (req_valid & i_ts_window) == '0)
+  else $error("program or quiesce request inside a timing-safe window");
 
   a_no_request_in_dram_reset :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid & ~o_dram_reset_n) == '0)

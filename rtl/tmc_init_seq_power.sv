@@ -73,12 +73,14 @@ module tmc_init_seq_power
     end
   end
 
-  // what each rank needs next
+  // What each rank needs next. A rank in self-refresh stays there through a cadence window,
+  // because its cadence slots are empty, and a PDX inside the window is the wake it asks for.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       want_exit[r] = present[r] && ((pwr_nxt[r] == PWR_PD
         && (i_rank_pending[r] || i_wake[r] || i_sr_req[r]))
-        || (pwr_nxt[r] == PWR_SR && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
+        || (pwr_nxt[r] == PWR_SR && !i_ts_window
+        && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
       want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r]
         && !(|i_obligation) && !i_ts_window;
       want_pde[r] = pwr_nxt[r] == PWR_AWAKE && idle_now[r] && idle_r[r] >= i_pd_idle;

@@ -430,8 +430,10 @@ package tmc_pkg;
   localparam int SEQ_IDX_W = 6;
 
   // The sequencer's requests reach the slots a few cycles after it decides them, so the cadence
-  // window it sees opens this many cycles ahead of the cadence lead.
-  localparam int TS_SEQ_AHEAD = 4;
+  // window it sees opens this many cycles ahead of the cadence lead. A PDE or SRE needs four
+  // cycles, and a timing set copy decided just before the window needs five, because the slots
+  // stay owned for five cycles after that decision.
+  localparam int TS_SEQ_AHEAD = 5;
 
   // init and power sequencer settings and requests
   typedef struct packed {

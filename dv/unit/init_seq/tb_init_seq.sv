@@ -358,7 +358,7 @@ module tb_init_seq;
       instr_left[i] = 0;
       wait_gap[i]   = 0;
     end
-    for (int i = 0; i < SEQ_DEPTH; i++) instr_started[i] = 1'b0;
+    foreach (instr_started[s2, i]) instr_started[s2][i] = 1'b0;
     prea_started     = 1'b0;
     extra_last       = NEVER;
     pre_count        = 0;
@@ -582,7 +582,7 @@ module tb_init_seq;
   bit          trace;
   int          rfm_delay;
   bit          preempt_test;
-  bit          instr_started [SEQ_DEPTH];
+  bit          instr_started [NUM_SC] [SEQ_DEPTH];
   bit          prea_started;
   bit          prev_obligation[NUM_SC];
   bit          prev_urgent   [NUM_SC];
@@ -863,8 +863,8 @@ module tb_init_seq;
       // the request of a command granted in the last two cycles, not yet seen by the sequencer
       if (grant_hold[sc] > 0 && q.cmd == grant_cmd[sc] && q.rank == grant_rank[sc]) continue;
       if (q.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC} && expect_q[sc].size() != 0
-          && !instr_started[expect_q[sc][0].instr]) begin
-        instr_started[expect_q[sc][0].instr] = 1'b1;
+          && !instr_started[sc][expect_q[sc][0].instr]) begin
+        instr_started[sc][expect_q[sc][0].instr] = 1'b1;
         start = 1'b1;
       end
       if (q.cmd == CMD_PREAB && !prea_started) begin
@@ -875,7 +875,8 @@ module tb_init_seq;
         error($sformatf("%s step started on subchannel %0d under an open obligation",
                         q.cmd.name(), sc));
       end
-      if (start && q.cmd != CMD_PREAB && (prev_urgent[0] || prev_urgent[1])) begin
+      // A command instruction starts on each subchannel once no REF is urgent there.
+      if (start && q.cmd != CMD_PREAB && prev_urgent[sc]) begin
         error($sformatf("%s instruction started on subchannel %0d while a REF was urgent",
                         q.cmd.name(), sc));
       end
