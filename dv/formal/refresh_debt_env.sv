@@ -267,6 +267,11 @@ module refresh_debt_env
     assume (!(|wake_due) || (pdx_now && wake_due[i_pwr_rank]));
   end
 
+  // the power sequencer's look-ahead, not part of this proof
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MAX_RANKS-1:0] tick_near;
+  // verilator lint_on UNUSEDSIGNAL
+
   tmc_refresh dut (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -284,6 +289,7 @@ module refresh_debt_env
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
+    .o_tick_near     (tick_near),
     .o_floor         (floor),
     .o_refsb_fallback(refsb_fallback)
   );
