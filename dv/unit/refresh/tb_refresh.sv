@@ -39,6 +39,7 @@ module tb_refresh;
   logic           [MAX_RANKS-1:0]       wake;
   logic           [MAX_RANKS-1:0][ 4:0] debt;
   logic           [MAX_RANKS-1:0]       floor;
+  logic           [MAX_RANKS-1:0]       tick_near;
   logic                                 refsb_fallback;
 
   tmc_refresh dut (
@@ -59,6 +60,7 @@ module tb_refresh;
     .o_wake          (wake),
     .o_debt          (debt),
     .o_floor         (floor),
+    .o_tick_near     (tick_near),
     .o_refsb_fallback(refsb_fallback)
   );
 
@@ -158,6 +160,20 @@ module tb_refresh;
   int          first_due        [MAX_RANKS];
   bit          tick_prev        [MAX_RANKS];
   bit          enable_prev;
+
+  // Look-ahead for the power sequencer's PDE, which is on the slots three cycles after its
+  // decision: every tick of cycle u has o_tick_near high in cycles u - 3 to u, and a raised flag
+  // is followed by a tick within NEAR_SPAN cycles unless the rank stops counting. A tREFI write
+  // or a reset cannot be foreseen, so the cycles around one are not judged.
+  localparam int NEAR_LEAD = 3;
+  localparam int NEAR_SPAN = 11;
+  bit          near_hist        [MAX_RANKS][$];
+  bit          tick_hist        [MAX_RANKS][$];
+  bit          count_hist       [MAX_RANKS][$];
+  bit          excused_hist     [$];
+  int          near_from;
+  int          n_near_checked;
+  logic [REFI_W-1:0] refi_prev;
 
   // CK counted per rank since refresh was enabled, for the closed-form tick count
   longint      total_ck         [MAX_RANKS];
@@ -302,6 +318,17 @@ module tb_refresh;
         end
       end
       if (!en) model[r].round = '0;
+      tick_hist[r].push_back(tick);
+      count_hist[r].push_back(en && rank_present(r) && pwr[r] != PWR_SR);
+      if (tick && cycle >= near_from) begin
+        for (int k = 0; k <= NEAR_LEAD; k++) begin
+          if (!near_hist[r][cycle-k]) begin
+            fail($sformatf("rank %0d ticks in cycle %0d with o_tick_near low in cycle %0d", r,
+                           cycle, cycle - k));
+          end
+        end
+        n_near_checked++;
+      end
       if (tick) n_ticks++;
       if (tick && tick_prev[r]) n_back_to_back++;
       tick_prev[r] = tick;
@@ -390,6 +417,7 @@ module tb_refresh;
   task automatic check_outputs();
     tmc_maint_req_t exp;
     exp = expected_maint();
+    for (int r = 0; r < MAX_RANKS; r++) near_hist[r].push_back(tick_near[r]);
     // From the cycle after the first held one, the subchannel's ranks have no debt, no request
     // and no gate, whatever the model says.
     if (hold_prev) begin
@@ -728,6 +756,9 @@ module tb_refresh;
     @(negedge clk);
     rst_n = 1;
     model_reset();
+    refi_prev = tim.t_refi;
+    near_from = NEAR_LEAD + 2;
+    n_near_checked = 0;
 
     for (cycle = 0; cycle < cycles; cycle++) begin
       // settings that change during the run
@@ -809,6 +840,9 @@ module tb_refresh;
       end
       drive_prac();
       #1;
+      excused_hist.push_back(tim.t_refi != refi_prev || cycle < near_from);
+      if (tim.t_refi != refi_prev) near_from = cycle + NEAR_LEAD + 2;
+      refi_prev = tim.t_refi;
       check_outputs();
       issue_prev = issue;
       drive_issue();
@@ -847,6 +881,7 @@ module tb_refresh;
         wait_cycles = 0;
         issued_prac = 0;
         hold_prev = 0;
+        near_from = cycle + 1 + NEAR_LEAD + 2;
       end
       @(negedge clk);
     end
@@ -859,14 +894,33 @@ module tb_refresh;
              max_debt_seen, n_limit, n_floor);
     $display("foreign held %0d pre-SRE %0d first ticks %0d back-to-back ticks %0d", n_foreign_held,
              n_pre_sre, n_first_tick, n_back_to_back);
+    $display("ticks checked against the look-ahead %0d", n_near_checked);
     $display("DRAM resets %0d, met with debt %0d, urgent %0d, a REF request %0d", n_resets,
              n_reset_debt, n_reset_urgent, n_reset_request);
     $display("parks %0d, long %0d, without the pin %0d, met with debt %0d, urgent %0d, a REF request %0d, releases %0d",
              n_parks, n_long_parks, n_pinless_parks, n_park_debt, n_park_urgent, n_park_request,
              n_releases);
 
+    // a raised look-ahead that no tick follows
+    for (int r = 0; r < ranks; r++) begin
+      for (int t = 1; t + NEAR_SPAN < cycles; t++) begin
+        bit explained;
+        if (!near_hist[r][t]) continue;
+        explained = 0;
+        for (int k = t - 1; k <= t + NEAR_SPAN; k++) begin
+          if (tick_hist[r][k] || !count_hist[r][k] || excused_hist[k]) explained = 1;
+        end
+        if (!explained) begin
+          fail($sformatf("rank %0d: o_tick_near high in cycle %0d with no tick up to cycle %0d", r,
+                         t, t + NEAR_SPAN));
+          break;
+        end
+      end
+    end
+
     // what each test must have exercised
     if (n_ticks == 0) fail("no tREFI tick");
+    if (n_near_checked == 0) fail("no tick checked against the look-ahead");
     if (n_refab + n_refsb == 0) fail("no REF issued");
     case (test)
       "postpone": begin
