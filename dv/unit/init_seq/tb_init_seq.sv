@@ -15,6 +15,10 @@ module tb_init_seq;
   localparam int RESUME_SLACK = 10;
   // cycles from a REFab to the next opportunistic REF of its rank
   localparam int OPP_REF_GAP = 48;
+  // first timing-safe window, and the cadence's RFMab and REFab counted from its first request
+  localparam int TS_START = 30;
+  localparam int CAD_RFM_AT = 8;
+  localparam int CAD_REF_AT = 24;
 
   typedef enum int {
     SEQ_NONE,
@@ -135,6 +139,14 @@ module tb_init_seq;
   int          urgent_permil;
   int          reset_alert_permil;
   int          stray_rate;
+  // staggered urgent REFs: four per period, one per subchannel and rank, each tRFC long enough
+  // that one subchannel is always busy
+  int          stagger_period;
+  // timing-safe windows as the PRAC manager shows them, ts_len cycles high every ts_period
+  int          ts_period;
+  int          ts_len;
+  // refresh debt above zero, toggled at random
+  int          debt_permil;
 
   // cycle timings of the model, in controller cycles
   int          t_mrw;
@@ -504,6 +516,10 @@ module tb_init_seq;
       default: ;
     endcase
     if (c.cmd == CMD_RFMAB) obligation_at[sc][r] = NEVER;
+    if (cad_want[sc][r] && c.cmd == (cad_ref[sc][r] ? CMD_REFAB : CMD_RFMAB)) begin
+      cad_want[sc][r] = 1'b0;
+      cad_issued++;
+    end
     if (c.cmd == CMD_REFAB) begin
       last_ref_at[sc][r]  = cycle;
       refresh_want[sc][r] = 1'b0;
@@ -551,6 +567,15 @@ module tb_init_seq;
           && (!q.valid || obligation_at[sc][r] < obligation_at[sc][q.rank])) begin
         q.valid = 1'b1;
         q.cmd   = CMD_RFMAB;
+        q.rank  = RANK_W'(r);
+        q.drain = 1'b1;
+      end
+    end
+    // then the cadence's RFMab and REFab, which a yielded subchannel takes as well
+    for (int r = 0; r < num_ranks && !q.valid; r++) begin
+      if (cad_want[sc][r] && pwr_m[sc][r] == PWR_AWAKE) begin
+        q.valid = 1'b1;
+        q.cmd   = cad_ref[sc][r] ? CMD_REFAB : CMD_RFMAB;
         q.rank  = RANK_W'(r);
         q.drain = 1'b1;
       end
@@ -644,6 +669,22 @@ module tb_init_seq;
   tmc_pwr_e    pwr_dut       [NUM_SC] [MAX_RANKS];
   tmc_pwr_e    pwr_lag       [NUM_SC] [MAX_RANKS];
   bit          mrr_clear_next;
+  // The window input rises in cycle ts_rise. The cadence decides its first request
+  // TS_SEQ_AHEAD - 1 cycles later and presents it in the cycle after, which is when the slots
+  // must be free. A sequencer entry to sleep granted from ts_rise + TS_SEQ_AHEAD - 2 on would be
+  // on the pins as the cadence decides its request.
+  int          ts_rise;
+  int          ts_last;
+  bit          cad_want      [NUM_SC] [MAX_RANKS];
+  bit          cad_ref       [NUM_SC] [MAX_RANKS];
+  int          ts_windows;
+  int          cad_issued;
+  int          ts_paused;
+  bit          window_prev   [2] [NUM_SC];
+  bit          debt_prev     [2] [NUM_SC] [MAX_RANKS];
+  int          debt_blocked;
+  // a window, or its aftermath until the subchannel's timers have run out
+  bit          prev_pause    [NUM_SC];
   // Inputs of the power units two cycles back, when they decided the request that the issue
   // stage grants now (their own request register, then the subchannel's), and the idle count
   // up to that cycle
@@ -653,6 +694,14 @@ module tb_init_seq;
   bit          pending_prev  [2] [NUM_SC] [MAX_RANKS];
   bit          wake_prev     [2] [NUM_SC] [MAX_RANKS];
   int          idle_prev     [NUM_SC] [MAX_RANKS];
+
+  function automatic bit ts_free_slots();
+    return ts_rise != NEVER && cycle >= ts_rise + TS_SEQ_AHEAD && cycle <= ts_last;
+  endfunction
+
+  function automatic bit ts_no_entry();
+    return ts_rise != NEVER && cycle >= ts_rise + TS_SEQ_AHEAD - 2 && cycle <= ts_last;
+  endfunction
 
   function automatic bit sc_obligation(int sc);
     for (int r = 0; r < MAX_RANKS; r++) if (obligation_at[sc][r] != NEVER) return 1'b1;
@@ -822,8 +871,19 @@ module tb_init_seq;
       if (seq_yield[sc] && (seq_own[sc] || seq_maint[sc].valid)) begin
         error($sformatf("subchannel %0d yielded while owned or requested", sc));
       end
-      if (seq_yield[sc] && !prev_obligation[sc] && !prev_urgent[sc]) begin
-        error($sformatf("subchannel %0d yielded with no obligation open and no REF urgent", sc));
+      if (seq_yield[sc] && !prev_obligation[sc] && !prev_urgent[sc] && !prev_pause[sc]) begin
+        error($sformatf("subchannel %0d yielded with no obligation, urgent REF or window", sc));
+      end
+    end
+
+    // From the cadence's first request to the end of the window the sequencer neither owns the
+    // slots nor presents a request, except the PDX of a rank that the window wakes.
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (ts_free_slots() && (seq_own_r[sc] || seq_maint_r[sc].valid
+                              && seq_maint_r[sc].cmd != CMD_PDX)) begin
+        error($sformatf("subchannel %0d held inside a timing-safe window: own %b, %s request",
+                        sc, seq_own_r[sc], seq_maint_r[sc].valid ? seq_maint_r[sc].cmd.name()
+                        : "no"));
       end
     end
 
@@ -1100,6 +1160,10 @@ module tb_init_seq;
             || !rank_quiet(sc, r)) begin
           error($sformatf("PDE to %0d.%0d while the rank is not idle", sc, r));
         end
+        if (debt_prev[1][sc][r] || window_prev[1][sc]) begin
+          error($sformatf("PDE to %0d.%0d decided with debt above zero or inside a window", sc,
+                          r));
+        end
         if (idle_prev[sc][r] < pd_idle + 1) begin
           error($sformatf("PDE to %0d.%0d after %0d idle cycles, programmed %0d", sc, r,
                           idle_prev[sc][r], pd_idle));
@@ -1110,8 +1174,12 @@ module tb_init_seq;
             || !rank_quiet(sc, r)) begin
           error($sformatf("SRE to %0d.%0d without request or under an obligation", sc, r));
         end
+        if (window_prev[1][sc]) error($sformatf("SRE to %0d.%0d decided inside a window", sc, r));
       end
-      CMD_SRX: if (sr_req_prev[1][r]) error("SRX while self-refresh is requested");
+      CMD_SRX: begin
+        if (sr_req_prev[1][r]) error("SRX while self-refresh is requested");
+        if (window_prev[1][sc]) error($sformatf("SRX to %0d.%0d decided inside a window", sc, r));
+      end
       CMD_PDX: if (cycle - wake_last_at[sc][r] > 3) error("PDX with no need to wake");
       default: error($sformatf("%s from the sequencer in normal operation", c.cmd.name()));
     endcase
@@ -1224,6 +1292,60 @@ module tb_init_seq;
       end
     end
 
+    // Staggered refresh: B rank 1, A rank 1, B rank 0 and A rank 0 fall urgent in turn, and no
+    // REF is due on a subchannel whose DRAM reset is held.
+    if (stagger_period > 0) begin
+      for (int k = 0; k < 4; k++) begin
+        int sc;
+        int r;
+        int at;
+        sc = (k % 2 == 0) ? 1 : 0;
+        r  = (k < 2) ? 1 : 0;
+        at = (num_ranks == 2) ? k * stagger_period / 4 : (k - 2) * stagger_period / 2;
+        if (cycle % stagger_period == at && present(r) && dram_reset_n_hold[sc]
+            && pwr_m[sc][r] == PWR_AWAKE && urgent_at[sc][r] == NEVER) begin
+          urgent_at[sc][r] = cycle;
+          urgents++;
+        end
+      end
+    end
+
+    // Timing-safe windows. The cadence asks for one RFMab and one REFab per awake rank inside
+    // each window and wakes ranks in power-down.
+    if (ts_period > 0) begin
+      bit high;
+      high = cycle >= TS_START && (cycle - TS_START) % ts_period < ts_len;
+      if (high && (cycle - TS_START) % ts_period == 0) begin
+        ts_rise = cycle;
+        ts_last = cycle + ts_len - 1;
+        ts_windows++;
+      end
+      for (int sc = 0; sc < NUM_SC; sc++) ts_window[sc] = high;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        for (int r = 0; r < num_ranks; r++) begin
+          if (cycle == ts_rise + TS_SEQ_AHEAD + CAD_RFM_AT + r && pwr_m[sc][r] == PWR_AWAKE) begin
+            cad_want[sc][r] = 1'b1;
+            cad_ref[sc][r]  = 1'b0;
+          end
+          if (cycle == ts_rise + TS_SEQ_AHEAD + CAD_REF_AT + r && pwr_m[sc][r] == PWR_AWAKE
+              && !cad_want[sc][r]) begin
+            cad_want[sc][r] = 1'b1;
+            cad_ref[sc][r]  = 1'b1;
+          end
+          if (pwr_m[sc][r] == PWR_SR) cad_want[sc][r] = 1'b0;
+        end
+      end
+      if (high && host_hold && seq_kind != SEQ_NONE) ts_paused++;
+    end
+
+    if (debt_permil > 0 && rnd_below(1000) < debt_permil) begin
+      int sc;
+      int r;
+      sc = rnd_below(NUM_SC);
+      r  = rnd_below(num_ranks);
+      debt_due[sc][r] = !debt_due[sc][r];
+    end
+
     for (int sc = 0; sc < NUM_SC; sc++) begin
       idle[sc]    = 1'b1;
       settled[sc] = cycle >= settle_until[sc] && !issue[sc][0].cmd.valid
@@ -1233,7 +1355,7 @@ module tb_init_seq;
         obligation[sc][r] = obligation_at[sc][r] != NEVER;
         ref_urgent[sc][r] = urgent_at[sc][r] != NEVER;
         wake[sc][r]       = pwr_m[sc][r] == PWR_PD
-          && (obligation[sc][r] || refresh_want[sc][r] || ref_urgent[sc][r]);
+          && (obligation[sc][r] || refresh_want[sc][r] || ref_urgent[sc][r] || ts_free_slots());
         quiet[sc][r]      = rank_quiet(sc, r);
         ref_floor[sc][r]  = floor_m[sc][r];
         if (pending[sc][r]) idle[sc] = 1'b0;
@@ -1299,7 +1421,7 @@ module tb_init_seq;
       if (!row.valid) begin
         for (int r = 0; r < num_ranks && !row.valid; r++) begin
           if (entries[sc][r] != 0 && !open_m[sc][r] && r != drained && legal(sc, r, CMD_ACT)
-              && obligation_at[sc][r] == NEVER) begin
+              && obligation_at[sc][r] == NEVER && !ts_free_slots()) begin
             row = make_cmd(CMD_ACT, r, 0, 0);
           end
         end
@@ -1372,6 +1494,10 @@ module tb_init_seq;
           error($sformatf("%s %0d cycles after the timing set copy", c.cmd.name(),
                           cycle - copy_cycle));
         end
+        if (s == 1 && slot_seq[sc] && ts_no_entry() && c.cmd != CMD_PDX) begin
+          error($sformatf("sequencer %s to %0d.%0d inside a timing-safe window", c.cmd.name(), sc,
+                          c.rank));
+        end
         if (s == 1 && slot_seq[sc]) begin
           if (c.cmd inside {CMD_MRW, CMD_MRR, CMD_MPC}) begin
             if (!host_hold || seq_kind == SEQ_NONE) error("program command in normal operation");
@@ -1401,6 +1527,16 @@ module tb_init_seq;
     int pd_limit;
     sleep_limit = t_ras + t_rp + t_quiet + t_rfc + t_pden + 24;
     pd_limit    = pd_idle + t_rfc + t_pden + t_rp + t_ras + t_quiet + 16;
+    if (ts_period > 0) begin
+      sleep_limit += ts_len + t_rfc + t_rfm;
+      pd_limit    += ts_len + t_rfc + t_rfm;
+    end
+    window_prev[1]     = window_prev[0];
+    debt_prev[1]       = debt_prev[0];
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      window_prev[0][sc] = ts_window[sc];
+      for (int r = 0; r < MAX_RANKS; r++) debt_prev[0][sc][r] = debt_due[sc][r];
+    end
     pd_on_prev[1]      = pd_on_prev[0];
     sr_req_prev[1]     = sr_req_prev[0];
     obligation_prev[1] = obligation_prev[0];
@@ -1425,7 +1561,9 @@ module tb_init_seq;
         awake_before = pwr_m[sc][r] == PWR_AWAKE || slot_cmd[sc][1].valid
           && int'(slot_cmd[sc][1].rank) == r && slot_cmd[sc][1].cmd inside {CMD_PDE, CMD_SRE};
         idle_cond = !host_hold && pd_on && awake_before && !seq_cfg.sr_req[r] && !pending[sc][r]
-          && !wake[sc][r] && !obligation[sc][r] && quiet[sc][r];
+          && !wake[sc][r] && !obligation[sc][r] && quiet[sc][r] && !debt_due[sc][r]
+          && !ts_window[sc];
+        if (!host_hold && pd_on && awake_before && debt_due[sc][r]) debt_blocked++;
         idle_run[sc][r] = idle_cond ? idle_run[sc][r] + 1 : 0;
         if (idle_run[sc][r] > pd_limit && pwr_m[sc][r] == PWR_AWAKE) begin
           error($sformatf("rank %0d.%0d idle for %0d cycles without PDE", sc, r, idle_run[sc][r]));
@@ -1478,6 +1616,7 @@ module tb_init_seq;
       end
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
+      prev_pause[sc]      = ts_window[sc] || (prev_pause[sc] && !settled[sc]);
       prev_yield[sc]      = seq_yield[sc];
       prev_obligation[sc] = |obligation[sc];
       prev_urgent[sc]     = 1'b0;
@@ -1640,6 +1779,25 @@ module tb_init_seq;
       pulse_cycle = '{1800};
       pulse_kind  = '{SEQ_COLD};
     end
+    // The program of a bring-up with refresh enabled before the cold start: MPC to every rank, a
+    // DRAM reset of A alone, a plain wait that lets every rank reach the postponement limit and
+    // an MRW to every rank.
+    if (test_name == "stagger") begin
+      prog[COLD_ENTRY]     = instr(SEQ_MPC, 3, 3, 0, 8'h05, 0);
+      prog[COLD_ENTRY + 1] = instr(SEQ_RESET, 1, 0, 0, 0, 12);
+      prog[COLD_ENTRY + 2] = instr(SEQ_WAIT, 0, 0, 0, 0, 300);
+      prog[COLD_ENTRY + 3] = instr(SEQ_MRW, 3, 3, 8'h0D, 8'h5A, 0);
+      prog[COLD_ENTRY + 4] = instr(SEQ_END, 0, 0, 0, 0, 0);
+    end
+    // Every kind of sequence under timing-safe windows, with power-down and self-refresh
+    if (test_name == "ts") begin
+      traffic_pct    = 35;
+      refresh_permil = 0;
+      pd_on          = 1'b1;
+      sr_toggle      = 1'b1;
+      pulse_cycle    = '{1200, 2400, 3600, 4800, 6000};
+      pulse_kind     = '{SEQ_SPEED, SEQ_APPLY, SEQ_COLD, SEQ_SPEED, SEQ_APPLY};
+    end
     // cold restarts whose programs hold the DRAM reset long enough for Alerts inside it
     if (test_name == "reset_alerts") begin
       prog[2]            = instr(SEQ_RESET, 3, 0, 0, 0, 30);
@@ -1653,6 +1811,22 @@ module tb_init_seq;
     if ($value$plusargs("floor=%d", field)) floor_pct = field;
     if ($value$plusargs("urgent=%d", field)) urgent_permil = field;
     if (!$value$plusargs("stray_rate=%d", stray_rate)) stray_rate = 40;
+    if (!$value$plusargs("stagger=%d", stagger_period)) stagger_period = 0;
+    if (!$value$plusargs("ts_period=%d", ts_period)) ts_period = 0;
+    if (!$value$plusargs("ts_len=%d", ts_len)) ts_len = 40;
+    if (!$value$plusargs("debt=%d", debt_permil)) debt_permil = 0;
+    if ($value$plusargs("t_rfc=%d", field)) t_rfc = field;
+    ts_rise      = NEVER;
+    ts_last      = NEVER;
+    ts_windows   = 0;
+    cad_issued   = 0;
+    ts_paused    = 0;
+    debt_blocked = 0;
+    cad_want     = '{default: 1'b0};
+    cad_ref      = '{default: 1'b0};
+    window_prev  = '{default: 1'b0};
+    debt_prev    = '{default: 1'b0};
+    prev_pause   = '{default: 1'b0};
 
     do_reset(4);
     cycle = 0;
@@ -1779,6 +1953,17 @@ module tb_init_seq;
       error("no self-refresh seen");
     end
     if (sequences_done != sequences_started) error("sequences started but not done");
+    if (test_name == "stagger" && urgents < 8) error("too few staggered urgent REFs");
+    if (ts_period > 0) begin
+      $display("%0d timing-safe windows, %0d cadence commands, %0d window cycles in a sequence",
+               ts_windows, cad_issued, ts_paused);
+      if (ts_windows < 5 || cad_issued == 0 || ts_paused == 0) begin
+        error("too few windows, cadence commands or windows inside a sequence");
+      end
+    end
+    if (debt_permil > 0 && (debt_blocked == 0 || !counts.exists(CMD_PDE))) begin
+      error("no power-down held back by debt, or no power-down at all");
+    end
     if ($test$plusargs("dreset_at") && parks != 1) error("the DRAM reset never parked");
     if ($test$plusargs("dreset_at") && parked_cycles <= dreset_len) error("park too short");
     if (test_name inside {"speed", "apply"} && sequences_done < 3) error("too few sequences");
