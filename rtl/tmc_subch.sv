@@ -262,11 +262,11 @@ module tmc_subch
   // previous cycle from meeting a second one to its rank, so the gate is exact.
   assign o_ref_floor = ref_floor;
 
-  // A PDE decided now is on the slots three cycles later, so a rank at debt 0 also counts as due
-  // while its next tick may come before then. Two ticks are at least four cycles apart.
+  // A PDE decided now is on the slots three cycles later, so a rank also counts as due while its
+  // next tick may come before then. After a copy that lowers tREFI it can tick in every cycle.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      o_debt_due[r] = $signed(ref_debt[r]) > 0 || (ref_debt[r] == '0 && ref_tick_near[r]);
+      o_debt_due[r] = $signed(ref_debt[r]) > 0 || ref_tick_near[r];
     end
   end
 
