@@ -1172,21 +1172,26 @@ HOLD           Host held. Four cycles, then wait for both ``i_idle``. The power 
                may only wake ranks here
 PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) on a
                set of ranks
-SETTLE         Wait for quiet ranks, no obligation and no urgent REF, and before a clock
-               change also for ``i_settled`` of both subchannels
+SETTLE         Wait for quiet ranks, no obligation, no urgent REF and no timing-safe
+               window, and before a clock change also for ``i_settled`` of both
+               subchannels
 CLOCK          Clock-change request and acknowledge
 OWN            Slots owned, ``i_settled`` read from the third cycle on, then the copy,
                the program of a cold restart or the park of a DRAM reset
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
 FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
-               an obligation is open or a REF is urgent
+               an obligation or a window is open, and for a WAIT, RESET or END also
+               while a REF is urgent. A command instruction starts per subchannel
 ============== ======================================================================
 
 Command engine
 ~~~~~~~~~~~~~~
 
 Every program instruction and every quiesce step becomes a target set of one bit per
-subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
+subchannel and rank, loaded in the cycle we enter it. A command instruction loads the targets
+of a subchannel only once that subchannel is ready (no urgent REF on it, ``i_settled``, not
+paused, no obligation anywhere), and ``part_r`` remembers the subchannels still waiting, so EXEC
+ends when both the target set and ``part_r`` are empty. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
 same command to the same rank and our request was presented two cycles earlier, since the
 subchannel registers the request and we see the slots a cycle after the grant. An obligation
@@ -1212,7 +1217,12 @@ Power units
 ~~~~~~~~~~~
 
 Each power unit tracks the power state of its ranks from both slots and keeps a 16-bit
-saturating idle count per rank. Its request is recomputed every cycle from the state after this
+saturating idle count per rank. The count stops while ``i_debt_due`` or ``i_ts_window`` is set.
+``i_debt_due`` comes from the subchannel as the debt above zero or the refresh engine's
+``o_tick_near``, a registered compare of the phase plus 80 CK with tREFI, because a PDE decided
+now is on the slots three cycles later and the tick may come in between. The window also holds
+back SRE and SRX, and the flag rises early enough that a PDE or SRE decided just before it is
+on the pins before the cadence decides its first request. Its request is recomputed every cycle from the state after this
 cycle's commands, so a command never gets asked for twice. Exits (PDX, SRX) come first, then SRE,
 then PDE, lowest rank first. PDE and SRE requests carry ``drain``, which makes the issue stage
 close open rows with PREab and hold ACTs to the rank while the request is up.
@@ -1237,14 +1247,15 @@ Pre-emption
 
 An open obligation stops the state machine at its next boundary. FETCH does not fetch, and HOLD
 and PASS do not start the next step, while any obligation is open on either subchannel. An
-urgent REF of an awake rank stops FETCH in the same way, yields the subchannel except inside a
-quiet wait, and sends OWN back to SETTLE. HOLD and
+urgent REF of an awake rank stops FETCH for a WAIT, RESET or END in the same way, yields the
+subchannel except inside a quiet wait, and sends OWN back to SETTLE. HOLD and
 PASS need not wait for it, because the refresh engine has the slot whenever the sequencer
 does not own it. The ranks are masked to the awake ones, because no program or copy wakes a
-rank, and the flag of a rank in self-refresh stays set while its debt is at the limit. We stop
-both subchannels because a program instruction may target both, and keeping one order of
-instructions is simpler to specify than letting the subchannels drift apart. The command engine
-needs no change for this, since a step that has started simply finishes.
+rank, and the flag of a rank in self-refresh stays set while its debt is at the limit. We keep
+one order of instructions for both subchannels, which is simpler to specify than letting them
+drift apart, but a command instruction starts on each subchannel on its own. Requiring one cycle
+in which both are settled and neither has an urgent REF can starve: with the REFs of the two
+subchannels staggered by less than tRFC, some tRFC runs on one of them in every cycle.
 
 Ownership is given back per subchannel through ``yield_r``, a register computed from the next
 state. A subchannel is yielded when it has an obligation or an urgent REF, nothing of the
@@ -1270,6 +1281,22 @@ quiet wait too, since the wait is being restarted anyway. The yield then lasts u
 of the subchannel are out. This matters for PRAC-1, whose RFMab closes the obligation while an
 urgent REFab to the same rank must still wait out tRFM. A yield that ended with the obligation
 would hand the slots back before the REFab could go.
+
+Timing-safe windows
+~~~~~~~~~~~~~~~~~~~
+
+The cadence must not be moved, so the sequencer stays out of its windows. An instruction that
+would run into a window cannot be known in advance, because the timing engine spaces its
+commands, so we pause instead. ``pause_r`` per subchannel is set by ``i_ts_window`` and held
+until ``i_settled`` after the window. While paused, the engine's request is masked, and the
+subchannel is yielded at any point of a program or final SRX step, with or without targets left,
+except on a subchannel held by a RESET. In timing-safe mode the refresh engine and the RAA logic
+raise no request, so ``tmc_subch`` serves every request on a yielded subchannel, which is then
+the PRAC manager's. No step, instruction, OWN or copy starts inside a window. OWN falls back to
+SETTLE when one opens, and a copy decided in the last cycle before the window keeps the slots
+five more cycles, which is why ``TS_SEQ_AHEAD`` is 5. The SRE of a quiesce and the power unit's
+PDE and SRE are decided from the window too, so none is on the pins when the cadence decides a
+request for the rank, which would then name a rank in self-refresh.
 
 Timing set change
 ~~~~~~~~~~~~~~~~~
@@ -1309,6 +1336,9 @@ Known limits:
   a quiesce drain, which wakes the rank so that the drain ends.
 * A command pulse while a sequence runs is dropped, not queued, and sets the sticky
   ``IRQ_RAW.seq_rejected``. Software waits for ``busy`` to fall.
+* In timing-safe mode a quiet wait longer than the gap between two windows never ends, because
+  the cadence's commands restart it, and the cadence's commands to a subchannel held by a RESET
+  instruction are not issued.
 
 
 Budgets

@@ -885,8 +885,19 @@ No REF is issued to a rank in power-down or self-refresh. The power state ``i_pw
 must change in the cycle after its PDE, PDX, SRE or SRX is on the slots. A rank in power-down
 whose debt is above zero raises ``o_wake``, and the power sequencer must then issue PDX, after
 which the REF is issued. The sequencer enters power-down only on a rank whose debt is at or
-below zero, so PDE and PDX cannot take turns ahead of a due REF. An opportunistic REF never
-wakes a rank.
+below zero: if a PDE is on the slots in cycle u, the debt of its rank is at most zero in cycles
+u and u + 1, so a tick in the cycle of the PDE counts as well. PDE and PDX therefore cannot take
+turns ahead of a due REF. This holds in timing-safe mode too, where no wake is raised for the
+debt and the rank waits awake for the cadence's REFab. An opportunistic REF never wakes a rank.
+
+The sequencer decides a PDE three cycles before it is on the slots, so the refresh engine looks
+ahead for it. In cycle t it flags a rank whose phase, or the start value that the phase takes in
+cycle t + 1, plus 80 CK (five steps at the doubled rate) reaches ``tREFI``, and the flag is seen
+in cycle t + 1, and a rank counts as due while its debt is above zero or its flag is high. The
+flag is high in every cycle from three cycles before a tick through the tick, whatever the
+temperature flag does, and a tick follows a raised flag within 11 cycles unless the rank stops
+counting. A ``tREFI`` that a copy lowers is the one case it cannot foresee, and the sequencer
+decides no PDE before the fourth cycle after a copy, when the flag already uses the new value.
 
 A rank in self-refresh refreshes itself. Postponed and pulled-in REFs count across a
 self-refresh stay, so the debt at SRX is the debt after the cycle of the SRE. The SRE cycle
@@ -1019,7 +1030,10 @@ fits before the next drain:
 
 A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must fit in the
 lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
-own in this mode, and the init sequencer issues nothing inside the window. Alerts are still
+own in this mode. The init sequencer issues nothing but that PDX from cycle ``P_k - TS_LEAD - 2``
+to the end of the point's sequence, and it neither owns the subchannel nor presents another
+request from cycle ``P_k - TS_LEAD - 1`` (see `Pre-emption by an obligation or an urgent REF`_).
+Alerts are still
 answered and counted. An Alert obligation takes precedence over the cadence, and only an
 obligation being served at a cadence point can move a cadence command.
 
@@ -1242,19 +1256,30 @@ within a tREFI, whatever the sequencer is doing. An open obligation therefore pr
 sequencer at its next boundary, and so does an urgent REF, which is a REF due on an awake rank
 whose refresh debt is at ``P`` (see `Refresh`_). The boundaries are the points before and
 between program instructions and between two quiesce steps (PDX, SRX, PREab, REFab and SRE).
-The first request of an instruction or step appears in cycle q only if no obligation was open
-on either subchannel in cycle q - 1, and the first request of a program instruction also only
-if no REF was urgent on either subchannel in cycle q - 1. The first request of an MRW, MRR or
-MPC instruction also needs ``o_settled`` in cycle q - 1 from every subchannel in its
-``sc_mask``. The quiesce steps do not wait for an urgent REF, because the refresh engine keeps
-the slot while the sequencer does not own it. An
-instruction or step that has started issues all its commands. The SRX step of a speed change
-follows the copy directly, since no obligation can be open while every rank is in
+An instruction or step starts in cycle q only if no obligation and no timing-safe window (see
+below) was open on either subchannel in cycle q - 1. A WAIT, RESET or END also needs no REF
+urgent on either subchannel in cycle q - 1. The quiesce steps do not wait for an urgent REF,
+because the refresh engine keeps the slot while the sequencer does not own it. The SRX step of a
+speed change follows the copy directly, since no obligation can be open while every rank is in
 self-refresh.
+
+An MRW, MRR or MPC instruction starts on each subchannel of its ``sc_mask`` separately. Its
+first request on subchannel s appears in cycle q only if in cycle q - 1 no obligation was open
+on either subchannel, no REF was urgent on s, s showed ``o_settled`` and s was not paused for a
+window. The instruction ends once both parts have issued all their commands, and the next
+instruction starts only then. The parts start separately because with staggered refresh the
+two subchannels may never be settled in the same cycle. Take two ranks with ``tREFI`` 1844 CK,
+``tRFC`` 472 CK and every rank at ``P``, with the ticks of subchannel A 56 cycles behind those
+of B. The REFab of B rank 1, A rank 1, B rank 0 and A rank 0 then come 56 to 59 cycles apart,
+each followed by 59 cycles of tRFC, so one of the subchannels is always busy. An MRW to both
+subchannels is issued on B in the gap after a REFab of B and on A in the next gap of A. An
+instruction or step that has started issues all its commands, and it only pauses on a
+subchannel for a timing-safe window.
 
 A subchannel that the sequencer owns is yielded in cycle t + 1 when an obligation is open or a
 REF is urgent on it in cycle t and the sequencer is at a boundary, inside a WAIT, or has no
-command of the current instruction or SRX step left on that subchannel. An urgent REF alone does
+command of the current instruction or SRX step left on that subchannel. This includes a
+subchannel whose part of an MRW, MRR or MPC has not started yet. An urgent REF alone does
 not yield a quiet wait, unless an obligation is open on either subchannel, and every yield lasts
 while a REF is urgent on the subchannel (see below). While it is yielded,
 ``o_seq_own`` is low and ``o_seq_yield`` is high, and the RFMab of the obligation and the urgent
@@ -1326,6 +1351,24 @@ of each rank is on the slots. The wait then starts again from the last of these 
 urgent REF is held back only by a part of the wait in which no obligation is open, and no
 command restarts the wait then, so that part is shorter than one tREFI.
 
+In timing-safe mode the PRAC manager shows the sequencer each cadence window of a subchannel
+from ``TS_SEQ_AHEAD`` = 5 cycles before it presents the first request of the point until the
+point's sequence ends. While a window is open on either subchannel, no instruction or quiesce
+step starts, and neither does the ownership of a timer wait (a copy decided before the window
+ends its owned cycles before the cadence's first request). A started instruction or step pauses
+on a subchannel whose window is open. It presents no request there from the cycle in which the
+window is seen until the window has closed and the subchannel has shown ``o_settled``, so that
+no command waits out the tRFM or tRFC of the cadence on the slot. A subchannel the sequencer
+owns is yielded in the cycle after it is paused and until the pause ends, also inside a WAIT,
+with commands of the instruction left, or during a RESET of the other subchannel. While it is
+yielded in timing-safe mode, every PRAC request takes the slot, so the cadence's PREab, RFMab
+and REFab go out at their times during a program or a quiesce. A RESET holds its own
+subchannels to the end, and the cadence's commands to a subchannel whose pin is low are not
+issued, so software enables timing-safe mode after the cold-start program. The cadence's
+commands restart a quiet wait like any command to its targets, so in timing-safe mode a quiet
+wait must be shorter than the time between two windows, or it never ends. The power sequencer
+decides no PDE, SRE or SRX while it sees the window (see `Power states`_).
+
 Self-refresh entry and the clock-change request wait until no obligation is open. SRE and PDE
 requests are withdrawn while an obligation is open on their subchannel, the SRE step starts
 only as above, and ``o_phy_clk_chg_req`` rises only when no obligation is open and every
@@ -1341,7 +1384,9 @@ engine enforces. After PDX no command reaches the rank for tXP, and after SRX fo
 
 With ``pd_en`` set, a rank is idle in a cycle when it is awake, has no queued request, has no
 wake request from the refresh engine or the PRAC manager, has no open Alert obligation, has no
-self-refresh request and its alert quiet time is over. Once a rank has been idle for
+self-refresh request, its alert quiet time is over, it does not count as due for a REF (debt
+above zero or a tick foreseen, see `Power states and timing-safe mode`_) and no timing-safe
+window is shown to the sequencer on its subchannel. Once a rank has been idle for
 ``pd_idle`` consecutive cycles we ask for PDE, so the PDE is on the slots no earlier than
 ``pd_idle + 1`` cycles after the first idle cycle. The request drains the rank, so open rows
 get a PREab first. Since PREab restarts the quiet time, the idle count then starts again. The
@@ -1354,7 +1399,12 @@ PRAC manager asks for it (``i_wake``, for a REF or an RFMab), or self-refresh is
 it.
 
 Setting ``sr_req[r]`` puts rank r of both subchannels into self-refresh. SRE is requested while
-no Alert obligation is open on the subchannel. It drains the rank first and waits for the alert
+no Alert obligation and no timing-safe window is open on the subchannel, and SRX, also the one
+that wakes a rank with queued requests in a drain, waits for the end of a window, because the
+cadence keeps the slots of a rank in self-refresh empty. A PDE, SRE or SRX is decided three
+cycles before it is on the slots, so none is on the slots from cycle ``P_k - TS_LEAD - 2`` to
+the end of the point's sequence, and the PDX that the window asks for is the only command of
+the power sequencer there. It drains the rank first and waits for the alert
 quiet time, tRDPDEN and tWRPDEN like PDE. Clearing the bit gives SRX. Host requests for a rank
 in self-refresh wait in the queues until it leaves, so software stops traffic to the rank
 first. The refresh engine issues no REF to a rank in self-refresh and counts no tREFI tick for
