@@ -1288,12 +1288,13 @@ Timing-safe windows
 The cadence must not be moved, so the sequencer stays out of its windows. An instruction that
 would run into a window cannot be known in advance, because the timing engine spaces its
 commands, so we pause instead. ``pause_r`` per subchannel is set by ``i_ts_window`` and held
-until ``i_settled`` after the window. While paused, the engine's request is masked, and the
+after the window until the subchannel is ready as for the start of a part, so an urgent REF or
+an obligation that is served under the pause keeps the subchannel yielded. While paused, the engine's request is masked, and the
 subchannel is yielded at any point of a program or final SRX step, with or without targets left,
 except on a subchannel held by a RESET. In timing-safe mode the refresh engine and the RAA logic
 raise no request, so ``tmc_subch`` serves every request on a yielded subchannel, which is then
-the PRAC manager's. No step, instruction, OWN or copy starts inside a window. OWN falls back to
-SETTLE when one opens, and a copy decided in the last cycle before the window keeps the slots
+the PRAC manager's. No step, instruction, OWN or copy starts inside a window, except in a speed
+change, whose ranks are all in self-refresh. OWN falls back to SETTLE when one opens, and a copy decided in the last cycle before the window keeps the slots
 five more cycles, which is why ``TS_SEQ_AHEAD`` is 5. The SRE of a quiesce and the power unit's
 PDE and SRE are decided from the window too, so none is on the pins when the cadence decides a
 request for the rank, which would then name a rank in self-refresh.

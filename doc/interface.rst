@@ -1032,7 +1032,8 @@ A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must
 lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
 own in this mode. The init sequencer issues nothing but that PDX from cycle ``P_k - TS_LEAD - 2``
 to the end of the point's sequence, and it neither owns the subchannel nor presents another
-request from cycle ``P_k - TS_LEAD - 1`` (see `Pre-emption by an obligation or an urgent REF`_).
+request from cycle ``P_k - TS_LEAD - 1``, unless every rank of the subchannel is in self-refresh
+(see `Pre-emption by an obligation or an urgent REF`_).
 Alerts are still
 answered and counted. An Alert obligation takes precedence over the cadence, and only an
 obligation being served at a cadence point can move a cadence command.
@@ -1355,10 +1356,13 @@ In timing-safe mode the PRAC manager shows the sequencer each cadence window of 
 from ``TS_SEQ_AHEAD`` = 5 cycles before it presents the first request of the point until the
 point's sequence ends. While a window is open on either subchannel, no instruction or quiesce
 step starts, and neither does the ownership of a timer wait (a copy decided before the window
-ends its owned cycles before the cadence's first request). A started instruction or step pauses
-on a subchannel whose window is open. It presents no request there from the cycle in which the
-window is seen until the window has closed and the subchannel has shown ``o_settled``, so that
-no command waits out the tRFM or tRFC of the cadence on the slot. A subchannel the sequencer
+ends its owned cycles before the cadence's first request). The timer wait and copy of a speed
+change are the exception, because every rank is then in self-refresh, where the cadence issues
+nothing, so the copy stays at the cycle given in `Timing set change`_. A started instruction or
+step pauses on a subchannel whose window is open. It presents no request there from the cycle
+in which the window is seen until a cycle after the window in which the subchannel is ready as
+for the start of an MRW (no obligation open, no REF urgent on it and ``o_settled``), so that no
+command waits out the tRFM or tRFC of the cadence on the slot. A subchannel the sequencer
 owns is yielded in the cycle after it is paused and until the pause ends, also inside a WAIT,
 with commands of the instruction left, or during a RESET of the other subchannel. While it is
 yielded in timing-safe mode, every PRAC request takes the slot, so the cadence's PREab, RFMab

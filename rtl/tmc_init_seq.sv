@@ -159,7 +159,7 @@ module tmc_init_seq
   target_t                                       load_targets;
 
   // subchannels whose part of the current command instruction has not started, and the
-  // subchannels paused for a timing-safe window until their timers have run out after it
+  // subchannels paused for a timing-safe window until they are ready again after it
   logic           [   NUM_SC-1:0]                part_r;
   logic           [   NUM_SC-1:0]                part_nxt;
   logic           [   NUM_SC-1:0]                part_ready;
@@ -210,9 +210,11 @@ module tmc_init_seq
       end
     end
     any_urgent = |urgent;
+    // A paused subchannel resumes under the same conditions as a part starts.
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      pause[sc]      = i_ts_window[sc] || pause_r[sc];
-      pause_nxt[sc]  = i_ts_window[sc] || (pause_r[sc] && !i_settled[sc]);
+      pause[sc] = i_ts_window[sc] || pause_r[sc];
+      pause_nxt[sc]  = i_ts_window[sc]
+        || (pause_r[sc] && (any_obligation || |urgent[sc] || !i_settled[sc]));
       part_ready[sc] = !any_obligation && !(|urgent[sc]) && i_settled[sc] && !pause[sc];
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -389,7 +391,8 @@ module tmc_init_seq
       // self-refresh already and only needs the timers settled before the clock changes.
       ST_SETTLE: begin
         step_nxt = '0;
-        if (!any_obligation && !any_urgent && all_quiet && !any_window) begin
+        if (!any_obligation && !any_urgent && all_quiet && (kind_r == KIND_SPEED || !any_window))
+        begin
           if (kind_r != KIND_SPEED || &chg_ack_r) begin
             state_nxt = ST_OWN;
           end else if (&i_settled) begin
@@ -415,11 +418,13 @@ module tmc_init_seq
       // A DRAM reset parks here with nothing left on the slots, so its pin falls in a cycle with
       // no command, and the DRAM counts as uninitialized until the next cold start. A timing-safe
       // window also gives the slots back. It is seen TS_SEQ_AHEAD cycles before the cadence's
-      // first request, which leaves room for the four owned copy cycles.
+      // first request, which leaves room for the four owned copy cycles. In a speed change every
+      // rank is in self-refresh, where the cadence has nothing to issue, so the window is no
+      // reason to wait there.
       ST_OWN: begin
         if (step_r != STEP_W'(OWN_CYCLES)) begin
           step_nxt = step_r + 1'b1;
-        end else if (any_obligation || any_urgent || any_window) begin
+        end else if (any_obligation || any_urgent || (kind_r != KIND_SPEED && any_window)) begin
           state_nxt = ST_SETTLE;
         end else if (&i_settled && kind_r == KIND_COLD) begin
           start_prog = 1'b1;

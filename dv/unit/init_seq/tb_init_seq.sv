@@ -703,6 +703,11 @@ module tb_init_seq;
     return ts_rise != NEVER && cycle >= ts_rise + TS_SEQ_AHEAD - 2 && cycle <= ts_last;
   endfunction
 
+  function automatic bit sc_urgent_dut(int sc);
+    for (int r = 0; r < num_ranks; r++) if (ref_urgent[sc][r] && pwr_dut[sc][r] == PWR_AWAKE) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit sc_obligation(int sc);
     for (int r = 0; r < MAX_RANKS; r++) if (obligation_at[sc][r] != NEVER) return 1'b1;
     return 1'b0;
@@ -877,9 +882,13 @@ module tb_init_seq;
     end
 
     // From the cadence's first request to the end of the window the sequencer neither owns the
-    // slots nor presents a request, except the PDX of a rank that the window wakes.
+    // slots nor presents a request, except the PDX of a rank that the window wakes. The slots of
+    // a subchannel whose ranks are all in self-refresh stay empty anyway.
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      if (ts_free_slots() && (seq_own_r[sc] || seq_maint_r[sc].valid
+      bit all_sr;
+      all_sr = 1'b1;
+      for (int r = 0; r < num_ranks; r++) if (pwr_m[sc][r] != PWR_SR) all_sr = 1'b0;
+      if (ts_free_slots() && (seq_own_r[sc] && !all_sr || seq_maint_r[sc].valid
                               && seq_maint_r[sc].cmd != CMD_PDX)) begin
         error($sformatf("subchannel %0d held inside a timing-safe window: own %b, %s request",
                         sc, seq_own_r[sc], seq_maint_r[sc].valid ? seq_maint_r[sc].cmd.name()
@@ -1616,7 +1625,8 @@ module tb_init_seq;
       end
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      prev_pause[sc]      = ts_window[sc] || (prev_pause[sc] && !settled[sc]);
+      prev_pause[sc]      = ts_window[sc] || (prev_pause[sc] && (!settled[sc] || |obligation
+                                                                 || sc_urgent_dut(sc)));
       prev_yield[sc]      = seq_yield[sc];
       prev_obligation[sc] = |obligation[sc];
       prev_urgent[sc]     = 1'b0;
