@@ -1033,7 +1033,8 @@ lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no
 own in this mode. The init sequencer issues nothing but that PDX from cycle ``P_k - TS_LEAD - 2``
 to the end of the point's sequence, and it neither owns the subchannel nor presents another
 request from cycle ``P_k - TS_LEAD - 1``, unless every rank of the subchannel is in self-refresh
-(see `Pre-emption by an obligation or an urgent REF`_).
+or a RESET instruction holds its DRAM reset (see `Pre-emption by an obligation or an urgent
+REF`_).
 Alerts are still
 answered and counted. An Alert obligation takes precedence over the cadence, and only an
 obligation being served at a cadence point can move a cadence command.

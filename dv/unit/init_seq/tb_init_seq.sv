@@ -883,12 +883,15 @@ module tb_init_seq;
 
     // From the cadence's first request to the end of the window the sequencer neither owns the
     // slots nor presents a request, except the PDX of a rank that the window wakes. The slots of
-    // a subchannel whose ranks are all in self-refresh stay empty anyway.
+    // a subchannel whose ranks are all in self-refresh stay empty anyway, and a RESET
+    // instruction keeps its subchannels while their pin is low.
     for (int sc = 0; sc < NUM_SC; sc++) begin
       bit all_sr;
+      bit in_reset;
       all_sr = 1'b1;
       for (int r = 0; r < num_ranks; r++) if (pwr_m[sc][r] != PWR_SR) all_sr = 1'b0;
-      if (ts_free_slots() && (seq_own_r[sc] && !all_sr || seq_maint_r[sc].valid
+      in_reset = !prev_reset_hold[sc] || !dram_reset_n_hold[sc];
+      if (ts_free_slots() && (seq_own_r[sc] && !all_sr && !in_reset || seq_maint_r[sc].valid
                               && seq_maint_r[sc].cmd != CMD_PDX)) begin
         error($sformatf("subchannel %0d held inside a timing-safe window: own %b, %s request",
                         sc, seq_own_r[sc], seq_maint_r[sc].valid ? seq_maint_r[sc].cmd.name()
@@ -1805,7 +1808,7 @@ module tb_init_seq;
       refresh_permil = 0;
       pd_on          = 1'b1;
       sr_toggle      = 1'b1;
-      pulse_cycle    = '{1200, 2400, 3600, 4800, 6000};
+      pulse_cycle    = '{1250, 2450, 3650, 4850, 6050};
       pulse_kind     = '{SEQ_SPEED, SEQ_APPLY, SEQ_COLD, SEQ_SPEED, SEQ_APPLY};
     end
     // cold restarts whose programs hold the DRAM reset long enough for Alerts inside it
