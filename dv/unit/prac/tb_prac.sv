@@ -1413,7 +1413,7 @@ module tb_prac;
   // point (+ts_lead_over). Each point k at pin cycle P = E + k * period + 2 must give one REFab
   // per rank, no earlier than its slot, a point without an Alert must be exact, no ACT, RD or
   // WR may be on the pins from P - lead through W = max(P + N*G + 2, L + 1), with L the pin
-  // cycle of the point's last REFab, and o_ts_window must be high from P - lead - 6 through
+  // cycle of the point's last REFab, and o_ts_window must be high from P - lead - TS_SEQ_AHEAD - 2 through
   // W - 1 and low between windows. Slot cycle s reaches the pins in s + 1, and the manager
   // sees those commands in s + 1 as well.
   bit     ts_probe;
@@ -1532,7 +1532,7 @@ module tb_prac;
                maint_log.size());
       return;
     end
-    for (longint c = ts_e + 1; c <= ts_point_at(1) - ts_lead - 7; c++)
+    for (longint c = ts_e + 1; c <= ts_point_at(1) - ts_lead - TS_SEQ_AHEAD - 3; c++)
       if (ts_flag[c]) fail($sformatf("o_ts_window high in cycle %0d before the first window", c - ts_e));
     for (int k = 1; ; k++) begin
       longint p = ts_point_at(k);
@@ -1626,14 +1626,14 @@ module tb_prac;
         end
       end
       if (ts_gate_open[w - 1]) fail($sformatf("point %0d: window open in its last cycle %0d", k, w - p));
-      for (longint c = p - ts_lead - 6; c <= w - 1; c++) begin
+      for (longint c = p - ts_lead - TS_SEQ_AHEAD - 2; c <= w - 1; c++) begin
         if (!ts_flag[c]) begin
           fail($sformatf("point %0d: o_ts_window low in cycle %0d, window %0d to %0d", k, c - p,
                          -ts_lead, w - p));
           break;
         end
       end
-      for (longint c = w; c <= next_lead - 7; c++) begin
+      for (longint c = w; c <= next_lead - TS_SEQ_AHEAD - 3; c++) begin
         if (ts_flag[c]) begin
           fail($sformatf("point %0d: o_ts_window high in cycle %0d, window ended in %0d", k, c - p, w - p));
           break;
