@@ -197,6 +197,9 @@ module tmc_sched
 
   // write batch state
   logic                                               write_mode_r;
+  logic                                               full_end_r;
+  logic                                               batch_full;
+  logic                                               wr_stop;
   logic             [    BATCH_W-1:0]                 batch_count_r;
   logic             [    BATCH_W-1:0]                 read_count_r;
   logic                                               col_seen_r;
@@ -556,6 +559,7 @@ module tmc_sched
     .i_rmw_stale    (rmw_stale),
     .i_wq_pending   (wq_pending),
     .i_fence        (i_fence),
+    .i_wr_stop      (wr_stop),
     .i_fwd_credit   (i_fwd_credit),
     .o_credit_ok    (credit_ok),
     .o_credits_home (credits_home),
@@ -654,11 +658,25 @@ module tmc_sched
 
   assign start_by_rule = rq_count == '0 || wq_aged ||
     (wq_count >= i_cfg.wq_hwm && read_count_r >= i_cfg.max_batch);
-  assign end_by_rule = wq_count == '0 || (rq_count != '0 &&
-    ((wq_count <= i_cfg.wq_lwm && !paced_r) || rq_aged || batch_count_r >= i_cfg.max_batch));
+  assign batch_full = rq_count != '0 &&
+    ((wq_count <= i_cfg.wq_lwm && !paced_r) || batch_count_r >= i_cfg.max_batch);
+  assign end_by_rule = wq_count == '0 || (rq_count != '0 && rq_aged) || batch_full;
   assign batch_start = !write_mode_r && wq_count != '0 &&
     (start_by_rule || give_way || stall_switch);
   assign batch_end = write_mode_r && (end_by_rule || give_way || stall_switch);
+
+  // Stage 3 still holds the candidates picked in the previous cycle, and the counts cover every
+  // column command up to the previous cycle. A WR there issues only while the batch has room by
+  // BATCH.max and the low watermark, and none does in the cycle after a batch ended by them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_end_r <= 1'b0;
+    end else begin
+      full_end_r <= batch_end && batch_full;
+    end
+  end
+
+  assign wr_stop = write_mode_r ? batch_full : full_end_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,7 +8,8 @@
 // checked side by side and the first that passes issues. The column slot takes its first legal
 // phase, then the row slot (maintenance first, then a row candidate, then an idle precharge)
 // takes the first legal phase that does not overlap it on the CA bus. This stage also owns the bank
-// table, the forward credits, the write recovery counters and the open-page idle timers.
+// table, the forward credits, the write recovery counters, the auto-precharge tRAS timers and the
+// open-page idle timers.
 module tmc_sched_issue
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
@@ -21,7 +22,7 @@ module tmc_sched_issue
   // only the page policy and the idle timer are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input  tmc_cfg_t                                          i_cfg,
-  // only CWL, tWR and tRTP are used here
+  // only CWL, tWR, tRTP and tRAS are used here
   input  tmc_timing_t                                       i_tim,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic             [     AGE_W-1:0]                 i_now,
@@ -51,6 +52,8 @@ module tmc_sched_issue
   input  logic             [  NUM_CAND-1:0]                 i_rmw_stale,
   input  logic             [  WQ_DEPTH-1:0]                 i_wq_pending,
   input  logic                                              i_fence,
+  // batch limit for the WR candidates already in this stage
+  input  logic                                              i_wr_stop,
   // forward credits
   input  logic                                              i_fwd_credit,
   output logic                                              o_credit_ok,
@@ -88,142 +91,162 @@ module tmc_sched_issue
 );
 
   // candidate registers
-  tmc_col_cand_t    [  NUM_CAND-1:0]                 col_r;
-  tmc_row_cand_t    [  NUM_CAND-1:0]                 row_r;
-  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_rd_sel_r;
-  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_wr_sel_r;
-  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] row_sel_r;
+  tmc_col_cand_t    [  NUM_CAND-1:0]                col_r;
+  tmc_row_cand_t    [  NUM_CAND-1:0]                row_r;
+  logic             [  NUM_CAND-1:0][NUM_BANKS-1:0] col_rd_sel_r;
+  logic             [  NUM_CAND-1:0][NUM_BANKS-1:0] col_wr_sel_r;
+  logic             [  NUM_CAND-1:0][NUM_BANKS-1:0] row_sel_r;
 
   // bank table, credits, timers
-  logic             [ NUM_BANKS-1:0]                 open_r;
-  logic             [ NUM_BANKS-1:0]                 open_nxt;
-  logic             [ NUM_BANKS-1:0][     ROW_W-1:0] row_of_r;
-  logic             [ FWD_CNT_W-1:0]                 credit_r;
-  logic             [    IDLE_W-1:0]                 idle_due;
-  logic             [    IDLE_W-1:0]                 idle_due_r        [NUM_BANKS];
-  logic             [ NUM_BANKS-1:0]                 idle_zero_r;
-  logic             [ NUM_BANKS-1:0]                 idle_reload;
-  logic                                              idle_valid_r;
-  logic             [BANK_IDX_W-1:0]                 idle_bank_r;
-  logic             [ NUM_BANKS-1:0]                 idle_sel_r;
-  logic                                              close_valid_r;
-  logic             [BANK_IDX_W-1:0]                 close_bank_r;
-  logic             [ NUM_BANKS-1:0]                 claim_r;
-  logic             [ NUM_BANKS-1:0]                 claim_wq_r;
-  logic             [ NUM_SLOTS-1:0][ NUM_BANKS-1:0] slot_oh;
-  logic             [ NUM_SLOTS-1:0][ NUM_BANKS-1:0] rank_oh;
-  logic             [ NUM_BANKS-1:0]                 act_oh;
-  logic             [ NUM_BANKS-1:0]                 claim_nxt;
-  logic             [     AGE_W-1:0]                 override_wait_r;
-  tmc_sched_event_t [ NUM_SLOTS-1:0]                 event_r;
-  logic             [     TIM_W+1:0]                 recovery_span;
-  logic             [     TIM_W-1:0]                 recovery_load_r;
-  logic             [     TIM_W-1:0]                 recovery_due;
-  logic             [     TIM_W-1:0]                 recovery_due_r    [NUM_BANKS];
-  logic             [ NUM_BANKS-1:0]                 recovery_done_r;
-  logic             [ NUM_BANKS-1:0]                 recovery_load;
+  logic             [ NUM_BANKS-1:0]                open_r;
+  logic             [ NUM_BANKS-1:0]                open_nxt;
+  logic             [ NUM_BANKS-1:0][    ROW_W-1:0] row_of_r;
+  logic             [ FWD_CNT_W-1:0]                credit_r;
+  logic             [    IDLE_W-1:0]                idle_due;
+  logic             [    IDLE_W-1:0]                idle_due_r      [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                idle_zero_r;
+  logic             [ NUM_BANKS-1:0]                idle_reload;
+  logic                                             idle_valid_r;
+  logic             [BANK_IDX_W-1:0]                idle_bank_r;
+  logic             [ NUM_BANKS-1:0]                idle_sel_r;
+  logic                                             close_valid_r;
+  logic             [BANK_IDX_W-1:0]                close_bank_r;
+  logic             [ NUM_BANKS-1:0]                claim_r;
+  logic             [ NUM_BANKS-1:0]                claim_wq_r;
+  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] slot_oh;
+  logic             [ NUM_SLOTS-1:0][NUM_BANKS-1:0] rank_oh;
+  logic             [ NUM_BANKS-1:0]                act_oh;
+  logic             [ NUM_BANKS-1:0]                claim_nxt;
+  logic             [     AGE_W-1:0]                override_wait_r;
+  tmc_sched_event_t [ NUM_SLOTS-1:0]                event_r;
+  logic             [     TIM_W+1:0]                recovery_span;
+  logic             [     TIM_W-1:0]                recovery_load_r;
+  logic             [     TIM_W-1:0]                recovery_due;
+  logic             [     TIM_W-1:0]                recovery_due_r  [NUM_BANKS];
+  logic             [ NUM_BANKS-1:0]                recovery_done_r;
+  logic             [ NUM_BANKS-1:0]                recovery_load;
 
-  logic             [ MAX_RANKS-1:0]                 act_gate;
-  logic             [ MAX_RANKS-1:0]                 pre_gate;
-  logic             [ NUM_BANKS-1:0]                 bank_gate;
-  logic             [ NUM_PORTS-1:0]                 port_gate;
+  // earliest RDA and WRA after each bank's ACT
+  localparam int AP_RD = 0;
+  localparam int AP_WR = 1;
+  localparam int AP_KINDS = 2;
+  localparam int AP_DUE_W = TIM_W - PHASE_W + 1;
+  logic [TIM_W+1:0] ap_span[AP_KINDS];
+  logic [TIM_W-1:0] ap_delay_r[AP_KINDS];
+  logic [AP_KINDS-1:0] ap_zero_r;
+  logic [AP_KINDS-1:0] ap_one_r;
+  logic [AP_KINDS-1:0][PHASE_W-1:0] ap_phase;
+  logic [AP_KINDS-1:0] ap_carry;
+  logic [AP_KINDS-1:0][AP_DUE_W-1:0] ap_due;
+  logic [AP_KINDS-1:0][NUM_BANKS-1:0] ap_done_r;
+  logic [AP_KINDS-1:0][NUM_BANKS-1:0] ap_at_r;
+  logic [PHASE_W-1:0] ap_phase_r[AP_KINDS][NUM_BANKS];
+  logic [AP_DUE_W-1:0] ap_due_r[AP_KINDS][NUM_BANKS];
+  logic [AP_KINDS-1:0][NUM_BANKS-1:0][NUM_PHASES-1:0] ap_mask;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_ap_mask;
+  logic [NUM_CAND-1:0] col_ap_early;
+
+  logic [MAX_RANKS-1:0] act_gate;
+  logic [MAX_RANKS-1:0] pre_gate;
+  logic [NUM_BANKS-1:0] bank_gate;
+  logic [NUM_PORTS-1:0] port_gate;
 
   // commands of the previous cycle and the correction they need
-  tmc_phy_cmd_t     [ NUM_SLOTS-1:0]                 prev_r;
-  logic                                              prev_act;
-  logic             [    PORT_W-1:0]                 act_port_r;
-  logic                                              act_scrub_r;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_rd;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_wr;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_act;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_pre;
-  logic             [NUM_PHASES-1:0]                 idle_corr_pre;
-  logic             [NUM_PHASES-1:0]                 maint_corr;
-  logic             [NUM_PHASES-1:0]                 maint_corr_mrr;
-  logic             [NUM_PHASES-1:0]                 maint_corr_sel;
+  tmc_phy_cmd_t [NUM_SLOTS-1:0] prev_r;
+  logic prev_act;
+  logic [PORT_W-1:0] act_port_r;
+  logic act_scrub_r;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_rd;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_corr_wr;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_act;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] row_corr_pre;
+  logic [NUM_PHASES-1:0] idle_corr_pre;
+  logic [NUM_PHASES-1:0] maint_corr;
+  logic [NUM_PHASES-1:0] maint_corr_mrr;
+  logic [NUM_PHASES-1:0] maint_corr_sel;
 
   // maintenance grant hold and late drops
-  logic             [           1:0]                 maint_hold_r;
-  tmc_cmd_e                                          maint_last_cmd_r;
-  logic             [    RANK_W-1:0]                 maint_last_rank_r;
-  logic                                              maint_repeat;
-  logic                                              maint_valid;
-  logic                                              maint_stale;
-  logic             [  NUM_CAND-1:0][ NUM_BANKS-1:0] col_sel;
-  logic             [  NUM_CAND-1:0]                 col_gated;
-  logic             [  NUM_CAND-1:0]                 row_act_gated;
+  logic [1:0] maint_hold_r;
+  tmc_cmd_e maint_last_cmd_r;
+  logic [RANK_W-1:0] maint_last_rank_r;
+  logic maint_repeat;
+  logic maint_valid;
+  logic maint_stale;
+  logic [NUM_CAND-1:0][NUM_BANKS-1:0] col_sel;
+  logic [NUM_CAND-1:0] col_gated;
+  logic [NUM_CAND-1:0] row_act_gated;
 
   // Column slot, per candidate and then for the one that issues. The first candidate that
   // passes issues, and col_second selects the second.
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_mask;
-  logic             [  NUM_CAND-1:0]                 col_open;
-  logic             [  NUM_CAND-1:0][     ROW_W-1:0] col_bank_row;
-  logic             [  NUM_CAND-1:0]                 col_live;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_corr;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_phases;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] col_phase_oh;
-  logic             [  NUM_CAND-1:0]                 col_pass;
-  logic             [  NUM_CAND-1:0]                 col_cmd_pass;
-  logic             [  NUM_CAND-1:0]                 col_static;
-  logic             [  NUM_CAND-1:0]                 col_recovering;
-  logic             [  NUM_CAND-1:0]                 col_auto_pre;
-  logic             [  NUM_CAND-1:0]                 col_wbuf;
-  tmc_cmd_e         [  NUM_CAND-1:0]                 col_kind_cmd;
-  logic                                              col_second;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_mask;
+  logic [NUM_CAND-1:0] col_open;
+  logic [NUM_CAND-1:0][ROW_W-1:0] col_bank_row;
+  logic [NUM_CAND-1:0] col_live;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_corr;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_phases;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] col_phase_oh;
+  logic [NUM_CAND-1:0] col_pass;
+  logic [NUM_CAND-1:0] col_cmd_pass;
+  logic [NUM_CAND-1:0] col_static;
+  logic [NUM_CAND-1:0] col_recovering;
+  logic [NUM_CAND-1:0] col_auto_pre;
+  logic [NUM_CAND-1:0] col_wbuf;
+  tmc_cmd_e [NUM_CAND-1:0] col_kind_cmd;
+  logic col_second;
   // only the fields of a command are read from the candidate that issues
   /* verilator lint_off UNUSEDSIGNAL */
-  tmc_col_cand_t                                     col_issued;
+  tmc_col_cand_t col_issued;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [BANK_IDX_W-1:0]                 col_issued_bank;
-  logic                                              col_go;
-  logic                                              col_cmd_go;
-  logic             [NUM_PHASES-1:0]                 col_phase_sel;
-  logic             [  NUM_PHASES:0]                 busy;
-  logic             [  NUM_PHASES:0]                 col_slot;
-  tmc_cmd_e                                          col_cmd;
+  logic [BANK_IDX_W-1:0] col_issued_bank;
+  logic col_go;
+  logic col_cmd_go;
+  logic [NUM_PHASES-1:0] col_phase_sel;
+  logic [NUM_PHASES:0] busy;
+  logic [NUM_PHASES:0] col_slot;
+  tmc_cmd_e col_cmd;
 
   // Row slot, per candidate and then for the one that issues
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] act_sel_mask;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] pre_sel_mask;
-  logic             [NUM_PHASES-1:0]                 idle_mask;
-  logic             [  NUM_CAND-1:0]                 row_open;
-  logic             [  NUM_CAND-1:0][     ROW_W-1:0] row_bank_row;
-  logic             [  NUM_CAND-1:0][  NUM_CAND-1:0] row_col_bank;
-  logic             [  NUM_CAND-1:0]                 row_same_bank;
-  logic             [  NUM_CAND-1:0]                 row_hit_wait;
-  logic             [  NUM_CAND-1:0]                 row_need_pre;
-  logic             [  NUM_CAND-1:0]                 row_need_act;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_mask;
-  logic             [  NUM_CAND-1:0][NUM_PHASES-1:0] row_first;
-  logic             [  NUM_CAND-1:0]                 row_pass;
-  logic             [  NUM_CAND-1:0]                 row_blocked;
-  logic             [  NUM_CAND-1:0]                 row_claimed;
-  logic             [  NUM_CAND-1:0]                 row_protected;
-  logic             [  NUM_CAND-1:0]                 row_override;
-  logic                                              row_ok;
-  logic                                              row_go;
-  logic                                              row_second;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] act_sel_mask;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] pre_sel_mask;
+  logic [NUM_PHASES-1:0] idle_mask;
+  logic [NUM_CAND-1:0] row_open;
+  logic [NUM_CAND-1:0][ROW_W-1:0] row_bank_row;
+  logic [NUM_CAND-1:0][NUM_CAND-1:0] row_col_bank;
+  logic [NUM_CAND-1:0] row_same_bank;
+  logic [NUM_CAND-1:0] row_hit_wait;
+  logic [NUM_CAND-1:0] row_need_pre;
+  logic [NUM_CAND-1:0] row_need_act;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] row_mask;
+  logic [NUM_CAND-1:0][NUM_PHASES-1:0] row_first;
+  logic [NUM_CAND-1:0] row_pass;
+  logic [NUM_CAND-1:0] row_blocked;
+  logic [NUM_CAND-1:0] row_claimed;
+  logic [NUM_CAND-1:0] row_protected;
+  logic [NUM_CAND-1:0] row_override;
+  logic row_ok;
+  logic row_go;
+  logic row_second;
   /* verilator lint_off UNUSEDSIGNAL */
-  tmc_row_cand_t                                     row_issued;
+  tmc_row_cand_t row_issued;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              row_issued_act;
-  logic                                              close_load;
-  logic             [BANK_IDX_W-1:0]                 close_load_bank;
-  logic                                              idle_blocked;
+  logic row_issued_act;
+  logic close_load;
+  logic [BANK_IDX_W-1:0] close_load_bank;
+  logic idle_blocked;
 
-  logic                                              maint_rank_open;
-  logic                                              maint_ready;
-  logic                                              maint_pre;
-  logic             [NUM_PHASES-1:0]                 maint_mask;
-  logic             [NUM_PHASES-1:0]                 maint_first;
-  logic                                              maint_go;
-  tmc_cmd_e                                          maint_cmd;
+  logic maint_rank_open;
+  logic maint_ready;
+  logic maint_pre;
+  logic [NUM_PHASES-1:0] maint_mask;
+  logic [NUM_PHASES-1:0] maint_first;
+  logic maint_go;
+  tmc_cmd_e maint_cmd;
 
-  logic                                              idle_go;
-  logic             [NUM_PHASES-1:0]                 idle_first;
+  logic idle_go;
+  logic [NUM_PHASES-1:0] idle_first;
 
-  tmc_issue_t       [ NUM_SLOTS-1:0]                 issue;
-  logic             [ NUM_BANKS-1:0]                 idle_expired;
+  tmc_issue_t [NUM_SLOTS-1:0] issue;
+  logic [NUM_BANKS-1:0] idle_expired;
 
   // phases free for a command of one or two CK after the column command
   function automatic logic [NUM_PHASES-1:0] fit(logic [NUM_PHASES-1:0] mask,
@@ -415,12 +438,15 @@ module tmc_sched_issue
       col_open[k]       = 1'b0;
       col_bank_row[k]   = '0;
       col_recovering[k] = 1'b0;
+      col_ap_mask[k]    = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         col_mask[k] |= (col_rd_sel_r[k][b] ? i_rd_mask[b] : '0) |
           (col_wr_sel_r[k][b] ? i_wr_mask[b] : '0);
         col_open[k] |= col_sel[k][b] && open_r[b];
         col_bank_row[k] |= col_sel[k][b] ? row_of_r[b] : '0;
         col_recovering[k] |= col_rd_sel_r[k][b] && !recovery_done_r[b];
+        col_ap_mask[k] |= (col_rd_sel_r[k][b] ? ap_mask[AP_RD][b] : '0) |
+          (col_wr_sel_r[k][b] ? ap_mask[AP_WR][b] : '0);
       end
     end
   end
@@ -440,7 +466,7 @@ module tmc_sched_issue
         col_live[k] = col_open[k] && col_bank_row[k] == col_r[k].addr.row && !col_gated[k] &&
           !(k == 0 && i_col_drop) && !(o_drain_valid && col_r[k].addr.rank == o_drain_rank) &&
           !(col_r[k].kind == COL_RMW && i_rmw_stale[k]) &&
-          !(col_r[k].kind == COL_WR && i_wbuf_rd_hold);
+          !(col_r[k].kind == COL_WR && (i_wbuf_rd_hold || i_wr_stop));
       end
 
       col_corr[k]     = col_r[k].kind == COL_WR ? col_corr_wr[k] : col_corr_rd[k];
@@ -451,6 +477,8 @@ module tmc_sched_issue
       col_static[k]   = col_r[k].valid && !i_fence && col_live[k] && col_r[k].kind != COL_FWD;
       col_cmd_pass[k] = col_static[k] && |col_phases[k];
       col_phase_oh[k] = first_phase(col_phases[k]);
+      // The tRAS mask is a thermometer, so the first phase is in it when every phase is.
+      col_ap_early[k] = |(col_phases[k] & ~col_ap_mask[k]);
     end
   end
 
@@ -471,7 +499,9 @@ module tmc_sched_issue
 
   // page policy for the column command
   // A read inside its bank's write recovery goes out as RD, because the internal precharge of
-  // an RDA at T + tRTP would cut tWR of the earlier WR short. The row is closed later by PRE.
+  // an RDA at T + tRTP would cut tWR of the earlier WR short. An RDA or WRA whose internal
+  // precharge would come before ACT + tRAS goes out as RD or WR too. The row is closed later
+  // by PRE.
   always_comb begin
     for (int k = 0; k < NUM_CAND; k++) begin
       unique case (i_cfg.page_policy)
@@ -482,7 +512,7 @@ module tmc_sched_issue
         end
         default:     col_auto_pre[k] = 1'b0;
       endcase
-      if (col_r[k].kind != COL_WR && col_recovering[k]) begin
+      if ((col_r[k].kind != COL_WR && col_recovering[k]) || col_ap_early[k]) begin
         col_auto_pre[k] = 1'b0;
       end
       unique case (col_r[k].kind)
@@ -532,13 +562,14 @@ module tmc_sched_issue
 
   // The request is registered on its way here, and its source sees our grant a cycle later
   // still, so a granted request stays up for two more cycles. The same command to the same rank
-  // is not served again then.
+  // is not served again then. Our own PREab in front of a drain is recorded the same way, so a
+  // PREab request right behind it waits too.
   // A PDE is dropped when an entry for its rank has come in since the sequencer decided, and
   // a PDE or SRE while an Alert is up or an obligation is open.
   assign maint_stale = (i_maint.cmd == CMD_PDE && (i_rank_pending[i_maint.rank] || |i_obligation))
     || (i_maint.cmd == CMD_SRE && (i_alert || |i_obligation));
-  assign maint_repeat = maint_hold_r != '0 && i_maint.cmd == maint_last_cmd_r &&
-    i_maint.rank == maint_last_rank_r;
+  assign maint_repeat = maint_hold_r != '0 && i_maint.rank == maint_last_rank_r &&
+    (i_maint.cmd == maint_last_cmd_r || (maint_pre && maint_last_cmd_r == CMD_PREAB));
   assign maint_valid = i_maint.valid && !maint_repeat && !maint_stale;
   assign maint_corr_sel = maint_cmd == CMD_MRR ? maint_corr_mrr : maint_corr;
 
@@ -556,9 +587,9 @@ module tmc_sched_issue
       maint_hold_r      <= '0;
       maint_last_cmd_r  <= CMD_NOP;
       maint_last_rank_r <= '0;
-    end else if (o_maint_ack) begin
+    end else if (maint_go) begin
       maint_hold_r      <= 2'd2;
-      maint_last_cmd_r  <= i_maint.cmd;
+      maint_last_cmd_r  <= maint_cmd;
       maint_last_rank_r <= i_maint.rank;
     end else if (maint_hold_r != '0) begin
       maint_hold_r <= maint_hold_r - 2'd1;
@@ -860,6 +891,63 @@ module tmc_sched_issue
     end
   end
 
+  // Auto-precharge after tRAS. Each bank keeps, for RDA and for WRA, whether every phase is
+  // past ACT + tRAS less the internal precharge delay, or else the cycle and phase at which that
+  // point falls. The cycle of the point less one is compared with the shared counter, so the
+  // mask of the point's own cycle comes from registers.
+  assign ap_span[AP_RD] = (TIM_W + 2)'(i_tim.t_ras) - (TIM_W + 2)'(i_tim.t_rtp);
+  assign ap_span[AP_WR] = (TIM_W+2)'(i_tim.t_ras) - (TIM_W+2)'(i_tim.cwl) - (TIM_W+2)'(8) -
+    (TIM_W+2)'(i_tim.t_wr);
+
+  for (genvar a = 0; a < AP_KINDS; a++) begin : g_ap_kind
+    logic [TIM_W-1:0] delay;
+
+    assign delay = ap_span[a][TIM_W+1] ? '0 : ap_span[a][TIM_W-1:0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ap_delay_r[a] <= '0;
+        ap_zero_r[a]  <= 1'b1;
+        ap_one_r[a]   <= 1'b0;
+      end else begin
+        ap_delay_r[a] <= delay;
+        ap_zero_r[a]  <= delay[TIM_W-1:PHASE_W] == '0;
+        ap_one_r[a]   <= delay[TIM_W-1:PHASE_W] == (TIM_W - PHASE_W)'(1);
+      end
+    end
+
+    // point of an ACT in this cycle: cycle offset, phase and the compare value
+    assign {ap_carry[a], ap_phase[a]} = {1'b0, issue[1].cmd.phase} +
+      {1'b0, ap_delay_r[a][PHASE_W-1:0]};
+    assign ap_due[a] = i_now[AP_DUE_W-1:0] + AP_DUE_W'(ap_delay_r[a][TIM_W-1:PHASE_W]) +
+      AP_DUE_W'(ap_carry[a]) - AP_DUE_W'(1);
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ap_done_r[a][b] <= 1'b1;
+          ap_at_r[a][b]   <= 1'b0;
+        end else if (act_oh[b]) begin
+          ap_done_r[a][b] <= ap_zero_r[a] && !ap_carry[a];
+          ap_at_r[a][b]   <= (ap_zero_r[a] && ap_carry[a]) || (ap_one_r[a] && !ap_carry[a]);
+        end else begin
+          ap_done_r[a][b] <= ap_done_r[a][b] || ap_at_r[a][b];
+          ap_at_r[a][b]   <= i_now[AP_DUE_W-1:0] == ap_due_r[a][b];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (act_oh[b]) begin
+          ap_phase_r[a][b] <= ap_phase[a];
+          ap_due_r[a][b]   <= ap_due[a];
+        end
+      end
+
+      assign ap_mask[a][b] = ap_done_r[a][b] ? '1 :
+        ap_at_r[a][b] ? NUM_PHASES'('1) << ap_phase_r[a][b] : '0;
+    end
+  end
+
   // forward credits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1016,6 +1104,14 @@ module tmc_sched_issue
     issue[1].cmd.rank, issue[1].cmd.bg, issue[1].cmd.ba
   }])
   else $error("ACT to an open bank");
+
+  a_auto_pre_ras :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_RDA, CMD_WRA} |->
+      ap_mask[issue[0].cmd.cmd == CMD_WRA][{
+    issue[0].cmd.rank, issue[0].cmd.bg, issue[0].cmd.ba
+  }][issue[0].cmd.phase])
+  else $error("auto-precharge before tRAS of its bank");
 
   a_rda_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)

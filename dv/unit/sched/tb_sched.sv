@@ -401,7 +401,11 @@ module tb_sched;
   longint n_auto_pre;
   longint n_recovery_rd;
   longint tb_wr_ck[NUM_BANKS];
+  longint tb_act_ck[NUM_BANKS];
+  // last cycle of each maintenance command per rank, for the repeat rule
+  longint tb_maint_at[tmc_cmd_e][MAX_RANKS];
   longint n_maint_ack;
+  longint n_ras_early;
   longint n_err_done;
   longint n_discard;
   longint n_closed_wait;
@@ -607,6 +611,8 @@ module tb_sched;
   task automatic check_issue();
     logic [NUM_PHASES:0] used;
     logic spill;
+    longint auto_pre_ck;
+    bit auto_pre_bad;
     if (act_seen) begin
       // a scrub ACT is charged to no port, so no port's throttle holds it
       if (act_seen_block[act_port] && !act_scrub) begin
@@ -680,6 +686,7 @@ module tb_sched;
           tb_open[b] = 1'b1;
           tb_ahead[b] = 1'b1;
           tb_row[b]  = c.row;
+          tb_act_ck[b] = 8 * cycle + p;
           n_act++;
         end
         CMD_PREPB: begin
@@ -771,13 +778,26 @@ module tb_sched;
           end
           // write recovery: an RDA precharges at T + tRTP, which must not come before
           // WR + CWL + 8 + tWR of the bank's last write
+          auto_pre_ck = 8 * cycle + p + (c.cmd inside {CMD_WR, CMD_WRA} ?
+            longint'(tim.cwl) + 8 + longint'(tim.t_wr) : longint'(tim.t_rtp));
+          auto_pre_bad = 1'b0;
           if (c.cmd inside {CMD_WR, CMD_WRA}) begin
             tb_wr_ck[b] = 8 * cycle + p;
           end else if (8 * cycle + p + longint'(tim.t_rtp) <
                        tb_wr_ck[b] + longint'(tim.cwl) + 8 + longint'(tim.t_wr)) begin
             n_recovery_rd++;
+            auto_pre_bad = 1'b1;
             if (c.cmd == CMD_RDA) begin
               fail($sformatf("RDA to bank %0d precharges inside tWR of the last WR", b));
+            end
+          end
+          // the internal precharge counts as a PRE of the bank, so tRAS from its ACT applies
+          if (auto_pre_ck < tb_act_ck[b] + longint'(tim.t_ras)) begin
+            n_ras_early++;
+            auto_pre_bad = 1'b1;
+            if (c.cmd inside {CMD_RDA, CMD_WRA}) begin
+              fail($sformatf("%s to bank %0d precharges at CK %0d, before ACT + tRAS at CK %0d",
+                             c.cmd.name(), b, auto_pre_ck, tb_act_ck[b] + longint'(tim.t_ras)));
             end
           end
 
@@ -792,13 +812,25 @@ module tb_sched;
           if (c.cmd inside {CMD_RDA, CMD_WRA}) begin
             tb_open[b] = 1'b0;
             n_auto_pre++;
-          end else if (cfg.page_policy == PAGE_CLOSED) begin
+          end else if (cfg.page_policy == PAGE_CLOSED && !auto_pre_bad) begin
             fail("column command without auto-precharge under the closed page policy");
           end
         end
         default: ;
       endcase
       if (s == 1) last_slot1_cmd = c.cmd;
+
+      // the same maintenance command to the same rank at least three cycles apart
+      if (s == 1 && !(c.cmd inside {CMD_ACT, CMD_PREPB})) begin
+        if (tb_maint_at.exists(c.cmd) && tb_maint_at[c.cmd][c.rank] > cycle - 3) begin
+          fail($sformatf("%s to rank %0d in cycles %0d and %0d", c.cmd.name(), c.rank,
+                         tb_maint_at[c.cmd][c.rank], cycle));
+        end
+        if (!tb_maint_at.exists(c.cmd)) begin
+          for (int r = 0; r < MAX_RANKS; r++) tb_maint_at[c.cmd][r] = -100;
+        end
+        tb_maint_at[c.cmd][c.rank] = cycle;
+      end
     end
     prev_spill = spill;
     act_prev_rank_valid = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT;
@@ -2074,6 +2106,109 @@ module tb_sched;
     if (n_wr_cmd - wr_before != 16) fail("not every write issued");
   endtask
 
+  // Under the closed policy a column command right after tRCD would put its internal precharge
+  // before ACT + tRAS (tRCD 26, tRAS 52, tRTP 12, and for writes CWL + 8 + tWR of 20), so it
+  // must go out without auto-precharge. The command checker holds every RDA and WRA to tRAS.
+  task automatic test_ap_tras(bit writes);
+    cfg.page_policy = PAGE_CLOSED;
+    if (writes) begin
+      tim.cwl  = 8;
+      tim.t_wr = 4;
+    end
+    for (int i = 0; i < 48; i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = compose(i % 2, (i / 2) % 8, (i / 16) % 4, 1 + i % 3, i);
+      if (writes) push_write(line);
+      else push_read(line);
+      if (i % 8 == 7) wait_idle();
+    end
+    wait_idle();
+    $display("column commands with the internal precharge before tRAS %0d, auto-precharge %0d",
+             n_ras_early, n_auto_pre);
+    if (n_ras_early == 0) fail("no column command came before ACT + tRAS less its precharge delay");
+  endtask
+
+  // The PREab that the issue stage puts in front of a drained REFab, then a PREab request to
+  // the same rank right behind it: the two PREab must be three cycles apart.
+  task automatic test_maint_repeat();
+    int seen;
+    seen = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 8; i++) push_read(compose(0, i, round % 4, 3 + round, i));
+      wait_idle();
+      if (bank_open == '0) fail("no bank open before the drain");
+      maint <= '{valid: 1'b1, cmd: CMD_REFAB, rank: 1'b0, ba: '0, mra: '0, mrd: '0, drain: 1'b1,
+                 block_act: 1'b0};
+      for (int k = 0; k < 200; k++) begin
+        @(posedge clk);
+        if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_PREAB) break;
+      end
+      if (!(issue[1].cmd.valid && issue[1].cmd.cmd == CMD_PREAB)) begin
+        fail("no PREab in front of the drained REFab");
+      end else begin
+        seen++;
+      end
+      maint <= '{valid: 1'b1, cmd: CMD_PREAB, rank: 1'b0, ba: '0, mra: '0, mrd: '0, drain: 1'b1,
+                 block_act: 1'b0};
+      wait_cycles(1);
+      while (maint.valid) @(posedge clk);
+      wait_idle();
+    end
+    if (seen != 4) fail("the drain PREab was not seen in every round");
+  endtask
+
+  // Row-hit reads of one bank group stay queued and ready throughout (tCCD_L of two cycles)
+  // while writes to the other bank groups arrive. Every run of WR between two reads is one
+  // write batch, so it holds at most BATCH.max WR, and while reads are queued a WR issues only
+  // while more writes than the low watermark are queued and not yet issued.
+  task automatic test_batch_exact(int hwm, int lwm, int max_batch, int writes);
+    int run;
+    int longest;
+    int first_run;
+    int queued;
+    bit reads_between;
+    cfg.wq_hwm = WQ_CNT_W'(hwm);
+    cfg.wq_lwm = WQ_CNT_W'(lwm);
+    cfg.max_batch = 8'(max_batch);
+    cfg.age_cap = 16'hFFFF;
+    tim.t_ccd_l = 16;
+    gap_pct = 0;
+    for (int i = 0; i < 16; i++) push_read(compose(0, 0, 0, 1, i));
+    wait_idle();
+    for (int i = 0; i < 400; i++) push_read(compose(0, 0, 0, 1, i % 128));
+    wait_cycles(20);
+    for (int i = 0; i < writes; i++) push_write(compose(i % 2, 1 + i % 7, i % 4, 2, i));
+    run = 0;
+    longest = 0;
+    first_run = -1;
+    queued = 0;
+    reads_between = 1'b0;
+    for (int k = 0; k < 20000 && (rd_q.size() != 0 || reads_queued() != 0); k++) begin
+      @(negedge clk);
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_RD, CMD_RDA} &&
+          issue[0].tag.kind == RD_HOST) begin
+        if (run != 0 && first_run < 0) first_run = run;
+        run = 0;
+      end
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA}) begin
+        // writes queued and not yet issued, this WR included
+        queued = 0;
+        for (int e = 0; e < WQ_DEPTH; e++) queued += int'(sh_alloc[e] && !sh_wr_issued[e]);
+        if (queued <= lwm && reads_queued() != 0) begin
+          fail($sformatf("WR with %0d writes queued and not issued, at the low watermark %0d",
+                         queued, lwm));
+        end
+        run++;
+        if (run > longest) longest = run;
+      end
+    end
+    wait_idle();
+    $display("first write batch %0d WR, longest %0d (BATCH.max %0d, %0d writes, low watermark %0d)",
+             first_run, longest, max_batch, writes, lwm);
+    if (longest > max_batch) fail("a write batch ran past BATCH.max while reads waited");
+    if (first_run < 0) fail("no write batch ran while the reads were queued");
+  endtask
+
   // An aged miss does not close a row that an aged read hit still waits for.
   task automatic test_aged_hit();
     cfg.age_cap = 50;
@@ -2962,6 +3097,7 @@ module tb_sched;
     no_final_check = 1'b0;
     n_recovery_rd = 0;
     for (int b = 0; b < NUM_BANKS; b++) tb_wr_ck[b] = -100000;
+    for (int b = 0; b < NUM_BANKS; b++) tb_act_ck[b] = -100000;
 
     cfg = '0;
     cfg.two_ranks   = 1'b1;
@@ -3074,6 +3210,11 @@ module tb_sched;
       "scrub_throttle": test_scrub_throttle();
       "fence_issued": test_fence_issued();
       "batch_len":   test_batch_len();
+      "ap_tras_rd":  test_ap_tras(1'b0);
+      "ap_tras_wr":  test_ap_tras(1'b1);
+      "maint_repeat": test_maint_repeat();
+      "batch_max_exact": test_batch_exact(10, 2, 3, 28);
+      "batch_lwm_exact": test_batch_exact(12, 4, 64, 14);
       "aged_hit":    test_aged_hit();
       "idle_close":  test_idle_close();
       "batch_busy":  test_batch_busy();
