@@ -334,7 +334,9 @@ its own registered copy of the previous cycle's slots:
   so a granted request can still be presented for one cycle (refresh, PRAC) or two
   (sequencer). Stage 3 does not grant the same command to the same rank again in the two
   cycles after a grant (no second REFab inside tRFC, no extra RFMab, no repeated MRW). The
-  sequencer's acknowledge is registered on its way back.
+  PREab that stage 3 puts in front of a drained request is recorded the same way, so a PREab
+  request to that rank waits two cycles behind it. The sequencer's acknowledge is registered
+  on its way back.
 * **Late drops.** A PDE is dropped when its rank had a queued entry or an insert in the
   previous cycle (``pending_r`` in ``tmc_sched``, a registered superset of the queued ranks),
   or when an obligation is open. An SRE is dropped while the registered Alert is high or an
@@ -383,6 +385,11 @@ counts as ready for its own. An entry in stage 3 keeps its bit, so a candidate t
 re-check does not make its queue look empty for a cycle. The rule is an OR over the 64 or 32
 registered bits of each queue and adds nothing behind stage 3.
 
+The batch counts follow the issued column commands, while stage 3 already holds the
+candidates picked in the previous cycle. A WR there issues only while the batch still has room
+by ``BATCH.max`` and the low watermark, and none issues in the cycle after a batch ended by
+those rules, so the limits hold exactly with the pick pipeline running at full rate.
+
 A batch gives way like this only after one column command of its own, and never while one of
 its own entries is past the age cap, which would start it again at once. A write batch that
 gave way comes back as soon as a write is ready soon and no read is, even below the high
@@ -417,7 +424,13 @@ these values the caps seldom act.
 The page policy is open (a bank is closed after ``idle_timer`` cycles without a column
 command, checked against waiting hits like any PRE, with a blocked bank's timer restarted so
 the next idle bank gets its turn), closed (every column command auto-precharges) or adaptive
-(auto-precharge when no other queued entry hits the row). The random mix target needs closed
+(auto-precharge when no other queued entry hits the row). Stage 3 drops the auto-precharge
+where the internal precharge would come before ACT + tRAS or, for a read, inside the bank's
+write recovery. For tRAS it keeps per bank, for RDA and for WRA, the CK from which the
+internal precharge is past tRAS, loaded by its own ACT and compared with the shared cycle
+counter like the recovery timers. These masks are thermometers, so the first legal phase of
+a column candidate is in its mask exactly when every legal phase is, and the check runs beside
+the phase choice. The random mix target needs closed
 or adaptive, because the row slot carries only one ACT or PRE per cycle.
 
 Forwarding, merging and RMW

@@ -703,7 +703,11 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
 * The page policy is open (a bank is closed after the programmed idle time with no column
   command to it, unless a queued request still hits its row, in which case its idle time
   starts again), closed (every column command is RDA or WRA) or adaptive (auto-precharge when
-  no other queued request hits the row).
+  no other queued request hits the row). Under the closed and adaptive policies a column command
+  is RD or WR instead where the internal precharge would break a timing rule, which happens
+  before ACT + tRAS and, for a read, inside the write recovery of the bank. The row then stays
+  open until a PREpb or PREab closes it. For example, with tRCD 26, tRAS 52 and tRTP 12 a read
+  is RDA no earlier than 40 CK after its ACT.
 
 
 Maintenance
