@@ -667,7 +667,9 @@ module tmc_sched
 
   // Stage 3 still holds the candidates picked in the previous cycle, and the counts cover every
   // column command up to the previous cycle. A WR there issues only while the batch has room by
-  // BATCH.max and the low watermark, and none does in the cycle after a batch ended by them.
+  // BATCH.max and the low watermark, and none does in the cycle after a batch ended by them. A
+  // write past the age cap starts a batch at once after such an end, so while one is queued
+  // the limits give way to it, or the two batch states could alternate with no WR ever issued.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       full_end_r <= 1'b0;
@@ -676,7 +678,7 @@ module tmc_sched
     end
   end
 
-  assign wr_stop = write_mode_r ? batch_full : full_end_r;
+  assign wr_stop = !wq_aged && (write_mode_r ? batch_full : full_end_r);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
