@@ -99,7 +99,7 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(MAKE) -f syn/synth.mk -j $(JOBS) TOP=$(TOP) OUT=$(BUILD)/synth PYTHON=$(PYTHON)
 
-# Layout of one unit by the stock flow, then setup at the slow and hold at the fast corner
+# Layout of one unit by the stock flow, then setup and hold at the slow and the fast corner
 PNR_OUT = results/asap7/$(UNIT)/$(UNIT)
 
 pnr:

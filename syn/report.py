@@ -54,9 +54,18 @@ def stat_cells(path):
     return totals[-1]
 
 
+def option(args, name):
+    """Words after --name up to the next option"""
+    if name not in args:
+        return []
+    rest = args[args.index(name) + 1:]
+    return rest[:next((i for i, word in enumerate(rest) if word.startswith("--")), len(rest))]
+
+
 def synth(out, top, args):
-    runs = args[:args.index("--levels")] if "--levels" in args else args
-    levels = set(args[args.index("--levels") + 1:]) if "--levels" in args else set()
+    runs = option(["--runs"] + args, "--runs")
+    levels = set(option(args, "--levels"))
+    sections = option(args, "--sections")
     reports = out / "reports" / "asap7" / top / top
 
     units = {}
@@ -143,6 +152,34 @@ def synth(out, top, args):
         for end_unit, (slack, start, end) in sorted(traced[bus].items(), key=lambda i: i[1][0]):
             print(f"{end_unit:34} {slack:8.1f}  {start} -> {end}")
 
+    # Wired boundaries between layout targets: the time that the two budgets leave must fit in
+    # the period less the wire allowance, and the driver must keep the earliest arrival that
+    # the load assumes.
+    problems = []
+    if sections:
+        for section in sections:
+            read(reports / "ports" / f"{section}.sdc")
+        rows = parse_tabbed(reports / "boundaries.txt", 6)
+        worst = ("-", "-", "-", "-")
+        for driver, load, used, limit, kept, assumed in rows:
+            if not all(re.fullmatch(SLACK, value) for value in (used, limit, kept, assumed)):
+                fail(f"boundaries.txt: cannot parse '{driver} {load} {used} {limit}'")
+            if float(used) > float(limit) or float(assumed) > float(kept):
+                problems.append(f"boundary {driver} -> {load} ({used} of {limit} ps, "
+                                f"earliest {kept} against {assumed} ps)")
+            if worst[2] == "-" or float(used) > float(worst[2]):
+                worst = (driver, load, used, limit)
+        print(f"\n{len(rows)} wired boundaries between layout targets, the fullest "
+              f"{worst[0]} -> {worst[1]} with {worst[2]} of {worst[3]} ps")
+
+    negative = [(slack, start, end) for start, end, slack in summary if slack < 0]
+    if negative:
+        slack, start, end = min(negative)
+        problems.append(f"{len(negative)} negative endpoints, worst {slack:.1f} ps "
+                        f"({start} -> {end})")
+    if problems:
+        fail("\n".join(problems))
+
 
 def layout(out, unit):
     logs = out / "logs" / "asap7" / unit / unit
@@ -182,9 +219,10 @@ def layout(out, unit):
     figures["run_minutes"] = round(seconds / 60, 1)
     figures["peak_memory_gb"] = round(peak / 1024 ** 2, 1)
 
-    required = ("unrouted_nets", "drc_errors", "setup_wns_WC", "setup_tns_WC", "hold_wns_BC",
-                "hold_tns_BC", "cells", "area_um2", "utilization", "run_minutes",
-                "peak_memory_gb")
+    checks = [f"{check}_wns_{corner}" for corner in ("WC", "BC") for check in ("setup", "hold")]
+    required = ("unrouted_nets", "drc_errors", *checks,
+                *(name.replace("wns", "tns") for name in checks), "cells", "area_um2",
+                "utilization", "run_minutes", "peak_memory_gb")
     missing = [name for name in required if name not in figures]
     if missing:
         fail(f"missing {', '.join(missing)}")
@@ -192,14 +230,15 @@ def layout(out, unit):
     for name in required:
         print(f"  {name:16} {figures[name]:g}")
     problems = [name for name in ("unrouted_nets", "drc_errors") if figures[name]]
-    problems += [name for name in ("setup_wns_WC", "hold_wns_BC") if figures[name] < 0]
+    problems += [name for name in checks if figures[name] < 0]
     if problems:
         fail(f"{unit} fails on {', '.join(problems)}")
 
 
 def main():
     if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "layout"):
-        fail("usage: report.py synth <dir> <top> <run>... [--levels <level>...] | "
+        fail("usage: report.py synth <dir> <top> <run>... [--levels <level>...] "
+             "[--sections <target>...] | "
              "report.py layout <dir> <unit>")
     if sys.argv[1] == "synth":
         synth(pathlib.Path(sys.argv[2]), sys.argv[3], sys.argv[4:])

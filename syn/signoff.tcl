@@ -1,4 +1,4 @@
-# Routed-design checks: setup at the slow corner, hold at the fast corner, unrouted nets
+# Routed-design checks: setup and hold at the slow and the fast corner, unrouted nets
 set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
 define_corners WC BC
 foreach {corner pattern} {WC SS BC FF} {
@@ -30,13 +30,13 @@ foreach net [[ord::get_db_block] getNets] {
 
 set file [open $::env(REPORTS_DIR)/signoff.txt w]
 puts $file "unrouted_nets $unrouted"
-foreach {name corner min_max} {setup WC -max hold BC -min} {
-  puts $file "${name}_wns_$corner [format %.1f [sta::worst_slack -corner $corner $min_max]]"
-  puts $file "${name}_tns_$corner [format %.1f [sta::total_negative_slack -corner $corner $min_max]]"
+foreach corner {WC BC} {
+  foreach {name min_max} {setup -max hold -min} {
+    puts $file "${name}_wns_$corner [format %.1f [sta::worst_slack -corner $corner $min_max]]"
+    puts $file "${name}_tns_$corner\
+      [format %.1f [sta::total_negative_slack -corner $corner $min_max]]"
+    report_checks -corner $corner -path_delay [string range $min_max 1 end] \
+      -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/signoff_${name}_$corner.txt
+  }
 }
 close $file
-
-report_checks -corner WC -path_delay max -fields {slew cap fanout} -digits 1 \
-  > $::env(REPORTS_DIR)/signoff_setup_WC.txt
-report_checks -corner BC -path_delay min -fields {slew cap fanout} -digits 1 \
-  > $::env(REPORTS_DIR)/signoff_hold_BC.txt
