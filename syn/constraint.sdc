@@ -3,31 +3,6 @@ set clk_period 2080
 set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
-set design [get_name [[sta::top_instance] cell]]
-set inputs [delete_from_list [all_inputs] $clk_port]
-
-# Port delays are taken from the clock pin of one of the target's own registers. Once the tree is
-# built, that pin's insertion delay stands for the latency that the registers on the far side of
-# the port will have in the chip. Against the ideal clock edge, the minimum input delays missed
-# hold at every register-file input of the reorder-buffer bank by up to 229 ps, and in the
-# write buffer by up to 153 ps at its op-slot registers and register-file inputs, whose clock
-# arrived 205 ps and 250 ps after the edge at the fast corner.
-set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
-if {$reference == ""} {
-  error "constraint.sdc: $design has no register to take port delays from"
-}
-
-# A part of a unit takes its port delays from the linked synthesis of that unit, in a section
-# beside the config. A whole unit has a budget of 40% of the period on each side of a port.
+# port delays of the layout target, kept apart so that a change of them does not synthesize again
 set syn_dir [expr {[info exists ::env(SYN_DIR)] ? $::env(SYN_DIR) : [file dirname [info script]]}]
-set section [file join $syn_dir ports $design.sdc]
-if {[file exists $section]} {
-  source $section
-} else {
-  set_input_delay -max [expr $clk_period * 0.40] -clock clk -reference_pin $reference $inputs
-  set_input_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $reference $inputs
-  set_output_delay -max [expr $clk_period * 0.40] -clock clk -reference_pin $reference \
-    [all_outputs]
-  set_output_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $reference \
-    [all_outputs]
-}
+source [file join $syn_dir port_delays.sdc]

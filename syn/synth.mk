@@ -28,21 +28,26 @@ REPORTS  := $(OUT)/reports/asap7/$(TOP)/$(TOP)
 
 # command slots of the issue stage
 TRACE    := tmc_sched_issue/o_issue
-# Every unit laid out by parts gets an SDC section of port delays for each part (syn/ports),
-# from the linked timing of the part's instances in TOP. Those of syn/ports come from
-# make synth TOP=tmc_top, so every port is timed as in the chip.
+# Every layout target below TOP gets an SDC section of port budgets (syn/ports), from the linked
+# timing of its instances in TOP. Those of syn/ports come from make synth TOP=tmc_top, so every
+# boundary is split as in the chip. The host ports have no run of their own.
+WHOLE    := tmc_axi_port tmc_regs tmc_prac tmc_ecc_dec tmc_ecc_enc tmc_host_arb tmc_ras \
+            tmc_init_seq tmc_refresh tmc_wbuf
 PARTED   := tmc_rob tmc_phy_if tmc_sched tmc_timing
-SECTIONS := $(foreach unit,$(filter $(PARTED),$(RUNS)),$(LEVEL_$(unit)))
+TARGETS  := $(WHOLE) $(foreach unit,$(PARTED),$(LEVEL_$(unit)))
+SECTIONS := $(filter-out $(TOP),$(filter $(TARGETS),$(RUNS) $(if $(filter tmc_top,$(TOP)),tmc_axi_port)))
 
 .DELETE_ON_ERROR:
 .PHONY: all
 all: $(REPORTS)/timing_summary.txt
-	$(PYTHON) syn/report.py synth $(OUT) $(TOP) $(RUNS) --levels $(LEVELS)
-	$(if $(filter tmc_top,$(TOP)),@stale=; for part in $(SECTIONS); do \
+	@status=0; $(PYTHON) syn/report.py synth $(OUT) $(TOP) $(RUNS) --levels $(LEVELS) \
+	  $(if $(SECTIONS),--sections $(SECTIONS)) || status=1; \
+	$(if $(filter tmc_top,$(TOP)),stale=; for part in $(SECTIONS); do \
 	  cmp -s $(REPORTS)/ports/$$part.sdc syn/ports/$$part.sdc || stale="$$stale $$part"; done; \
 	  if [ -n "$$stale" ]; then \
 	    echo "syn/ports differs from this run for:$$stale (copy them from $(REPORTS)/ports)"; \
-	    exit 1; fi)
+	    status=1; fi;) \
+	exit $$status
 
 # Source lists come from slang, so a unit depends only on the files below it. A level depends on
 # every file, because a port change of any unit changes its netlist. The macros have no source,
@@ -64,7 +69,7 @@ $(call netlist,$(1)): syn/config.mk syn/constraint.sdc
 endef
 $(foreach run,$(RUNS),$(eval $(call synth_rule,$(run))))
 
-$(REPORTS)/timing_summary.txt: $(NETLISTS) syn/timing.tcl syn/constraint.sdc $(wildcard syn/ports/$(TOP).sdc)
+$(REPORTS)/timing_summary.txt: $(NETLISTS) syn/timing.tcl syn/constraint.sdc syn/port_delays.sdc $(wildcard syn/ports/$(TOP).sdc)
 	mkdir -p $(REPORTS)
 	DESIGN_NAME=$(TOP) NETLISTS='$(NETLISTS)' LEVELS='$(LEVELS)' TRACE='$(TRACE)' \
 	  SECTIONS='$(SECTIONS)' \

@@ -146,9 +146,18 @@ close $file
 report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format summary \
   > $reports/timing_summary.txt
 
-# Port delays of every instance of a part, as the part's layout sees them. Wires have no delay
-# yet, so a port's arrival is that of any pin on its net, and its required time follows from the
-# slack at each load outside the part. Every figure is the worst over the instances.
+# Port budgets of every layout target, from the linked timing of its instances. A path between
+# two targets runs through the first target's logic to its output, then through wires and the
+# glue of the wiring levels, then through the second target's logic. At every port we stretch
+# the linked delays of the worst path through it until they fill the period, so each piece of
+# the path (a target, the glue, a target that the path only passes through) gets its own delay
+# and a share of the slack in proportion to it. Each side of a port then gives up half of the
+# wire allowance. The budgets of any path, the glue between them and an allowance at each
+# boundary it crosses fit in one period. Several loads or instances take the worst figure.
+# Minimum delays are the earliest linked arrivals at the fast corner, which the driving target
+# must keep.
+set wire_allowance [expr {$clk_period * 0.05}]
+
 proc worse {old new larger} {
   if {$old == ""} {
     return $new
@@ -170,17 +179,15 @@ proc arrival {pin kind} {
   return $best
 }
 
-# required time at a load of a driver, the earliest for setup and the latest for hold
-proc required {driver load kind} {
+# earliest setup required time at a pin, the arrival (at the net's driver) plus the slack
+proc required {pin {driver ""}} {
   set best ""
   foreach rf {rise fall} {
-    set arrival [get_property $driver arrival_${kind}_$rf]
-    set slack [get_property $load slack_${kind}_$rf]
-    if {$arrival == "" || $slack == "" || abs($arrival) > 1e9 || abs($slack) > 1e9} {
-      continue
+    set value [get_property [expr {$driver == "" ? $pin : $driver}] arrival_max_$rf]
+    set slack [get_property $pin slack_max_$rf]
+    if {$value != "" && $slack != "" && abs($value) < 1e9 && abs($slack) < 1e9} {
+      set best [worse $best [expr {$value + $slack}] 0]
     }
-    set value [expr {$kind == "max" ? $arrival + $slack : $arrival - $slack}]
-    set best [worse $best $value [expr {$kind == "min"}]]
   }
   return $best
 }
@@ -198,8 +205,8 @@ proc leaf_pins {net} {
   return $leaves
 }
 
-# loads of an output outside its instance, also inside the other instances it enters and beyond
-# the output ports of the instances around it
+# Loads of an output outside its instance, also inside the other instances it enters and beyond
+# the output ports of the instances around it. The instance pins it enters go to ::entered.
 proc outside_loads {hier_pin} {
   set loads {}
   set todo [list [get_nets -of_objects $hier_pin] $hier_pin]
@@ -214,6 +221,7 @@ proc outside_loads {hier_pin} {
         lappend loads $pin
       } elseif {[get_full_name $pin] != [get_full_name $from]} {
         lappend todo [get_nets [get_full_name $pin]] $pin
+        lappend ::entered [get_full_name $pin]
       }
     }
 
@@ -229,46 +237,78 @@ proc outside_loads {hier_pin} {
   return $loads
 }
 
+# round a delay up to the 0.1 ps of the section, so that rounding never widens a budget
+proc ceil_tenth {value} {
+  return [format %.1f [expr {ceil($value * 10.0 - 1e-6) / 10.0}]]
+}
+
+set budgets [dict create]
+set target_of [dict create]
+set connections {}
 foreach module $sections {
   set figures [dict create]
   set instances {}
   foreach unit $units {
-    if {[lindex $unit 1] != $module || [lindex $unit 3] == ""} {
+    # the host ports are uniquified by their parameter (tmc_axi_port$tmc_top.g_port[0].u_port)
+    if {[lindex [split [lindex $unit 1] "\$"] 0] != $module || [lindex $unit 3] == ""} {
       continue
     }
     lappend instances [lindex $unit 0]
+    dict set target_of [lindex $unit 0] $module
     foreach pin [get_pins -of_objects [lindex $unit 3]] {
       set port [get_property $pin lib_pin_name]
       if {$port == "clk"} {
         continue
       }
       set inner [leaf_pins [get_nets [get_full_name $pin]]]
-      set max ""
-      set min ""
+      set latest ""
+      set earliest ""
+      set need ""
       if {[get_property $pin direction] == "input"} {
         set kind input
         foreach leaf $inner {
-          set max [worse $max [arrival $leaf max] 1]
-          set min [worse $min [arrival $leaf min] 0]
+          set latest [worse $latest [arrival $leaf max] 1]
+          set earliest [worse $earliest [arrival $leaf min] 0]
+          set need [worse $need [required $leaf] 0]
         }
       } else {
-        # output delays are the period less the required time, and minus the hold requirement
         set kind output
-        foreach driver $inner {
-          if {[get_property $driver direction] != "output"} {
-            continue
-          }
-          foreach load [outside_loads $pin] {
-            set value [required $driver $load max]
-            if {$value != ""} {
-              set max [worse $max [expr {$::clk_period - $value}] 1]
-            }
-            set value [required $driver $load min]
-            if {$value != ""} {
-              set min [worse $min [expr {-$value}] 0]
-            }
+        set ::entered {}
+        set loads [outside_loads $pin]
+        set drivers {}
+        foreach leaf $inner {
+          if {[get_property $leaf direction] == "output"} {
+            lappend drivers $leaf
           }
         }
+
+        # an output wired straight from an input takes its arrival at the loads
+        foreach driver [expr {$drivers != {} ? $drivers : $loads}] {
+          if {[catch {arrival $driver max} value]} {
+            continue
+          }
+          set latest [worse $latest $value 1]
+          set earliest [worse $earliest [arrival $driver min] 0]
+          foreach load $loads {
+            set need [worse $need [required $load $driver] 0]
+          }
+        }
+        foreach entered $::entered {
+          lappend connections $module $port $entered
+        }
+      }
+
+      # max at WC from the stretched arrival, min at BC from the driver's own earliest arrival
+      set max ""
+      set min ""
+      if {$latest != "" && $need != ""} {
+        set length [expr {$latest + $clk_period - $need}]
+        set point [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
+        set max [expr {$kind == "input" ? $point + $wire_allowance / 2.0
+                                        : $clk_period - $point + $wire_allowance / 2.0}]
+      }
+      if {$earliest != ""} {
+        set min [expr {$kind == "input" ? $earliest : -$earliest}]
       }
       if {[dict exists $figures $port]} {
         lassign [dict get $figures $port] kind old_max old_min
@@ -282,25 +322,33 @@ foreach module $sections {
     error "sections: $module has no instance in $::env(DESIGN_NAME)"
   }
 
-  # A bit that no timed path reaches keeps the budget of a whole unit.
+  # A bit that no timed path reaches (a constant or a bit without loads) is on no path of the
+  # chip, and gets no delay, so that a layout never times a path through it tighter than its
+  # own registers. The reset, which is not timed before placement, keeps the top's 40% and 5%.
   set lines [dict create]
-  set budgeted 0
+  set untimed 0
   dict for {port figure} $figures {
     lassign $figure kind max min
-    foreach {bound value share} [list max $max 0.40 min $min 0.05] {
-      if {$value == ""} {
-        set value [expr {$::clk_period * $share}]
-        incr budgeted
-      }
-      dict lappend lines [list $kind $bound [format %.1f $value]] $port
+    set timed [expr {$max != ""}]
+    if {!$timed} {
+      set max [expr {$port == "rst_n" ? $clk_period * 0.40 : 0.0}]
+      incr untimed
     }
+    if {$min == ""} {
+      set min [expr {$port == "rst_n" ? $clk_period * 0.05 : 0.0}]
+    }
+    set max [ceil_tenth $max]
+    set min [format %.1f [expr {floor($min * 10.0 + 1e-6) / 10.0}]]
+    dict set budgets $module $port [list $max $min $timed]
+    dict lappend lines [list $kind max $max] $port
+    dict lappend lines [list $kind min $min] $port
   }
   file mkdir $reports/ports
   set file [open $reports/ports/$module.sdc w]
   puts $file "# $module as in [join $instances {, }] of the linked $::env(DESIGN_NAME) netlist\
     (make synth TOP=$::env(DESIGN_NAME)), max at WC and min at BC"
-  puts $file "# $budgeted of the [expr {2 * [dict size $figures]}] figures have no timed path\
-    and keep the budgets of 40% and 5%"
+  puts $file "# wire allowance [format %.1f $wire_allowance] ps, $untimed of the\
+    [dict size $figures] ports have no timed path"
   dict for {key ports} $lines {
     lassign $key kind bound value
     puts $file "set_${kind}_delay -$bound $value -clock clk -reference_pin \$reference\
@@ -309,6 +357,29 @@ foreach module $sections {
   close $file
 }
 
+# Every output of a target that reaches an input of another target by wire: the time the two
+# budgets leave, against the period less the wire allowance, and the earliest arrival that the
+# driver keeps against the one the load assumes. A pair with an untimed bit has no path to split.
+set boundaries {}
+foreach {module port entered} $connections {
+  set inst [string range $entered 0 [expr {[string last / $entered] - 1}]]
+  if {![dict exists $target_of $inst]} {
+    continue
+  }
+  set load_module [dict get $target_of $inst]
+  set load_port [string range $entered [expr {[string last / $entered] + 1}] end]
+  lassign [dict get $budgets $module $port] out_max out_min out_timed
+  lassign [dict get $budgets $load_module $load_port] in_max in_min in_timed
+  if {$out_timed && $in_timed} {
+    lappend boundaries [join [list $module/$port $load_module/$load_port \
+      [format %.1f [expr {2 * $clk_period - $out_max - $in_max}]] \
+      [format %.1f [expr {$clk_period - $wire_allowance}]] [format %.1f [expr {-$out_min}]] \
+      $in_min] "\t"]
+  }
+}
+set file [open $reports/boundaries.txt w]
+puts -nonewline $file [join [lsort -unique $boundaries] "\n"]
+close $file
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 > $reports/timing_paths.txt
 report_wns
