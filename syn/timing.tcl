@@ -237,6 +237,54 @@ proc outside_loads {hier_pin} {
   return $loads
 }
 
+# Ports of a target on a path that only passes through it. Both ends of such a path would give
+# up half of the allowance, which leaves a short path less than its own delay, so we mark them
+# from the target's worst paths from an input to an output. The first and last leaf pins of a
+# path inside the target sit on the nets named after its ports.
+proc through_ports {inst} {
+  set ins {}
+  set outs {}
+  foreach pin [get_pins -of_objects $inst] {
+    if {[lsearch -exact {clk rst_n} [get_property $pin lib_pin_name]] >= 0} {
+      continue
+    }
+    if {[get_property $pin direction] == "input"} {
+      lappend ins $pin
+    } else {
+      lappend outs $pin
+    }
+  }
+  set ports [dict create]
+  if {$ins == {} || $outs == {}} {
+    return $ports
+  }
+  set name [get_full_name $inst]
+  foreach path_end [find_timing_paths -path_delay max -through $ins -through $outs \
+                      -group_path_count 1000000 -endpoint_path_count 4 -unique_paths_to_endpoint] {
+    set inside {}
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if {[string first "$name/" [get_full_name $pin]] == 0} {
+        lappend inside $pin
+      }
+    }
+    foreach leaf [list [lindex $inside 0] [lindex $inside end]] {
+      if {$leaf == ""} {
+        continue
+      }
+      set net [get_nets -quiet -of_objects $leaf]
+      if {$net == ""} {
+        continue
+      }
+      set port [get_pins -quiet [get_full_name $net]]
+      if {[llength $port] == 1 && [get_property $port is_hierarchical]} {
+        dict set ports [get_property $port lib_pin_name] 1
+      }
+    }
+  }
+  return $ports
+}
+
 # round a delay up to the 0.1 ps of the section, so that rounding never widens a budget
 proc ceil_tenth {value} {
   return [format %.1f [expr {ceil($value * 10.0 - 1e-6) / 10.0}]]
@@ -244,6 +292,7 @@ proc ceil_tenth {value} {
 
 set budgets [dict create]
 set target_of [dict create]
+set through_of [dict create]
 set connections {}
 foreach module $sections {
   set figures [dict create]
@@ -255,6 +304,10 @@ foreach module $sections {
     }
     lappend instances [lindex $unit 0]
     dict set target_of [lindex $unit 0] $module
+    set through [through_ports [lindex $unit 3]]
+    foreach port [dict keys $through] {
+      dict set through_of $module $port 1
+    }
     foreach pin [get_pins -of_objects [lindex $unit 3]] {
       set port [get_property $pin lib_pin_name]
       if {$port == "clk"} {
@@ -304,8 +357,8 @@ foreach module $sections {
       if {$latest != "" && $need != ""} {
         set length [expr {$latest + $clk_period - $need}]
         set point [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
-        set max [expr {$kind == "input" ? $point + $wire_allowance / 2.0
-                                        : $clk_period - $point + $wire_allowance / 2.0}]
+        set share [expr {[dict exists $through_of $module $port] ? 0.0 : $wire_allowance / 2.0}]
+        set max [expr {$kind == "input" ? $point + $share : $clk_period - $point + $share}]
       }
       if {$earliest != ""} {
         set min [expr {$kind == "input" ? $earliest : -$earliest}]
@@ -334,8 +387,9 @@ foreach module $sections {
       set max [expr {$port == "rst_n" ? $clk_period * 0.40 : 0.0}]
       incr untimed
     }
+    # An untimed input can still pass straight to a timed output, so it keeps the hold budget.
     if {$min == ""} {
-      set min [expr {$port == "rst_n" ? $clk_period * 0.05 : 0.0}]
+      set min [expr {$port == "rst_n" || $kind == "input" ? $clk_period * 0.05 : 0.0}]
     }
     set max [ceil_tenth $max]
     set min [format %.1f [expr {floor($min * 10.0 + 1e-6) / 10.0}]]
@@ -347,8 +401,9 @@ foreach module $sections {
   set file [open $reports/ports/$module.sdc w]
   puts $file "# $module as in [join $instances {, }] of the linked $::env(DESIGN_NAME) netlist\
     (make synth TOP=$::env(DESIGN_NAME)), max at WC and min at BC"
+  set passing [expr {[dict exists $through_of $module] ? [dict size [dict get $through_of $module]] : 0}]
   puts $file "# wire allowance [format %.1f $wire_allowance] ps, $untimed of the\
-    [dict size $figures] ports have no timed path"
+    [dict size $figures] ports have no timed path, $passing are on paths through the target"
   dict for {key ports} $lines {
     lassign $key kind bound value
     puts $file "set_${kind}_delay -$bound $value -clock clk -reference_pin \$reference\
@@ -370,11 +425,17 @@ foreach {module port entered} $connections {
   set load_port [string range $entered [expr {[string last / $entered] + 1}] end]
   lassign [dict get $budgets $module $port] out_max out_min out_timed
   lassign [dict get $budgets $load_module $load_port] in_max in_min in_timed
+  # a side on a path through its target gives up no allowance
+  set limit [expr {$clk_period - $wire_allowance}]
+  foreach {side side_port} [list $module $port $load_module $load_port] {
+    if {[dict exists $through_of $side $side_port]} {
+      set limit [expr {$limit + $wire_allowance / 2.0}]
+    }
+  }
   if {$out_timed && $in_timed} {
     lappend boundaries [join [list $module/$port $load_module/$load_port \
-      [format %.1f [expr {2 * $clk_period - $out_max - $in_max}]] \
-      [format %.1f [expr {$clk_period - $wire_allowance}]] [format %.1f [expr {-$out_min}]] \
-      $in_min] "\t"]
+      [format %.1f [expr {2 * $clk_period - $out_max - $in_max}]] [format %.1f $limit] \
+      [format %.1f [expr {-$out_min}]] $in_min] "\t"]
   }
 }
 set file [open $reports/boundaries.txt w]
