@@ -77,6 +77,7 @@ class tmc_tb_ddr5_device;
   bit                 tick_now;
   int                 refs_now;
   longint             ticks;
+  longint             last_tick;
   bit                 urgent_lag;
   bit                 round_done   [         4];
   bit                 hot;
@@ -542,6 +543,7 @@ class tmc_tb_ddr5_device;
     tick_now     = 0;
     refs_now     = 0;
     ticks        = 0;
+    last_tick    = LONG_AGO;
     urgent_lag   = 0;
     worst_debt   = 0;
     lowest_debt  = 0;
@@ -591,7 +593,8 @@ class tmc_tb_ddr5_device;
     phase += temp_high ? 16 : 8;
     if (phase >= int'(cfg.tim.t_refi)) begin
       phase -= int'(cfg.tim.t_refi);
-      tick_now = 1;
+      tick_now  = 1;
+      last_tick = cycle;
       ticks++;
     end
   endfunction

@@ -144,6 +144,19 @@ class tmc_tb_phy_model;
   longint            act_log                 [$];
   dram_key_t         act_log_row             [$];
 
+  // maintenance repeats and write batches
+  tmc_phy_cmd_t      maintenance_recent      [$];
+  longint            maintenance_recent_cycle[$];
+  longint            writes_issued;
+  int                batch_writes;
+  longint            batch_last_write;
+  bit                batch_low_armed;
+  bit                batch_low_reached;
+  int                batch_longest;
+  longint            batch_low_ends;
+  longint            batch_checked;
+  longint            read_unready_last;
+
   // statistics
   longint            bus_starts             [        $];
   longint            command_count          [tmc_cmd_e];
@@ -212,6 +225,14 @@ class tmc_tb_phy_model;
     shadow_pending         = 0;
     copy_cycle.delete();
     foreach (copy_candidate[r]) copy_candidate[r].delete();
+    maintenance_recent.delete();
+    maintenance_recent_cycle.delete();
+    writes_issued          = 0;
+    batch_writes           = 0;
+    batch_last_write       = LONG_AGO;
+    batch_low_armed        = 0;
+    batch_low_reached      = 0;
+    read_unready_last      = NEVER;
   endfunction
 
   function void arm_shadow(longint pulse, tmc_timing_t next);
@@ -312,6 +333,9 @@ class tmc_tb_phy_model;
     program_refs         = 0;
     rfm_times.delete();
     ref_times.delete();
+    batch_longest        = 0;
+    batch_low_ends       = 0;
+    batch_checked        = 0;
   endfunction
 
   // Every rank must first see exactly the commands of the init program, in order and with its
@@ -374,6 +398,10 @@ class tmc_tb_phy_model;
       else if (cycle < init_free_at[r] && !(init_interleave && preempting(cmd)))
         fail($sformatf("%s before the init program of rank %0d ended", show(cmd, t), r));
       else if (cycle < init_free_at[r] && cmd.cmd == CMD_REFAB) program_refs++;
+      return;
+    end
+    if (!init_interleave && !mode && preempting(cmd)) begin
+      if (cmd.cmd == CMD_REFAB) program_refs++;
       return;
     end
     if (init_interleave && !mode) begin
@@ -559,6 +587,7 @@ class tmc_tb_phy_model;
       times[0] = first_time;
     end
     if (shadow_pending && slots.size() > 0) add_candidate(cycle - 4);
+    batch_observe(cycle);
     foreach (slots[i]) execute(slots[i], times[i], cycle);
 
     take_write_data(o, cycle);
@@ -648,7 +677,15 @@ class tmc_tb_phy_model;
     init_check(cmd, t, cycle);
     if (kind == CMD_ACT && device.refresh_urgent())
       fail($sformatf("%s to a rank at its refresh postponement limit", show(cmd, t)));
-    if (!is_column(kind) && !(kind inside {CMD_ACT, CMD_PREPB})) last_maintenance_cycle = cycle;
+    if (!is_column(kind) && !(kind inside {CMD_ACT, CMD_PREPB})) begin
+      last_maintenance_cycle = cycle;
+      maintenance_repeat(cmd, t, cycle);
+    end
+    if (kind == CMD_PDE && device.refresh_on && device.debt > 0)
+      fail($sformatf("%s with the refresh debt of rank %0d at %0d (last tick in cycle %0d)",
+                     show(cmd, t), cmd.rank, device.debt, device.last_tick));
+    if (kind inside {CMD_WR, CMD_WRA}) batch_write(cmd, t, cycle);
+    if (kind inside {CMD_RD, CMD_RDA}) batch_writes = 0;
     if (kind == CMD_SRE && obligation[cmd.rank].open)
       fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
     if (kind == CMD_REFAB && obligation[cmd.rank].open && obligation[cmd.rank].reference == 8 * cycle)
@@ -1070,6 +1107,129 @@ class tmc_tb_phy_model;
     for (int r = 0; r < cfg.ranks; r++)
     if (obligation[r].open && !obligation[r].first_done && 8 * cycle + 7 > obligation[r].deadline)
       fail($sformatf("rank %0d: no RFMab by CK %0d after Alert", r, obligation[r].deadline));
+  endfunction
+
+  // Same code, rank and fields, with the phase left out
+  function void maintenance_repeat(tmc_phy_cmd_t cmd, longint t, longint cycle);
+    tmc_phy_cmd_t same = cmd;
+    same.phase = '0;
+    while (maintenance_recent_cycle.size() > 0 && maintenance_recent_cycle[0] < cycle - 2) begin
+      void'(maintenance_recent.pop_front());
+      void'(maintenance_recent_cycle.pop_front());
+    end
+    foreach (maintenance_recent[i])
+    if (maintenance_recent[i] == same && maintenance_recent_cycle[i] < cycle)
+      fail($sformatf("%s repeated %0d cycles after the same command to the rank", show(cmd, t),
+                     cycle - maintenance_recent_cycle[i]));
+    maintenance_recent.push_back(same);
+    maintenance_recent_cycle.push_back(cycle);
+  endfunction
+
+  // Write batches as the ports show them. A run is the WR commands of the subchannel with no
+  // RD between them and no gap of BATCH_GAP cycles. One run can still hold two batches if the
+  // second started because no read was queued, because a write passed the age cap, or after a
+  // batch gave way, which takes 16 cycles without a column command. So a run is held to
+  // BATCH.max only while a read accepted well before its previous WR is still waiting and no
+  // write can be past the age cap. The queue count lies between the lines answered with B and
+  // the lines accepted at AW, less the WR issued.
+  localparam int BATCH_GAP = 16;
+  localparam int BATCH_READ_MARGIN = 32;
+
+  // Reads of the subchannel still waiting for their RD, accepted by the given cycle
+  function bit accepted_by(dram_key_t key, longint cycle);
+    for (int i = 0; i < scoreboard.host_reads[sc][key].size(); i++) begin
+      longint uid = scoreboard.host_reads[sc][key][i];
+      if (scoreboard.read_accept_cycle.exists(uid) && scoreboard.read_accept_cycle[uid] <= cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit read_waiting(longint cycle);
+    dram_key_t key;
+    if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return 0;
+    do if (accepted_by(key, cycle)) return 1; while (scoreboard.host_reads[sc].next(key));
+    return 0;
+  endfunction
+
+  function bit write_past_age_cap(longint cycle);
+    dram_key_t key;
+    if (!scoreboard.host_write_cycles.exists(sc) || !scoreboard.host_write_cycles[sc].first(key))
+      return 0;
+    do
+      if (scoreboard.host_write_cycles[sc][key].size() > 0 &&
+          cycle - scoreboard.host_write_cycles[sc][key][0] >= longint'(cfg.age_cap))
+        return 1;
+    while (scoreboard.host_write_cycles[sc].next(key));
+    return 0;
+  endfunction
+
+  // A waiting row-hit read whose column command every timing allows within two cycles, from
+  // the commands of the cycles before. A batch cannot give way to writes, or start again after
+  // giving way, while such a read waits.
+  function void batch_observe(longint cycle);
+    if (!read_ready(cycle)) read_unready_last = cycle;
+  endfunction
+
+  function bit read_ready(longint cycle);
+    longint    limit = 8 * cycle + 16;
+    longint    rcd = longint'(cfg.tim.t_rcd);
+    longint    ccd_l = longint'(cfg.tim.t_ccd_l);
+    longint    ccd_s = longint'(cfg.tim.t_ccd_s);
+    longint    wtr_l = longint'(cfg.tim.cwl) + 8 + longint'(cfg.tim.t_wtr_l);
+    longint    wtr_s = longint'(cfg.tim.cwl) + 8 + longint'(cfg.tim.t_wtr_s);
+    dram_key_t key;
+    if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return 0;
+    do begin
+      tmc_daddr_t        addr;
+      tmc_tb_ddr5_device device;
+      int                b;
+      int                g;
+      addr   = tmc_daddr_t'(key);
+      device = devices[addr.rank];
+      g      = int'(addr.bg);
+      b      = g * 4 + int'(addr.ba);
+      if (device.open[b] && device.open_row[b] == int'(addr.row) && !obligation[addr.rank].open &&
+          device.power == tmc_tb_ddr5_device::POWER_ACTIVE && device.bank_act[b] + rcd <= limit &&
+          device.group_rd[g] + ccd_l <= limit && device.last_rd + ccd_s <= limit &&
+          device.group_wr[g] + wtr_l <= limit && device.last_wr + wtr_s <= limit &&
+          accepted_by(key, cycle - BATCH_READ_MARGIN))
+        return 1;
+    end while (scoreboard.host_reads[sc].next(key));
+    return 0;
+  endfunction
+
+  // Called before the device model takes the WR, so that its timings still show the reads.
+  function void batch_write(tmc_phy_cmd_t cmd, longint t, longint cycle);
+    longint queued_most;
+    longint queued_least;
+    bit     held;
+    int     window = (int'(cfg.tim.t_rcd) + 7) / 8 + 6;
+    if (cycle - batch_last_write >= BATCH_GAP) batch_writes = 0;
+    held = batch_writes > 0 && !cfg.ras_cfg.scrub_en && !write_past_age_cap(cycle) &&
+        read_waiting(batch_last_write - BATCH_READ_MARGIN);
+    if (batch_writes == 0) begin
+      queued_least      = scoreboard.host_writes_answered[sc] - writes_issued;
+      batch_low_reached = 0;
+      batch_low_armed   = !cfg.ras_cfg.scrub_en && !scoreboard.host_merge_seen[sc] &&
+          queued_least > cfg.wq_lwm && read_unready_last < cycle - window;
+    end else if (held && batch_low_reached)
+      fail($sformatf("%s in a write batch after the write queue fell to the low watermark %0d",
+                     show(cmd, t), cfg.wq_lwm));
+    batch_writes++;
+    writes_issued++;
+    if (held) batch_checked++;
+    if (batch_writes > batch_longest) batch_longest = batch_writes;
+    if (held && cfg.max_batch > 0 && batch_writes > cfg.max_batch)
+      fail($sformatf("%s is WR %0d of one write batch, BATCH.max %0d", show(cmd, t),
+                     batch_writes, cfg.max_batch));
+    queued_most = scoreboard.host_writes_in[sc] - writes_issued;
+    if (queued_most <= 0) scoreboard.host_merge_seen[sc] = 0;
+    if (batch_low_armed && !batch_low_reached && queued_most <= cfg.wq_lwm) begin
+      batch_low_reached = 1;
+      batch_low_ends++;
+    end
+    batch_last_write = cycle;
   endfunction
 
   function bit obligations_open();

@@ -17,6 +17,15 @@ class tmc_tb_scoreboard;
   longint          lines_checked;
   longint          lines_by_port[NUM_PORTS];
 
+  // Host writes by subchannel for the write batch check: AW cycles of the lines not yet
+  // written, lines accepted and answered, and whether a line met a queued one. A read that may
+  // be forwarded from a write is left out of read_accept_cycle.
+  longint          host_write_cycles[int]                       [dram_key_t] [$];
+  longint          host_writes_in[int];
+  longint          host_writes_answered[int];
+  bit              host_merge_seen[int];
+  longint          read_accept_cycle[longint];
+
   // totals
   longint          reads_done;
   longint          writes_done;
@@ -38,6 +47,11 @@ class tmc_tb_scoreboard;
     events[EVENT_MERGE]   = 0;
     events[EVENT_RMW]     = 0;
     trace_line            = -1;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      host_writes_in[sc]       = 0;
+      host_writes_answered[sc] = 0;
+      host_merge_seen[sc]      = 0;
+    end
     void'($value$plusargs("trace_line=%h", trace_line));
   endfunction
 
@@ -64,6 +78,13 @@ class tmc_tb_scoreboard;
     model.open_reads.delete();
     seen_data.delete();
     seen_mask.delete();
+    host_write_cycles.delete();
+    read_accept_cycle.delete();
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      host_writes_in[sc]       = 0;
+      host_writes_answered[sc] = 0;
+      host_merge_seen[sc]      = 0;
+    end
   endfunction
 
   // line data and mask that a write burst gives each of its lines
@@ -112,6 +133,12 @@ class tmc_tb_scoreboard;
       writes_since_dram[loc.sc][key]++;
       if (!(&mask[line])) partial_pending[loc.sc][key] = 1;
       write_lines++;
+      if (host_write_cycles[loc.sc].exists(key) && host_write_cycles[loc.sc][key].size() > 0)
+        host_merge_seen[loc.sc] = 1;
+      host_write_cycles[loc.sc][key].push_back(cycle);
+      host_writes_in[loc.sc]++;
+      if (host_reads[loc.sc].exists(key))
+        foreach (host_reads[loc.sc][key][i]) read_accept_cycle.delete(host_reads[loc.sc][key][i]);
     end
   endfunction
 
@@ -126,6 +153,7 @@ class tmc_tb_scoreboard;
     if (txn.expected != AXI_RESP_OKAY) return;
     txn.lines(touched);
     foreach (touched[i]) begin
+      host_writes_answered[cfg.decode(touched[i]).sc]++;
       model.complete_write(txn.uid, touched[i], cycle);
       trace(touched[i], $sformatf("B, %s", txn.describe()));
     end
@@ -139,8 +167,12 @@ class tmc_tb_scoreboard;
     model.read_opened(txn.uid, cycle);
     if (txn.expected != AXI_RESP_OKAY) return;
     txn.lines(touched);
+    read_accept_cycle[txn.uid] = cycle;
     foreach (touched[i]) begin
       dram_loc_t loc = cfg.decode(touched[i]);
+      dram_key_t key = tmc_tb_config::key_of(loc.addr);
+      if (host_write_cycles[loc.sc].exists(key) && host_write_cycles[loc.sc][key].size() > 0)
+        read_accept_cycle.delete(txn.uid);
       trace(touched[i], {"AR ", txn.describe()});
       host_reads[loc.sc][tmc_tb_config::key_of(loc.addr)].push_back(txn.uid);
       read_lines++;
@@ -228,6 +260,7 @@ class tmc_tb_scoreboard;
     longint touched[$];
     check_lines(txn, cycle);
     model.read_closed(txn.uid);
+    read_accept_cycle.delete(txn.uid);
     reads_done++;
     if (txn.expected == AXI_RESP_OKAY) lines_by_port[txn.port] += txn.len / 2 + 1;
     last_response = cycle;
@@ -243,6 +276,7 @@ class tmc_tb_scoreboard;
           if (txn.rresp[0] == AXI_RESP_OKAY) note_event(EVENT_FORWARD);
           break;
         end
+        if (host_reads[loc.sc][key].size() == 0) host_reads[loc.sc].delete(key);
       end
     end
   endfunction
@@ -263,9 +297,10 @@ class tmc_tb_scoreboard;
   // DRAM commands seen by the PHY models, for the forward, merge and RMW events
   function void dram_read(int sc, dram_key_t key, longint t);
     trace_dram(sc, key, $sformatf("DRAM RD at CK %0d", t));
-    if (host_reads[sc].exists(key) && host_reads[sc][key].size() > 0)
+    if (host_reads[sc].exists(key) && host_reads[sc][key].size() > 0) begin
       void'(host_reads[sc][key].pop_front());
-    else if (partial_pending[sc].exists(key)) note_event(EVENT_RMW);
+      if (host_reads[sc][key].size() == 0) host_reads[sc].delete(key);
+    end else if (partial_pending[sc].exists(key)) note_event(EVENT_RMW);
   endfunction
 
   function void dram_write(int sc, dram_key_t key, longint t);
@@ -273,6 +308,8 @@ class tmc_tb_scoreboard;
     if (writes_since_dram[sc].exists(key) && writes_since_dram[sc][key] >= 2)
       note_event(EVENT_MERGE);
     writes_since_dram[sc][key] = 0;
+    if (host_write_cycles[sc].exists(key) && host_write_cycles[sc][key].size() > 0)
+      void'(host_write_cycles[sc][key].pop_front());
     if (partial_pending[sc].exists(key)) partial_pending[sc].delete(key);
   endfunction
 
