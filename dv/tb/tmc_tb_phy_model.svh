@@ -1129,26 +1129,29 @@ class tmc_tb_phy_model;
   // RD between them and no gap of BATCH_GAP cycles. One run can still hold two batches if the
   // second started because no read was queued, because a write passed the age cap, or after a
   // batch gave way, which takes 16 cycles without a column command. So a run is held to
-  // BATCH.max only while a read accepted well before its previous WR is still waiting and no
-  // write can be past the age cap. The queue count lies between the lines answered with B and
-  // the lines accepted at AW, less the WR issued.
+  // BATCH.max only while a read is known to be queued and no write can be past the age cap.
+  // A read is taken as queued once BATCH_READ_MARGIN cycles have passed since its AR while its
+  // port holds fewer read lines than its reorder quota. The queue count lies between the
+  // lines answered with B and the lines accepted at AW, less the WR issued.
   localparam int BATCH_GAP = 16;
   localparam int BATCH_READ_MARGIN = 32;
+  localparam int PORT_LINE_QUOTA = 32;
 
-  // Reads of the subchannel still waiting for their RD, accepted by the given cycle
-  function bit accepted_by(dram_key_t key, longint cycle);
+  function bit read_queued(dram_key_t key, longint accepted_by);
     for (int i = 0; i < scoreboard.host_reads[sc][key].size(); i++) begin
       longint uid = scoreboard.host_reads[sc][key][i];
-      if (scoreboard.read_accept_cycle.exists(uid) && scoreboard.read_accept_cycle[uid] <= cycle)
+      if (scoreboard.read_accept_cycle.exists(uid) && scoreboard.read_port.exists(uid) &&
+          scoreboard.read_accept_cycle[uid] <= accepted_by &&
+          scoreboard.port_read_lines[scoreboard.read_port[uid]] < PORT_LINE_QUOTA)
         return 1;
     end
     return 0;
   endfunction
 
-  function bit read_waiting(longint cycle);
+  function bit read_waiting(longint accepted_by);
     dram_key_t key;
     if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return 0;
-    do if (accepted_by(key, cycle)) return 1; while (scoreboard.host_reads[sc].next(key));
+    do if (read_queued(key, accepted_by)) return 1; while (scoreboard.host_reads[sc].next(key));
     return 0;
   endfunction
 
@@ -1193,7 +1196,7 @@ class tmc_tb_phy_model;
           device.power == tmc_tb_ddr5_device::POWER_ACTIVE && device.bank_act[b] + rcd <= limit &&
           device.group_rd[g] + ccd_l <= limit && device.last_rd + ccd_s <= limit &&
           device.group_wr[g] + wtr_l <= limit && device.last_wr + wtr_s <= limit &&
-          accepted_by(key, cycle - BATCH_READ_MARGIN))
+          read_queued(key, cycle - BATCH_READ_MARGIN))
         return 1;
     end while (scoreboard.host_reads[sc].next(key));
     return 0;
@@ -1212,7 +1215,8 @@ class tmc_tb_phy_model;
       queued_least      = scoreboard.host_writes_answered[sc] - writes_issued;
       batch_low_reached = 0;
       batch_low_armed   = !cfg.ras_cfg.scrub_en && !scoreboard.host_merge_seen[sc] &&
-          queued_least > cfg.wq_lwm && read_unready_last < cycle - window;
+          !write_past_age_cap(cycle) && queued_least > cfg.wq_lwm &&
+          read_unready_last < cycle - window;
     end else if (held && batch_low_reached)
       fail($sformatf("%s in a write batch after the write queue fell to the low watermark %0d",
                      show(cmd, t), cfg.wq_lwm));

@@ -18,13 +18,16 @@ class tmc_tb_scoreboard;
   longint          lines_by_port[NUM_PORTS];
 
   // Host writes by subchannel for the write batch check: AW cycles of the lines not yet
-  // written, lines accepted and answered, and whether a line met a queued one. A read that may
-  // be forwarded from a write is left out of read_accept_cycle.
+  // written, lines accepted and answered, and whether a line met a queued one. Reads by AR
+  // cycle and port, and the read lines each port has outstanding. A read that may be
+  // forwarded from a write is left out of read_accept_cycle.
   longint          host_write_cycles[int]                       [dram_key_t] [$];
   longint          host_writes_in[int];
   longint          host_writes_answered[int];
   bit              host_merge_seen[int];
   longint          read_accept_cycle[longint];
+  int              read_port[longint];
+  int              port_read_lines[int];
 
   // totals
   longint          reads_done;
@@ -80,6 +83,8 @@ class tmc_tb_scoreboard;
     seen_mask.delete();
     host_write_cycles.delete();
     read_accept_cycle.delete();
+    read_port.delete();
+    port_read_lines.delete();
     for (int sc = 0; sc < NUM_SC; sc++) begin
       host_writes_in[sc]       = 0;
       host_writes_answered[sc] = 0;
@@ -168,6 +173,9 @@ class tmc_tb_scoreboard;
     if (txn.expected != AXI_RESP_OKAY) return;
     txn.lines(touched);
     read_accept_cycle[txn.uid] = cycle;
+    read_port[txn.uid]         = txn.port;
+    if (!port_read_lines.exists(txn.port)) port_read_lines[txn.port] = 0;
+    port_read_lines[txn.port] += touched.size();
     foreach (touched[i]) begin
       dram_loc_t loc = cfg.decode(touched[i]);
       dram_key_t key = tmc_tb_config::key_of(loc.addr);
@@ -261,6 +269,12 @@ class tmc_tb_scoreboard;
     check_lines(txn, cycle);
     model.read_closed(txn.uid);
     read_accept_cycle.delete(txn.uid);
+    if (read_port.exists(txn.uid)) begin
+      txn.lines(touched);
+      port_read_lines[txn.port] -= touched.size();
+      touched.delete();
+      read_port.delete(txn.uid);
+    end
     reads_done++;
     if (txn.expected == AXI_RESP_OKAY) lines_by_port[txn.port] += txn.len / 2 + 1;
     last_response = cycle;

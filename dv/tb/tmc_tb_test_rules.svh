@@ -186,6 +186,8 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
 
   // A stream of row-hit reads to one bank of subchannel A on every port, and once it runs,
   // full-line writes to other banks of A. Refresh is off so that no PREab closes the read row.
+  // Each port keeps 24 reads outstanding, below its reorder quota, and together they keep
+  // the read queue full.
   task batch_stream(int writes);
     longint read_lines [$];
     longint write_lines[$];
@@ -193,6 +195,7 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     longint write_block = read_block + 7;
     env.cfg.age_cap        = 16'hFFFF;
     env.cfg.ref_cfg.enable = 0;
+    foreach (env.masters[p]) env.masters[p].max_reads = 24;
     wait_reset_release();
     program_registers();
     lines_of_bank(read_block, 0, 0, read_lines);
@@ -256,6 +259,8 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     read_address.row = 5;
     board.host_reads[0][tmc_tb_config::key_of(read_address)] = waiting;
     board.read_accept_cycle[77] = 0;
+    board.read_port[77]         = 0;
+    board.port_read_lines[0]    = 1;
     board.host_writes_in[0]       = 8;
     board.host_writes_answered[0] = 8;
     phy.devices[0].open[0]     = 1;
@@ -263,7 +268,7 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     return phy;
   endfunction
 
-  // Five WR one cycle apart with a row-hit read waiting throughout
+  // Five WR one cycle apart with a row-hit read queued throughout
   function void batch_case(string what, string part, int batch_max, int low, bit caught,
                            ref int cases);
     tmc_tb_scoreboard board = new(env.cfg, env.model, env.coverage);
