@@ -460,7 +460,12 @@ The testbench is built like every other bench, from the repository root::
    dv/build_bench.sh dv/tb/files.f tb_top build/top 4
    build/top/sim +test=random_mix +timing=dv/tests/cases/timing/ddr5_7600_x4_1r_32b.txt
 
-``dv/run_tests.sh`` builds it and runs every line of ``dv/tests/tests.txt``. A seed is given
+``dv/run_tests.sh`` builds it and runs every line of ``dv/tests/tests.txt``. A test listed in
+``dv/known_issues.txt`` names, in double quotes, an extended regular expression for its one
+expected failure message (for the random mix, the utilization message of its target). The
+runner reads the log of a failing listed test and counts it as a known issue only if its single
+``TEST FAILED`` line matches that expression and the log holds no other error, assertion or
+crash. Any other failure of a listed test, a time-out included, fails the run. A seed is given
 with ``+verilator+seed+<n>``, and ``+verbose=1`` prints APB transfers and commands
 (``+verbose=2`` adds AXI handshakes). ``+trace_line=<hex>`` follows one line address through
 its AXI bursts, its DRAM commands and its write data, which is usually the quickest way into a
@@ -1896,7 +1901,8 @@ the one already built there and fails if there is none. It prints each failing r
 one command that reruns it, prints the spread (minimum, median and maximum) of every
 ``METRIC`` figure over the runs, and ends
 with ``N passed, N failed``. A failing run counts as failed even when its test is listed in
-``dv/known_issues.txt``, and the listing marks it. A failure found at a drawn seed is listed
+``dv/known_issues.txt``, and the listing marks it as a known issue only if it failed with the
+listed message. A failure found at a drawn seed is listed
 there as ``top/<test>@<seed>``, which the CI run of the fixed seeds does not match. CI keeps
 the fixed seeds of ``dv/tests/tests.txt``.
 

@@ -81,9 +81,26 @@ for seed in "${seeds[@]}"; do
 done
 wait
 
-# Failures, each with the command that reruns it
-known=()
-[ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')
+# Failures, each with the command that reruns it. A failure is marked as a known issue only
+# if its test (or test@seed) is listed and its one TEST FAILED message matches the listed
+# expression, with no other error in its log.
+declare -A known=()
+if [ -e dv/known_issues.txt ]; then
+  while read -r line; do
+    case "$line" in '' | \#*) continue ;; esac
+    [[ $line =~ ^([^[:space:]]+)[[:space:]]+\"([^\"]+)\" ]] && known[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  done < dv/known_issues.txt
+fi
+expected_failure() {
+  local pattern=$1 log=$2 message
+  [ -f "$log" ] || return 1
+  [ "$(grep -c '^TEST FAILED' "$log")" -eq 1 ] || return 1
+  message=$(grep '^TEST FAILED: ' "$log")
+  message=${message#TEST FAILED: }
+  [[ $message =~ $pattern ]] || return 1
+  [ "$(grep -c ' ERROR ' "$log")" -le 1 ] || return 1
+  ! grep -v 'tmc_tb_log.svh' "$log" | grep -q '%Error\|%Fatal\|%Warning\|Assertion failed\|Segmentation\|Aborted'
+}
 pass=0
 fail=0
 while read -r test seed status; do
@@ -93,8 +110,9 @@ while read -r test seed status; do
   fi
   fail=$((fail + 1))
   note=
-  for k in "${known[@]}"; do
-    [ "$k" = "top/$test" ] || [ "$k" = "top/$test@$seed" ] && note=" (known issue)"
+  for k in "top/$test" "top/$test@$seed"; do
+    [ -n "${known[$k]+set}" ] && [ "$status" = FAIL ] &&
+      expected_failure "${known[$k]}" "$build/logs/$test.$seed.log" && note=" (known issue)"
   done
   line=$(grep -- "^$test " dv/tests/tests.txt)
   args=$(sed -E "s/\+verilator\+seed\+[0-9]+/+verilator+seed+$seed/" <<< "${line#* }")

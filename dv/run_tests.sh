@@ -38,9 +38,34 @@ done
 mkdir -p "$build/dat"
 for b in "${benches[@]}"; do rm -f "$build/dat/${b%%:*}".*.dat; done
 
-known=()
-[ -e dv/known_issues.txt ] && mapfile -t known < <(grep -v '^\s*#' dv/known_issues.txt | awk 'NF {print $1}')
-is_known() { local t; for t in "${known[@]}"; do [ "$t" = "$1" ] && return 0; done; return 1; }
+# Known issues: test id and the extended regular expression that its failure message matches
+declare -A known=()
+if [ -e dv/known_issues.txt ]; then
+  while read -r line; do
+    case "$line" in '' | \#*) continue ;; esac
+    if [[ $line =~ ^([^[:space:]]+)[[:space:]]+\"([^\"]+)\" ]]; then
+      known[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    else
+      echo "dv/known_issues.txt: no expected failure in: $line"
+      known_bad=1
+    fi
+  done < dv/known_issues.txt
+fi
+is_known() { [ -n "${known[$1]+set}" ]; }
+
+# A listed test fails as expected only with its one TEST FAILED line matching the listed
+# message and no other error in its log: no second failure, assertion or crash.
+expected_failure() {
+  local log=$2 message
+  [ -f "$log" ] || return 1
+  grep -q '^TEST PASSED' "$log" && return 1
+  [ "$(grep -c '^TEST FAILED' "$log")" -eq 1 ] || return 1
+  message=$(grep '^TEST FAILED: ' "$log")
+  message=${message#TEST FAILED: }
+  [[ $message =~ ${known[$1]} ]] || return 1
+  [ "$(grep -c ' ERROR ' "$log")" -le 1 ] || return 1
+  ! grep -v 'tmc_tb_log.svh' "$log" | grep -q '%Error\|%Fatal\|%Warning\|Assertion failed\|Segmentation\|Aborted'
+}
 
 results=$build/results.txt
 : > "$results"
@@ -70,20 +95,20 @@ run_test() {
   timeout "$limit" "$dir/sim" "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED\|%Error' "$log"; then
-    echo "$id PASS" >> "$results"
+    echo "$id PASS $log" >> "$results"
   elif [ $rc -eq 124 ]; then
-    echo "$id TIMEOUT" >> "$results"
+    echo "$id TIMEOUT $log" >> "$results"
   else
-    echo "$id FAIL" >> "$results"
+    echo "$id FAIL $log" >> "$results"
   fi
 }
 
 run_script() {
   local id=$1 cmd=$2
   if bash -c "$cmd" > "$build/${id/\//.}.log" 2>&1; then
-    echo "$id PASS" >> "$results"
+    echo "$id PASS $build/${id/\//.}.log" >> "$results"
   else
-    echo "$id FAIL" >> "$results"
+    echo "$id FAIL $build/${id/\//.}.log" >> "$results"
   fi
 }
 
@@ -177,13 +202,20 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
 done
 
 pass=0; fail=0; xfail=0; xpass=0
-while read -r id status; do
-  if is_known "$id"; then
-    if [ "$status" = PASS ]; then echo "XPASS $id (listed as a known issue)"; xpass=$((xpass+1)); pass=$((pass+1))
-    else echo "KNOWN $id $status"; xfail=$((xfail+1)); fi
+while read -r id status log; do
+  if is_known "$id" && [ "$status" = PASS ]; then
+    echo "XPASS $id (listed as a known issue)"; xpass=$((xpass+1)); pass=$((pass+1))
+  elif is_known "$id" && [ "$status" = FAIL ] && expected_failure "$id" "$log"; then
+    echo "KNOWN $id $status"; xfail=$((xfail+1))
+  elif is_known "$id"; then
+    echo "FAIL  $id $status, not the failure listed in dv/known_issues.txt"; fail=$((fail+1))
   elif [ "$status" = PASS ]; then echo "PASS  $id"; pass=$((pass+1))
   else echo "FAIL  $id $status"; fail=$((fail+1)); fi
 done < <(sort "$results")
+if [ "${known_bad:-0}" = 1 ]; then
+  echo "dv/known_issues.txt has a line without its expected failure"
+  fail=$((fail+1))
+fi
 if [ ${#benches[@]} -eq 0 ]; then
   echo "no testbench selected"
   fail=$((fail+1))
