@@ -334,7 +334,9 @@ its own registered copy of the previous cycle's slots:
   so a granted request can still be presented for one cycle (refresh, PRAC) or two
   (sequencer). Stage 3 does not grant the same command to the same rank again in the two
   cycles after a grant (no second REFab inside tRFC, no extra RFMab, no repeated MRW). The
-  sequencer's acknowledge is registered on its way back.
+  PREab that stage 3 puts in front of a drained request is recorded the same way, so a PREab
+  request to that rank waits two cycles behind it. The sequencer's acknowledge is registered
+  on its way back.
 * **Late drops.** A PDE is dropped when its rank had a queued entry or an insert in the
   previous cycle (``pending_r`` in ``tmc_sched``, a registered superset of the queued ranks),
   or when an obligation is open. An SRE is dropped while the registered Alert is high or an
@@ -383,6 +385,11 @@ counts as ready for its own. An entry in stage 3 keeps its bit, so a candidate t
 re-check does not make its queue look empty for a cycle. The rule is an OR over the 64 or 32
 registered bits of each queue and adds nothing behind stage 3.
 
+The batch counts follow the issued column commands, while stage 3 already holds the
+candidates picked in the previous cycle. A WR there issues only while the batch still has room
+by ``BATCH.max`` and the low watermark, and none issues in the cycle after a batch ended by
+those rules, so the limits hold exactly with the pick pipeline running at full rate.
+
 A batch gives way like this only after one column command of its own, and never while one of
 its own entries is past the age cap, which would start it again at once. A write batch that
 gave way comes back as soon as a write is ready soon and no read is, even below the high
@@ -417,7 +424,13 @@ these values the caps seldom act.
 The page policy is open (a bank is closed after ``idle_timer`` cycles without a column
 command, checked against waiting hits like any PRE, with a blocked bank's timer restarted so
 the next idle bank gets its turn), closed (every column command auto-precharges) or adaptive
-(auto-precharge when no other queued entry hits the row). The random mix target needs closed
+(auto-precharge when no other queued entry hits the row). Stage 3 drops the auto-precharge
+where the internal precharge would come before ACT + tRAS or, for a read, inside the bank's
+write recovery. For tRAS it keeps per bank, for RDA and for WRA, the CK from which the
+internal precharge is past tRAS, loaded by its own ACT and compared with the shared cycle
+counter like the recovery timers. These masks are thermometers, so the first legal phase of
+a column candidate is in its mask exactly when every legal phase is, and the check runs beside
+the phase choice. The random mix target needs closed
 or adaptive, because the row slot carries only one ACT or PRE per cycle.
 
 Forwarding, merging and RMW
@@ -1172,21 +1185,26 @@ HOLD           Host held. Four cycles, then wait for both ``i_idle``. The power 
                may only wake ranks here
 PASS           One quiesce step (PDX, SRX, PREab, REFab, SRE or the final SRX) on a
                set of ranks
-SETTLE         Wait for quiet ranks, no obligation and no urgent REF, and before a clock
-               change also for ``i_settled`` of both subchannels
+SETTLE         Wait for quiet ranks, no obligation, no urgent REF and no timing-safe
+               window, and before a clock change also for ``i_settled`` of both
+               subchannels
 CLOCK          Clock-change request and acknowledge
 OWN            Slots owned, ``i_settled`` read from the third cycle on, then the copy,
                the program of a cold restart or the park of a DRAM reset
 COPY           ``o_tim_copy`` in the first cycle, four cycles owned in all
 FETCH, EXEC    One program instruction each, fetched into a register. FETCH waits while
-               an obligation is open or a REF is urgent
+               an obligation or a window is open, and for a WAIT, RESET or END also
+               while a REF is urgent. A command instruction starts per subchannel
 ============== ======================================================================
 
 Command engine
 ~~~~~~~~~~~~~~
 
 Every program instruction and every quiesce step becomes a target set of one bit per
-subchannel and rank, loaded in the cycle we enter it. Each subchannel presents a registered
+subchannel and rank, loaded in the cycle we enter it. A command instruction loads the targets
+of a subchannel only once that subchannel is ready (no urgent REF on it, ``i_settled``, not
+paused, no obligation anywhere), and ``part_r`` remembers the subchannels still waiting, so EXEC
+ends when both the target set and ``part_r`` are empty. Each subchannel presents a registered
 request for its lowest target. A target is cleared when slot 1 of its subchannel carries the
 same command to the same rank and our request was presented two cycles earlier, since the
 subchannel registers the request and we see the slots a cycle after the grant. An obligation
@@ -1212,7 +1230,12 @@ Power units
 ~~~~~~~~~~~
 
 Each power unit tracks the power state of its ranks from both slots and keeps a 16-bit
-saturating idle count per rank. Its request is recomputed every cycle from the state after this
+saturating idle count per rank. The count stops while ``i_debt_due`` or ``i_ts_window`` is set.
+``i_debt_due`` comes from the subchannel as the debt above zero or the refresh engine's
+``o_tick_near``, a registered compare of the phase plus 80 CK with tREFI, because a PDE decided
+now is on the slots three cycles later and the tick may come in between. The window also holds
+back SRE and SRX, and the flag rises early enough that a PDE or SRE decided just before it is
+on the pins before the cadence decides its first request. Its request is recomputed every cycle from the state after this
 cycle's commands, so a command never gets asked for twice. Exits (PDX, SRX) come first, then SRE,
 then PDE, lowest rank first. PDE and SRE requests carry ``drain``, which makes the issue stage
 close open rows with PREab and hold ACTs to the rank while the request is up.
@@ -1237,14 +1260,15 @@ Pre-emption
 
 An open obligation stops the state machine at its next boundary. FETCH does not fetch, and HOLD
 and PASS do not start the next step, while any obligation is open on either subchannel. An
-urgent REF of an awake rank stops FETCH in the same way, yields the subchannel except inside a
-quiet wait, and sends OWN back to SETTLE. HOLD and
+urgent REF of an awake rank stops FETCH for a WAIT, RESET or END in the same way, yields the
+subchannel except inside a quiet wait, and sends OWN back to SETTLE. HOLD and
 PASS need not wait for it, because the refresh engine has the slot whenever the sequencer
 does not own it. The ranks are masked to the awake ones, because no program or copy wakes a
-rank, and the flag of a rank in self-refresh stays set while its debt is at the limit. We stop
-both subchannels because a program instruction may target both, and keeping one order of
-instructions is simpler to specify than letting the subchannels drift apart. The command engine
-needs no change for this, since a step that has started simply finishes.
+rank, and the flag of a rank in self-refresh stays set while its debt is at the limit. We keep
+one order of instructions for both subchannels, which is simpler to specify than letting them
+drift apart, but a command instruction starts on each subchannel on its own. Requiring one cycle
+in which both are settled and neither has an urgent REF can starve: with the REFs of the two
+subchannels staggered by less than tRFC, some tRFC runs on one of them in every cycle.
 
 Ownership is given back per subchannel through ``yield_r``, a register computed from the next
 state. A subchannel is yielded when it has an obligation or an urgent REF, nothing of the
@@ -1270,6 +1294,23 @@ quiet wait too, since the wait is being restarted anyway. The yield then lasts u
 of the subchannel are out. This matters for PRAC-1, whose RFMab closes the obligation while an
 urgent REFab to the same rank must still wait out tRFM. A yield that ended with the obligation
 would hand the slots back before the REFab could go.
+
+Timing-safe windows
+~~~~~~~~~~~~~~~~~~~
+
+The cadence must not be moved, so the sequencer stays out of its windows. An instruction that
+would run into a window cannot be known in advance, because the timing engine spaces its
+commands, so we pause instead. ``pause_r`` per subchannel is set by ``i_ts_window`` and held
+after the window until the subchannel is ready as for the start of a part, so an urgent REF or
+an obligation that is served under the pause keeps the subchannel yielded. While paused, the engine's request is masked, and the
+subchannel is yielded at any point of a program or final SRX step, with or without targets left,
+except on a subchannel held by a RESET. In timing-safe mode the refresh engine and the RAA logic
+raise no request, so ``tmc_subch`` serves every request on a yielded subchannel, which is then
+the PRAC manager's. No step, instruction, OWN or copy starts inside a window, except in a speed
+change, whose ranks are all in self-refresh. OWN falls back to SETTLE when one opens, and a copy decided in the last cycle before the window keeps the slots
+five more cycles, which is why ``TS_SEQ_AHEAD`` is 5. The SRE of a quiesce and the power unit's
+PDE and SRE are decided from the window too, so none is on the pins when the cadence decides a
+request for the rank, which would then name a rank in self-refresh.
 
 Timing set change
 ~~~~~~~~~~~~~~~~~
@@ -1309,6 +1350,9 @@ Known limits:
   a quiesce drain, which wakes the rank so that the drain ends.
 * A command pulse while a sequence runs is dropped, not queued, and sets the sticky
   ``IRQ_RAW.seq_rejected``. Software waits for ``busy`` to fall.
+* In timing-safe mode a quiet wait longer than the gap between two windows never ends, because
+  the cadence's commands restart it, and the cadence's commands to a subchannel held by a RESET
+  instruction are not issued.
 
 
 Budgets
