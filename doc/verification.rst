@@ -254,8 +254,28 @@ tXS, tCPDED, tMRW, tMRR, tMRD (after MRW or MPC, before MRW, MRR or MPC), tRDPDE
 before PDE and SRE, and the alert quiet time before REFab, REFsb, PDE and SRE. The PHY model
 follows the loaded cold-start program: each rank must receive its MRW, MRR and MPC commands in
 program order with their mode register fields, at least the programmed waits apart, and nothing
-else until the waits after its last one have passed. Before a program is loaded no command may
-reach a rank.
+else until the waits after its last one have passed, except the RFMab of an obligation and the
+REFab of a rank at ``postpone_max``, which may pre-empt any program. Before a program is loaded
+no command may reach a rank. A PDE is allowed only while the debt of its rank is at most zero in
+its cycle and in the next one, so a tick in the PDE's cycle makes it fail. The same maintenance
+command (same code, rank and fields) to one rank must not be on the slots in two cycles less than
+three apart.
+
+Write batches are checked from what the ports show. Per subchannel the PHY model counts the
+lines accepted at AW and answered with B (B means the line is in a write queue) and the WR
+issued, so the writes queued and not issued lie between the answered and the accepted lines
+less the WR. A run is the WR of a subchannel with no RD between them and no gap of 16 cycles.
+A run may hold more than one batch only if the second started with no read queued, for a write
+past the age cap, or after a batch gave way, which takes 16 cycles without a column command.
+The run is therefore held to ``BATCH.max`` only while a read accepted at least 32 cycles before
+the previous WR still waits, its port holds fewer lines than its reorder quota of 32 (so it is
+in the read queue) and no write can be past the age cap. A read that may have been forwarded
+from a write to its line does not count. A WR in a run after the accepted lines less the WR
+have fallen to ``WQ_WM.low`` fails, for a run that started with more answered lines than
+``WQ_WM.low`` queued and with a row-hit read ready within two cycles (as the rank timings show)
+in every cycle from ``ceil(tRCD / 8) + 6`` cycles before its first WR, which rules out a batch
+that a give-way started. The check is off with the scrubber on and after a write met a queued
+one to its line.
 
 A speed-change program and a cold restart are followed in the same way from the test's pulse
 on, except that the drain before the program may issue anything. From the first program command
@@ -852,6 +872,28 @@ Test plan
    * - bringup_refresh_early
      - ``REF_CTRL.enable`` set before the first cold start and the ``cold_start`` written
        twelve tREFI after ``DRAM_RESET`` releases the pins, then traffic for two more tREFI
+   * - rda_tras_3200, wra_tras
+     - Closed page policy with single-line accesses on a DDR5-3200 set without the
+       PRAC-lengthened timings (tRAS 52, tRP 26, tRC 78 CK), so an RDA at tRCD would precharge
+       before tRAS. wra_tras raises tRAS to 120 CK, so that CWL + 8 + tWR is shorter than
+       tRAS - tRCD, and issues writes only
+   * - program_refresh_dense
+     - Two ranks, ``tREFI`` 1844 CK and refresh enabled before the cold start. The program is
+       MPC, a RESET of subchannel A alone for 46 cycles, a plain WAIT of 1416 cycles, MRW and
+       END, so every rank reaches ``P`` with the ticks of A behind those of B. The program must
+       end within its own cycles plus two tREFI and four tRFC and 64 cycles, then traffic runs
+   * - maint_repeat_shadow
+     - Six shadow applies, each while random traffic still keeps rows open, so every quiesce
+       closes them with PREab
+   * - pde_debt
+     - ``REF_CTRL`` with ``P`` 4 and ``U`` 0, ``tREFI`` 2071 CK, power-down after 16 idle
+       cycles and short bursts of traffic with idle gaps for 60,000 cycles, so ticks meet idle
+       ranks
+   * - batch_max_exact, batch_low_watermark
+     - Row-hit reads to one bank of subchannel A from every port, then full-line writes to other
+       banks of A, with refresh off and the age cap at 65535. batch_max_exact has WQ_WM high 10,
+       low 2, ``BATCH.max`` 3 and 28 writes; batch_low_watermark has high 12, low 4,
+       ``BATCH.max`` 64 and 14 writes and requires a batch to reach the low watermark
    * - seq_dram_reset
      - Cold restarts with PRAC on whose program starts with a RESET of 200 cycles. In each,
        one Alert edge in the middle of the reset and one at 3 cycles before to 6 cycles after
@@ -984,7 +1026,13 @@ shorter than the design's or a postponement limit of 0.
        maximum threshold
    * - Power and mode registers
      - SRE and PDE inside the alert quiet time, tRDPDEN, a command in power-down, tCPDED, tXP,
-       a command in self-refresh, tXS, tMRW, tMRD, tMRR
+       a command in self-refresh, tXS, tMRW, tMRD, tMRR, a PDE in the cycle after a tick and in
+       the cycle of a tick (one cycle before the tick passes)
+   * - Auto-precharge, maintenance repeats and batches
+     - An RDA and a WRA whose internal precharge comes before ACT + tRAS and one at it (passes),
+       an ACT inside tRP of a WRA's internal precharge, PREab to one rank two cycles apart and
+       three cycles apart (passes), five WR in a batch with ``BATCH.max`` 4 and 5 (passes), a WR
+       after the queue fell to a low watermark of 4 and a batch that ends at 3 (passes)
    * - Init, reset and clock
      - ACT before the init program, a wrong program command, a program wait too short, a
        program command repeated after the program, a REFab inside a program that follows a

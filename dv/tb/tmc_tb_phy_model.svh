@@ -681,9 +681,11 @@ class tmc_tb_phy_model;
       last_maintenance_cycle = cycle;
       maintenance_repeat(cmd, t, cycle);
     end
-    if (kind == CMD_PDE && device.refresh_on && device.debt > 0)
-      fail($sformatf("%s with the refresh debt of rank %0d at %0d (last tick in cycle %0d)",
-                     show(cmd, t), cmd.rank, device.debt, device.last_tick));
+    // the debt of the PDE's cycle and of the next one, so a tick in the PDE's cycle counts
+    if (kind == CMD_PDE && device.refresh_on && device.debt + (device.tick_now ? 1 : 0) > 0)
+      fail($sformatf("%s with the refresh debt of rank %0d at %0d, %0d in the next cycle (last tick in cycle %0d)",
+                     show(cmd, t), cmd.rank, device.debt, device.debt + (device.tick_now ? 1 : 0),
+                     device.last_tick));
     if (kind inside {CMD_WR, CMD_WRA}) batch_write(cmd, t, cycle);
     if (kind inside {CMD_RD, CMD_RDA}) batch_writes = 0;
     if (kind == CMD_SRE && obligation[cmd.rank].open)

@@ -332,7 +332,9 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     first = tick_cycle(1, 0, -1);
     refresh_case("PDE in the cycle after a tick", "refresh debt of rank 0 at 1", '{pde},
                  '{first + 1}, 1, cases);
-    refresh_case("PDE in the cycle of a tick", "", '{pde}, '{first}, 0, cases);
+    refresh_case("PDE in the cycle of a tick", "refresh debt of rank 0 at 0, 1 in the next",
+                 '{pde}, '{first}, 1, cases);
+    refresh_case("PDE in the cycle before a tick", "", '{pde}, '{first - 1}, 0, cases);
     env.cfg.tim = saved;
 
     // write batches
