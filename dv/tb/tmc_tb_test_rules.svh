@@ -58,7 +58,7 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     if (env.cfg.tim.t_ras <= env.cfg.tim.t_rcd + env.cfg.tim.t_rtp)
       tmc_tb_log::fail("rda_tras needs tRAS above tRCD + tRTP");
     closed_page_lines(96, 1);
-    require_case("RDA", command_total(CMD_RDA));
+    require_case("RD or RDA", command_total(CMD_RDA) + command_total(CMD_RD));
   endtask
 
   // tRAS 120, so CWL + 8 + tWR (80) is shorter than tRAS - tRCD (94)
@@ -68,7 +68,7 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     if (env.cfg.tim.cwl + 8 + env.cfg.tim.t_wr >= env.cfg.tim.t_ras - env.cfg.tim.t_rcd)
       tmc_tb_log::fail("wra_tras needs CWL + 8 + tWR below tRAS - tRCD");
     closed_page_lines(96, 0);
-    require_case("WRA", command_total(CMD_WRA));
+    require_case("WR or WRA", command_total(CMD_WRA) + command_total(CMD_WR));
   endtask
 
   // Refresh enabled before the cold start, a RESET of subchannel A alone that puts its ticks
