@@ -187,33 +187,37 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
   // A stream of row-hit reads to one bank of subchannel A on every port, and once it runs,
   // full-line writes to other banks of A. Refresh is off so that no PREab closes the read row.
   // Each port keeps 24 reads outstanding, below its reorder quota, and together they keep
-  // the read queue full.
-  task batch_stream(int writes);
-    longint read_lines [$];
-    longint write_lines[$];
-    longint read_block = $urandom_range(0, 1000);
-    longint write_block = read_block + 7;
+  // the read queue full. A write batch that gives way to the reads splits into runs that the
+  // low watermark check cannot follow, so a test may ask for more rounds, each on new rows.
+  task batch_stream(int writes, int rounds);
     env.cfg.age_cap        = 16'hFFFF;
     env.cfg.ref_cfg.enable = 0;
     foreach (env.masters[p]) env.masters[p].max_reads = 24;
     wait_reset_release();
     program_registers();
-    lines_of_bank(read_block, 0, 0, read_lines);
-    for (int group = 1; group < 8 && write_lines.size() < writes; group++)
-      for (int bank = 0; bank < 4 && write_lines.size() < writes; bank++) begin
-        longint one[$];
-        lines_of_bank(write_block, group, bank, one);
-        write_lines.push_back(one[$urandom_range(0, one.size() - 1)]);
-      end
-    if (read_lines.size() == 0 || write_lines.size() < writes)
-      tmc_tb_log::fail("address map leaves too few lines for the batch stream");
-    for (int i = 0; i < 4 * 120; i++)
-      send(i % NUM_PORTS, make(0, i % NUM_PORTS, read_lines[i % read_lines.size()] << 6, 1, 5,
-                               AXI_BURST_INCR));
-    wait_cycles(120);
-    foreach (write_lines[i])
-      send(i % 2, make(1, i % 2, write_lines[i] << 6, 1, 5, AXI_BURST_INCR));
-    wait_idle();
+    for (int round = 0; round < rounds; round++) begin
+      longint read_lines [$];
+      longint write_lines[$];
+      longint read_block = $urandom_range(0, 1000);
+      longint write_block = read_block + 7;
+      if (round > 0 && env.phys[0].batch_low_ends > 0) break;
+      lines_of_bank(read_block, 0, 0, read_lines);
+      for (int group = 1; group < 8 && write_lines.size() < writes; group++)
+        for (int bank = 0; bank < 4 && write_lines.size() < writes; bank++) begin
+          longint one[$];
+          lines_of_bank(write_block, group, bank, one);
+          write_lines.push_back(one[$urandom_range(0, one.size() - 1)]);
+        end
+      if (read_lines.size() == 0 || write_lines.size() < writes)
+        tmc_tb_log::fail("address map leaves too few lines for the batch stream");
+      for (int i = 0; i < 4 * 120; i++)
+        send(i % NUM_PORTS, make(0, i % NUM_PORTS, read_lines[i % read_lines.size()] << 6, 1, 5,
+                                 AXI_BURST_INCR));
+      wait_cycles(120);
+      foreach (write_lines[i])
+        send(i % 2, make(1, i % 2, write_lines[i] << 6, 1, 5, AXI_BURST_INCR));
+      wait_idle();
+    end
     tmc_tb_log::info($sformatf("longest run of WR on A %0d, WR checked against the batch rules %0d",
                                env.phys[0].batch_longest, env.phys[0].batch_checked));
     require_case("WR checked against the batch rules", env.phys[0].batch_checked);
@@ -223,14 +227,14 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     env.cfg.wq_hwm    = 10;
     env.cfg.wq_lwm    = 2;
     env.cfg.max_batch = 3;
-    batch_stream(28);
+    batch_stream(28, 1);
   endtask
 
   task test_batch_low_watermark();
     env.cfg.wq_hwm    = 12;
     env.cfg.wq_lwm    = 4;
     env.cfg.max_batch = 64;
-    batch_stream(14);
+    batch_stream(14, 6);
     require_case("write batch reaching the low watermark", env.phys[0].batch_low_ends);
   endtask
 
