@@ -9,7 +9,7 @@ module tb_top;
   tb_dut_out_t dut_out;
 
   tmc_tb_env   env;
-  tmc_tb_raa_test test;
+  tmc_tb_window_test test;
 
   always #5 clk = ~clk;
 

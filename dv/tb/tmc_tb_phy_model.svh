@@ -19,16 +19,30 @@ class tmc_tb_phy_model;
     int          beat;
   } read_ui_t;
 
+  // Rank obligation: the RFMab still owed since the latest Alert, and whether its sequence has
+  // started (first_done), which holds ACTs off until the count is served. Each Alert keeps its
+  // own window until the rank's first RFMab from its reference cycle on.
   typedef struct {
     bit     open;
     longint reference;
-    longint start;
-    longint deadline;
     int     acts;
     int     rfm_left;
     bit     first_done;
     bit     sequence_started;
   } obligation_t;
+
+  typedef struct {
+    longint reference;
+    longint start;
+    longint deadline;
+    int     acts;
+  } abo_window_t;
+
+  typedef struct {
+    tmc_cmd_e kind;
+    int       rank;
+    longint   ck;
+  } cadence_slot_t;
 
   // one command of the init program as a rank must see it
   typedef struct {
@@ -66,11 +80,34 @@ class tmc_tb_phy_model;
   bit                alert_pipe             [        $];
   longint            pending_reference      [        $];
   obligation_t       obligation             [MAX_RANKS];
+  abo_window_t       abo_windows            [MAX_RANKS][$];
   bit                random_alert_on;
   bit                prac_armed;
   bit                prac_before;
   longint            prac_since;
   longint            random_alert_until;
+
+  // Timing-safe cadence, from PRAC_CTRL and PRAC_TS as they apply. Each point owes its RFMab
+  // and REFab at fixed CKs. A point whose window sees an open obligation may have them moved:
+  // its RFMab are then not counted, and its REFab is owed until the next window opens. Outside
+  // the windows a REFab may also come from the quiesce of a power step.
+  tmc_prac_cfg_t     cadence_regs;
+  tmc_prac_cfg_t     cadence_written;
+  longint            cadence_write_at;
+  longint            cadence_entry;
+  longint            cadence_next;
+  int                cadence_index;
+  longint            cadence_point;
+  int                cadence_point_index;
+  longint            cadence_open;
+  longint            cadence_close;
+  bit                cadence_moved;
+  cadence_slot_t     cadence_due            [        $];
+  longint            cadence_ref_by         [MAX_RANKS];
+  bit                cadence_asleep         [MAX_RANKS];
+  int                cadence_ref_point      [MAX_RANKS];
+  longint            cadence_points;
+  longint            cadence_points_moved;
 
   // one Alert edge placed after a command seen on the slots
   bit                edge_armed;
@@ -178,6 +215,7 @@ class tmc_tb_phy_model;
     temp_driven.delete();
     for (int r = 0; r < MAX_RANKS; r++) begin
       obligation[r].open = 0;
+      abo_windows[r].delete();
       own_alert[r]       = 0;
       devices[r].reset_state();
       init_steps[r].delete();
@@ -212,6 +250,12 @@ class tmc_tb_phy_model;
     shadow_pending         = 0;
     copy_cycle.delete();
     foreach (copy_candidate[r]) copy_candidate[r].delete();
+    cadence_regs           = '0;
+    cadence_write_at       = NEVER;
+    cadence_open           = NEVER;
+    cadence_close          = LONG_AGO;
+    cadence_due.delete();
+    foreach (cadence_ref_by[r]) cadence_ref_by[r] = NEVER;
   endfunction
 
   function void arm_shadow(longint pulse, tmc_timing_t next);
@@ -310,6 +354,8 @@ class tmc_tb_phy_model;
     alerts_in_dram_reset = 0;
     obligations_dropped  = 0;
     program_refs         = 0;
+    cadence_points       = 0;
+    cadence_points_moved = 0;
     rfm_times.delete();
     ref_times.delete();
   endfunction
@@ -351,10 +397,12 @@ class tmc_tb_phy_model;
     init_interleave = interleave;
   endfunction
 
-  // a program may be pre-empted by RFMab and by the REFab of a rank at its postponement limit
+  // A program may be pre-empted by RFMab, by the REFab of a rank at its postponement limit and by
+  // the cadence's REFab.
   function bit preempting(tmc_phy_cmd_t cmd);
     tmc_tb_ddr5_device device = devices[cmd.rank];
     if (cmd.cmd == CMD_RFMAB) return 1;
+    if (cmd.cmd == CMD_REFAB && cadence_regs.ts_en) return 1;
     return cmd.cmd == CMD_REFAB && device.refresh_on && device.debt >= device.postpone_limit();
   endfunction
 
@@ -514,6 +562,7 @@ class tmc_tb_phy_model;
       for (int r = 0; r < MAX_RANKS; r++)
       if (obligation[r].open) begin
         obligation[r].open = 0;
+        abo_windows[r].delete();
         obligations_dropped++;
       end
 
@@ -528,6 +577,7 @@ class tmc_tb_phy_model;
     end
 
     clock_change(o.phy_clk_chg_req[sc], cycle);
+    cadence_step(cycle);
 
     // slots, CA bus
     if (ca_spill == 8 * cycle) occupied[8*cycle] = 1;
@@ -563,6 +613,7 @@ class tmc_tb_phy_model;
 
     take_write_data(o, cycle);
     check_obligations(cycle);
+    cadence_finish(cycle);
 
     // refresh debt at the end of the cycle
     for (int r = 0; r < cfg.ranks; r++) begin
@@ -649,6 +700,7 @@ class tmc_tb_phy_model;
     if (kind == CMD_ACT && device.refresh_urgent())
       fail($sformatf("%s to a rank at its refresh postponement limit", show(cmd, t)));
     if (!is_column(kind) && !(kind inside {CMD_ACT, CMD_PREPB})) last_maintenance_cycle = cycle;
+    cadence_command(cmd, t, cycle);
     if (kind == CMD_SRE && obligation[cmd.rank].open)
       fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
     if (kind == CMD_REFAB && obligation[cmd.rank].open && obligation[cmd.rank].reference == 8 * cycle)
@@ -1002,22 +1054,29 @@ class tmc_tb_phy_model;
            ));
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
+      abo_window_t       window;
       if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_on(reference_cycle - 1))
         continue;
-      obligation[r].sequence_started = obligation[r].open && obligation[r].first_done;
-      obligation[r].open       = 1;
-      obligation[r].reference  = 8 * reference_cycle;
-      obligation[r].start      = device.window_start(8 * reference_cycle);
-      obligation[r].deadline   = obligation[r].start + cfg.tim.t_abo;
-      obligation[r].acts       = 0;
-      obligation[r].rfm_left   = cfg.rfm_needed();
-      obligation[r].first_done = 0;
+      window.reference = 8 * reference_cycle;
+      window.start     = device.window_start(8 * reference_cycle);
+      window.deadline  = window.start + cfg.tim.t_abo;
+      window.acts      = 0;
+      abo_windows[r].push_back(window);
+      if (obligation[r].open && obligation[r].first_done) obligation[r].sequence_started = 1;
+      if (!obligation[r].open) begin
+        obligation[r].first_done       = 0;
+        obligation[r].sequence_started = 0;
+      end
+      obligation[r].open      = 1;
+      obligation[r].reference = window.reference;
+      obligation[r].acts      = 0;
+      obligation[r].rfm_left  = cfg.rfm_needed();
       tmc_tb_log::debug($sformatf(
                         "subchannel %0d rank %0d: Alert window from CK %0d to %0d",
                         sc,
                         r,
-                        obligation[r].start,
-                        obligation[r].deadline
+                        window.start,
+                        window.deadline
                         ));
     end
   endfunction
@@ -1025,51 +1084,208 @@ class tmc_tb_phy_model;
   // A REFab or RFMab on the reference CK itself still postpones the window. An SRX there
   // cannot, because its rank was in self-refresh at the reference CK and got no window.
   function void abo_busy(int rank, longint t, longint busy);
-    if (!obligation[rank].open || obligation[rank].first_done) return;
-    if (t == obligation[rank].reference && obligation[rank].acts == 0) begin
-      obligation[rank].start    = t + busy;
-      obligation[rank].deadline = t + busy + cfg.tim.t_abo;
+    foreach (abo_windows[rank][i])
+    if (t == abo_windows[rank][i].reference && abo_windows[rank][i].acts == 0) begin
+      abo_windows[rank][i].start    = t + busy;
+      abo_windows[rank][i].deadline = t + busy + cfg.tim.t_abo;
     end
   endfunction
 
+  // Every window still waiting for the rank's first RFMab counts the ACT on its own, and a
+  // rank whose sequence has started takes none until the reloaded count is served.
   function void abo_act(int rank, longint t);
     if (!obligation[rank].open) return;
-    if (obligation[rank].first_done || obligation[rank].sequence_started)
-      fail($sformatf("rank %0d: ACT at CK %0d between RFMab of one Alert", rank, t));
-    if (t < obligation[rank].start) return;
-    obligation[rank].acts++;
-    if (obligation[rank].acts > worst_acts) worst_acts = obligation[rank].acts;
-    if (obligation[rank].acts > cfg.prac_cfg.act_limit)
-      fail($sformatf(
-           "rank %0d: ACT %0d after Alert, limit %0d",
-           rank,
-           obligation[rank].acts,
-           cfg.prac_cfg.act_limit
-           ));
+    if (obligation[rank].first_done)
+      fail($sformatf("rank %0d: ACT at CK %0d between RFMab of one Alert, %0d RFMab still owed",
+                     rank, t, obligation[rank].rfm_left));
+    foreach (abo_windows[rank][i]) begin
+      if (t < abo_windows[rank][i].start) continue;
+      abo_windows[rank][i].acts++;
+      if (abo_windows[rank][i].acts > worst_acts) worst_acts = abo_windows[rank][i].acts;
+      if (abo_windows[rank][i].acts > cfg.prac_cfg.act_limit)
+        fail($sformatf(
+             "rank %0d: ACT %0d after the Alert with reference CK %0d (window from CK %0d), limit %0d",
+             rank,
+             abo_windows[rank][i].acts,
+             abo_windows[rank][i].reference,
+             abo_windows[rank][i].start,
+             cfg.prac_cfg.act_limit
+             ));
+    end
+    obligation[rank].acts = abo_windows[rank].size() > 0 ?
+        abo_windows[rank][abo_windows[rank].size()-1].acts : 0;
   endfunction
 
+  // The rank's first RFMab closes every window that is open by then, each against its own
+  // deadline.
   function void abo_rfm(int rank, longint t);
     if (!obligation[rank].open) return;
-    if (!obligation[rank].first_done) begin
-      if (t > obligation[rank].deadline)
-        fail($sformatf(
-             "rank %0d: first RFMab at CK %0d, deadline %0d", rank, t, obligation[rank].deadline));
-      if (t - obligation[rank].start > worst_first_rfm) worst_first_rfm = t - obligation[rank].start;
-      if (t - obligation[rank].reference > worst_from_reference)
-        worst_from_reference = t - obligation[rank].reference;
+    foreach (abo_windows[rank][i]) begin
+      abo_window_t window = abo_windows[rank][i];
+      if (t > window.deadline)
+        fail($sformatf("rank %0d: first RFMab at CK %0d, deadline %0d of the Alert with reference CK %0d",
+                       rank, t, window.deadline, window.reference));
+      if (t - window.start > worst_first_rfm) worst_first_rfm = t - window.start;
+      if (t - window.reference > worst_from_reference)
+        worst_from_reference = t - window.reference;
     end
+    abo_windows[rank].delete();
     obligation[rank].first_done = 1;
     obligation[rank].rfm_left--;
     if (obligation[rank].rfm_left == 0) begin
-      obligation[rank].open = 0;
+      obligation[rank].open             = 0;
+      obligation[rank].first_done       = 0;
+      obligation[rank].sequence_started = 0;
       obligations_met++;
     end
   endfunction
 
   function void check_obligations(longint cycle);
     for (int r = 0; r < cfg.ranks; r++)
-    if (obligation[r].open && !obligation[r].first_done && 8 * cycle + 7 > obligation[r].deadline)
-      fail($sformatf("rank %0d: no RFMab by CK %0d after Alert", r, obligation[r].deadline));
+    foreach (abo_windows[r][i])
+    if (8 * cycle + 7 > abo_windows[r][i].deadline)
+      fail($sformatf("rank %0d: no RFMab by CK %0d after the Alert with reference CK %0d", r,
+                     abo_windows[r][i].deadline, abo_windows[r][i].reference));
+  endfunction
+
+  // a PRAC_CTRL write as it applies from cycle from, with PRAC_TS as last written
+  function void set_cadence(tmc_prac_cfg_t regs, longint from);
+    cadence_written  = regs;
+    cadence_write_at = from;
+  endfunction
+
+  function int cadence_gap();
+    int gap = (int'(cfg.tim.t_rfm) + 7) / 8;
+    return gap > 3 ? gap : 3;
+  endfunction
+
+  function bit cadence_window(longint cycle);
+    return cadence_regs.ts_en && cycle >= cadence_open && cycle <= cadence_close;
+  endfunction
+
+  // Register changes, then the window of the next point. The RFMab count of a point is the one
+  // that applies when its window opens.
+  function void cadence_step(longint cycle);
+    if (cycle >= cadence_write_at) begin
+      bit was_on = cadence_regs.ts_en;
+      cadence_regs     = cadence_written;
+      cadence_write_at = NEVER;
+      if (cadence_regs.ts_en && !was_on) begin
+        cadence_entry = cycle;
+        cadence_index = 1;
+        cadence_next  = cycle + longint'(cadence_regs.ts_period) + 2;
+        tmc_tb_log::info($sformatf("subchannel %0d: timing-safe mode from cycle %0d, first point %0d",
+                                   sc, cycle, cadence_next));
+      end
+      if (!cadence_regs.ts_en && was_on) begin
+        cadence_due.delete();
+            foreach (cadence_ref_by[r]) cadence_ref_by[r] = NEVER;
+        if (cadence_close > cycle) cadence_close = cycle;
+      end
+    end
+    if (!cadence_regs.ts_en) return;
+
+    if (cycle == cadence_next - longint'(cadence_regs.ts_lead)) begin
+      int count = cadence_regs.rfm_count inside {3'd1, 3'd2, 3'd4} ? int'(cadence_regs.rfm_count) : 4;
+      int every = cadence_regs.ts_ref_every == 0 ? 1 : int'(cadence_regs.ts_ref_every);
+      int gap = cadence_gap();
+      cadence_point       = cadence_next;
+      cadence_point_index = cadence_index;
+      cadence_open        = cycle;
+      cadence_close       = cadence_point + count * gap + 2;
+      cadence_moved       = 0;
+        cadence_points++;
+      for (int r = 0; r < cfg.ranks; r++) begin
+        cadence_slot_t slot;
+        slot.rank         = r;
+        cadence_asleep[r] = devices[r].power == tmc_tb_ddr5_device::POWER_SELF_REFRESH;
+        if (cadence_asleep[r]) continue;
+        for (int j = 0; j < count; j++) begin
+          slot.kind = CMD_RFMAB;
+          slot.ck   = 8 * (cadence_point + j * gap + r);
+          cadence_due.push_back(slot);
+        end
+        if (cadence_index % every == 0) begin
+          slot.kind = CMD_REFAB;
+          slot.ck   = 8 * (cadence_point + count * gap + r);
+          cadence_due.push_back(slot);
+        end
+      end
+      cadence_next += longint'(cadence_regs.ts_period);
+      cadence_index++;
+    end
+    if (cadence_window(cycle) && !cadence_moved && obligations_open()) begin
+      cadence_moved = 1;
+      cadence_points_moved++;
+    end
+  endfunction
+
+  // window rules and the cadence commands of one command
+  function void cadence_command(tmc_phy_cmd_t cmd, longint t, longint cycle);
+    tmc_cmd_e kind = cmd.cmd;
+    int       r = int'(cmd.rank);
+    if (cadence_window(cycle)) begin
+      string where = $sformatf("inside the cadence window of point %0d at cycle %0d (cycles %0d to %0d)",
+                               cadence_point_index, cadence_point, cadence_open, cadence_close);
+      if (kind inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA, CMD_PDE, CMD_SRE, CMD_MRW,
+                       CMD_MRR, CMD_MPC})
+        fail($sformatf("%s %s", show(cmd, t), where));
+    end
+    if (!cadence_regs.ts_en || cycle < cadence_entry + 4) return;
+    if (kind == CMD_REFSB) fail($sformatf("%s in timing-safe mode", show(cmd, t)));
+    if (!(kind inside {CMD_RFMAB, CMD_REFAB})) return;
+    if (cadence_window(cycle) && cadence_asleep[r]) return;
+
+    foreach (cadence_due[i])
+    if (cadence_due[i].kind == kind && cadence_due[i].rank == r && cadence_due[i].ck == t) begin
+      cadence_due.delete(i);
+      return;
+    end
+    if (kind == CMD_REFAB && cadence_ref_by[r] != NEVER) begin
+      cadence_ref_by[r] = NEVER;
+      return;
+    end
+    if (cadence_moved) begin
+      foreach (cadence_due[i])
+      if (cadence_due[i].kind == kind && cadence_due[i].rank == r) begin
+        cadence_due.delete(i);
+        return;
+      end
+    end
+    if (kind == CMD_RFMAB && obligation[r].open) return;
+    if (cadence_moved && kind == CMD_RFMAB) return;
+    if (kind == CMD_REFAB && !cadence_window(cycle)) return;
+    fail($sformatf("%s is no cadence command of rank %0d (point %0d at cycle %0d, %s)",
+                   show(cmd, t), r, cadence_point_index, cadence_point,
+                   cadence_moved ? "moved by an obligation" : "no obligation"));
+  endfunction
+
+  // Commands not on the slots at their CK. A rank in self-refresh has no slots.
+  function void cadence_finish(longint cycle);
+    for (int i = cadence_due.size() - 1; i >= 0; i--) begin
+      cadence_slot_t slot = cadence_due[i];
+      if (slot.ck >= 8 * (cycle + 1)) continue;
+      cadence_due.delete(i);
+      if (devices[slot.rank].power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || dram_reset_low ||
+          parked)
+        continue;
+      if (cadence_moved) begin
+        if (slot.kind == CMD_REFAB) begin
+          cadence_ref_by[slot.rank]    = cadence_next - longint'(cadence_regs.ts_lead);
+          cadence_ref_point[slot.rank] = cadence_point_index;
+        end
+        continue;
+      end
+      fail($sformatf("cadence %s of point %0d (cycle %0d) to rank %0d not on the slots at CK %0d",
+                     slot.kind == CMD_RFMAB ? "RFMab" : "REFab", cadence_point_index,
+                     cadence_point, slot.rank, slot.ck));
+    end
+    for (int r = 0; r < cfg.ranks; r++)
+    if (cycle >= cadence_ref_by[r]) begin
+      fail($sformatf("rank %0d: no REFab for cadence point %0d by cycle %0d, the next window",
+                     r, cadence_ref_point[r], cadence_ref_by[r]));
+      cadence_ref_by[r] = NEVER;
+    end
   endfunction
 
   function bit obligations_open();

@@ -31,4 +31,5 @@ package tmc_tb_pkg;
   `include "tmc_tb_test_seq.svh"
   `include "tmc_tb_test_reset.svh"
   `include "tmc_tb_test_raa.svh"
+  `include "tmc_tb_test_window.svh"
 endpackage

@@ -297,7 +297,10 @@ class tmc_tb_test;
       tmc_tb_apb_op op = new(1, PRAC_CTRL_OFFSET, word);
       apb(op);
       if (op.slverr) tmc_tb_log::fail("APB write of PRAC_CTRL: PSLVERR");
-      foreach (env.phys[sc]) env.phys[sc].set_prac(prac.prac_en, op.t_done + 1);
+      foreach (env.phys[sc]) begin
+        env.phys[sc].set_prac(prac.prac_en, op.t_done + 1);
+        env.phys[sc].set_cadence(prac, op.t_done + 1);
+      end
     end
     prac_written = env.cycle;
   endtask
@@ -1274,6 +1277,18 @@ class tmc_tb_test;
                command(CMD_ACT, 0, 0, 0, 0, 1)
              },
              '{2, 2 + rfm_cycles, 2 + 2 * rfm_cycles}, cases, '{0, 8});
+    cfg.prac_cfg.rfm_count = 1;
+    cfg.prac_cfg.act_limit = 1;
+    phy_case("second Alert before the first RFMab keeps the first window's ACT count", "ACT 2",
+             '{command(CMD_ACT, 0, 0, 0, 0, 1), command(CMD_ACT, 0, 0, 1, 0, 1)}, '{2, 9}, cases,
+             '{0, 5});
+    cfg.prac_cfg.rfm_count = 4;
+    cfg.prac_cfg.act_limit = 2;
+    phy_case("third Alert inside the sequence keeps the hold", "between RFMab",
+             '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 0, 0, 1)},
+             '{2, 2 + rfm_cycles}, cases, '{0, 4, 10});
+    cfg.prac_cfg.act_limit = prac.act_limit;
+    cadence_selftest(cases);
     cfg.prac_cfg.rfm_count = 3;
     phy_case("rfm_count 3 behaves as 4", "between RFMab",
              '{
@@ -1545,6 +1560,40 @@ class tmc_tb_test;
 
     cfg.prac_cfg = prac;
     cfg.ref_cfg  = refresh;
+  endfunction
+
+  // Timing-safe mode from script cycle 0 with period 100, lead 10 and PRAC-1, so the first
+  // point is at script cycle 102 and its window runs to 102 + G + 2.
+  function void cadence_case(string what, string part, tmc_phy_cmd_t slots[$], int cycles[$],
+                             ref int cases, input int alerts[$] = '{});
+    tmc_prac_cfg_t   saved = env.cfg.prac_cfg;
+    tmc_tb_phy_model phy;
+    env.cfg.prac_cfg.ts_en        = 1;
+    env.cfg.prac_cfg.rfm_count    = 1;
+    env.cfg.prac_cfg.ts_period    = 16'd100;
+    env.cfg.prac_cfg.ts_lead      = 12'd10;
+    env.cfg.prac_cfg.ts_ref_every = 1;
+    phy                           = fresh_phy();
+    phy.set_cadence(env.cfg.prac_cfg, 100);
+    phy_script(phy, slots, cycles, alerts);
+    env.cfg.prac_cfg = saved;
+    expect_caught(what, part, cases);
+  endfunction
+
+  function void cadence_selftest(ref int cases);
+    tmc_phy_cmd_t idle = command(CMD_PREAB, 0, 0, 0, 0, 0);
+    cadence_case("cadence RFMab missing", "cadence RFMab of point 1", '{idle}, '{80}, cases);
+    cadence_case("ACT inside the cadence window", "inside the cadence window",
+                 '{command(CMD_ACT, 0, 0, 0, 0, 1)}, '{95}, cases);
+    cadence_case("PDE inside the cadence window", "CMD_PDE CK",
+                 '{command(CMD_PDE, 0, 1, 0, 0, 0)}, '{95}, cases);
+    cadence_case("MRW inside the cadence window", "CMD_MRW CK",
+                 '{mode_command(CMD_MRW, 8'h10, 8'h01)}, '{95}, cases);
+    cadence_case("REFab of a point moved by an obligation never issued", "no REFab for cadence point 1",
+                 '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_RFMAB, 0, 1, 0, 0, 0), idle},
+                 '{100, 101, 170}, cases, '{95});
+    cadence_case("second REFab to a rank at one point", "no cadence command",
+                 '{command(CMD_REFAB, 0, 0, 0, 0, 0)}, '{140}, cases);
   endfunction
 
   function tmc_phy_cmd_t mode_command(tmc_cmd_e kind, bit [7:0] address, bit [7:0] data);
