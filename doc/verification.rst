@@ -166,10 +166,12 @@ million cycles), during an RFMab sequence (``+alert_in_sequence``) or inside tRF
 The PHY model checks the window rule of the Interface document for every Alert edge and every
 rank that is not in self-refresh at CK ``8R``. The window starts at ``S = 8R``, or where tRFC,
 tRFM or tXS ends if the rank is inside one that started before cycle R. tRFCsb never moves it.
-From then on the checker requires:
+Every Alert keeps its own window, with its own ``S``, deadline and ACT count, until the rank's
+first RFMab in cycle R or later. The checker requires:
 
-* at most ``act_limit`` ACTs to the rank at CK ``S`` or later before its first RFMab;
-* the first RFMab no later than ``S + tABO``;
+* at most ``act_limit`` ACTs to the rank at CK ``S`` or later before that first RFMab, for
+  each window on its own;
+* that first RFMab no later than ``S + tABO`` of each window it closes;
 * ``N`` RFMab (``rfm_count``, with values other than 1, 2 and 4 taken as 4) and no ACT to the
   rank between the first and the last of them;
 * no REFab to the rank in cycle R itself, because it would not postpone the window;
@@ -191,10 +193,35 @@ must be at or above the initial threshold, or must have been within the last 40 
 request runs a few cycles behind the counts. An RFMab drawn by a count that the controller kept
 through a DRAM reset, or that a REFsb should have lowered, fails this rule.
 
-A second Alert reloads the obligation of every awake rank with a full new window, and a rank
+A second Alert reloads the count of every awake rank to ``N`` and adds its own window, so a
+window that is still waiting for the first RFMab keeps its ACT count and its deadline. A rank
 that had already received the first RFMab of its sequence gets no ACT until the reloaded count
-is served. An RFMab before cycle R still belongs to the earlier obligation. The checker takes
-``tABO`` from the timing set in force, so it follows a speed-bin change.
+is served, however many Alerts reload it in the meantime. An RFMab before cycle R still belongs
+to the earlier obligation. For example, with ``act_limit`` 1, an Alert, one ACT, a second
+Alert five cycles later and another ACT before any RFMab, the second ACT is the second one
+after the first window's ``S`` and fails. The checker takes ``tABO`` from the timing set in
+force, so it follows a speed-bin change.
+
+Timing-safe cadence
+~~~~~~~~~~~~~~~~~~~
+
+The PHY model follows ``PRAC_CTRL`` and ``PRAC_TS`` as they apply after each write and places
+the cadence points of the Interface document from the first cycle E with ``ts_en`` seen set.
+The RFMab count of a point is the one that applies when its window opens at ``P_k - TS_LEAD``,
+so a later change of ``rfm_count`` applies from the next point. For every point the checker
+requires:
+
+* every RFMab and REFab of the point to each rank on the slots at exactly its CK, unless the
+  rank was in self-refresh when the window opened;
+* no ACT, RD, RDA, WR, WRA, PDE, SRE, MRW, MRR or MPC to any rank from cycle ``P_k - TS_LEAD``
+  to cycle ``P_k + N*G + 2``;
+* no other RFMab or REFab inside the window, no RFMab off the cadence without an open
+  obligation, and no REFsb.
+
+A point whose window sees an open obligation may have its commands moved. Its RFMab are then
+not counted, but each rank must still get its REFab before the next window opens. Outside the
+windows a REFab off the cadence is accepted, because the quiesce of a speed-bin change issues
+one. A write that clears ``ts_en`` drops whatever the current point still owes.
 
 The alert quiet time is checked twice. The rank model keeps the timer of the Interface document
 (see below), and the PHY model checks what the timer is for: a rank whose own Alert reaches the
@@ -740,6 +767,40 @@ Test plan
      - Port 0 hammers as in throttle while the scrubber reads with a closed page and no other
        port sends. In every interval that is throttled for certain port 0 must make exactly its
        budget of ACTs, and scrub ACTs must go on after port 0 has been stopped
+   * - throttle_budget_zero
+     - ``THR_BUDGET`` 0 and ``THR_ALERTS`` 0 with Alerts on both subchannels in the middle of
+       every even interval, so every odd interval is throttled. Each port sends to rows whose
+       number modulo 4 is its own, so every ACT names its port. No ACT may fall in a throttled
+       interval, its first cycle included
+   * - second_alert_window
+     - One rank, PRAC-1 with ``act_limit`` 1, traffic that opens rows all the time and pairs
+       of Alerts 5 to 40 cycles apart. Requires second Alerts that arrive before the first
+       RFMab, so the ABO checker must hold each Alert to its own count and deadline
+   * - third_alert_hold
+     - Two ranks, PRAC-4 with ``act_limit`` 2. An Alert, a second one in the tRFM of the
+       rank's first RFMab and a third one 15 cycles later. Requires reloads of a started
+       sequence, during which no ACT may reach the rank
+   * - ts_ref_after_obligation
+     - One rank at DDR5-3200, cadence period 780 (one tREFI), lead 22, a REFab at every
+       point and PRAC-2, with traffic and partial writes throughout and an Alert 2 to 23
+       cycles before every point. Every point's REFab must issue, and points without an
+       obligation keep their times
+   * - ts_ctrl_rewrite_off, ts_ctrl_rewrite_count
+     - Timing-safe mode with N = 4 under traffic, and ``PRAC_CTRL`` rewritten in the third
+       slot of the fourth point, with ``ts_en`` cleared or with N = 1. The point keeps one
+       REFab, traffic must resume within tRFC plus 60 cycles of the window's end, and the new
+       count applies from the next point
+   * - ts_power_window
+     - Two ranks, period 260, lead 26, a REFab every third point, power-down after 6 idle
+       cycles and almost no traffic, then three self-refresh stays requested at random
+       offsets. No PDE or SRE may land in a window, and the cadence keeps its times
+   * - ts_program_window
+     - The same cadence with eight cold restarts of the program MRW, WAIT 50, MRW at random
+       offsets. No program command may land in a window, and the cadence keeps its times
+   * - ts_speed_window
+     - Two ranks, period 400 and lead 40, with four speed-bin changes between DDR5-7600 and
+       DDR5-3200 at random offsets. The quiesce must not take a window or move a cadence
+       command
    * - raa_mode
      - RAA mode with PRAC off on a hot set. Requires RAA RFMab, and no bank above the maximum
        threshold
