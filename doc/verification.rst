@@ -207,12 +207,12 @@ Timing-safe cadence
 
 The PHY model follows ``PRAC_CTRL`` and ``PRAC_TS`` as they apply after each write and places
 the cadence points of the Interface document from the first cycle E with ``ts_en`` seen set.
-The RFMab count of a point is the one that applies when its window opens at ``P_k - TS_LEAD``,
-so a later change of ``rfm_count`` applies from the next point. For every point the checker
-requires:
+A point takes its RFMab count, REFab spacing and tRFM in cycle ``P_k - 3``, and the period and
+lead of the next point, so a write inside a sequence applies from the next point. For every
+point the checker requires:
 
 * every RFMab and REFab of the point to each rank on the slots at exactly its CK, unless the
-  rank was in self-refresh when the window opened;
+  rank was in self-refresh in cycle ``P_k - 3``;
 * no ACT, RD, RDA, WR, WRA, PDE, SRE, MRW, MRR or MPC to any rank from cycle ``P_k - TS_LEAD``
   to cycle ``P_k + N*G + 2``;
 * no other RFMab or REFab inside the window, no RFMab off the cadence without an open

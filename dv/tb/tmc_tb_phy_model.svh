@@ -96,7 +96,9 @@ class tmc_tb_phy_model;
   longint            cadence_write_at;
   longint            cadence_entry;
   longint            cadence_next;
+  longint            cadence_lead;
   int                cadence_index;
+  int                cadence_since_ref;
   longint            cadence_point;
   int                cadence_point_index;
   longint            cadence_open;
@@ -1163,38 +1165,49 @@ class tmc_tb_phy_model;
     return cadence_regs.ts_en && cycle >= cadence_open && cycle <= cadence_close;
   endfunction
 
-  // Register changes, then the window of the next point. The RFMab count of a point is the one
-  // that applies when its window opens.
+  // Register changes, then the window of the next point. A point takes its RFMab count, REF
+  // spacing and tRFM in cycle P - 3, and the period and lead of the point after it.
   function void cadence_step(longint cycle);
     if (cycle >= cadence_write_at) begin
       bit was_on = cadence_regs.ts_en;
       cadence_regs     = cadence_written;
       cadence_write_at = NEVER;
       if (cadence_regs.ts_en && !was_on) begin
-        cadence_entry = cycle;
-        cadence_index = 1;
-        cadence_next  = cycle + longint'(cadence_regs.ts_period) + 2;
+        cadence_entry     = cycle;
+        cadence_index     = 1;
+        cadence_since_ref = 0;
+        cadence_next      = cycle + longint'(cadence_regs.ts_period) + 2;
+        cadence_lead      = longint'(cadence_regs.ts_lead);
         tmc_tb_log::info($sformatf("subchannel %0d: timing-safe mode from cycle %0d, first point %0d",
                                    sc, cycle, cadence_next));
       end
       if (!cadence_regs.ts_en && was_on) begin
         cadence_due.delete();
-            foreach (cadence_ref_by[r]) cadence_ref_by[r] = NEVER;
+        foreach (cadence_ref_by[r]) cadence_ref_by[r] = NEVER;
         if (cadence_close > cycle) cadence_close = cycle;
       end
     end
     if (!cadence_regs.ts_en) return;
 
-    if (cycle == cadence_next - longint'(cadence_regs.ts_lead)) begin
-      int count = cadence_regs.rfm_count inside {3'd1, 3'd2, 3'd4} ? int'(cadence_regs.rfm_count) : 4;
-      int every = cadence_regs.ts_ref_every == 0 ? 1 : int'(cadence_regs.ts_ref_every);
-      int gap = cadence_gap();
+    // window open, to its end with the present count until the point takes its own
+    if (cycle == cadence_next - cadence_lead) begin
       cadence_point       = cadence_next;
       cadence_point_index = cadence_index;
       cadence_open        = cycle;
-      cadence_close       = cadence_point + count * gap + 2;
+      cadence_close       = cadence_point + cadence_count() * cadence_gap() + 2;
       cadence_moved       = 0;
-        cadence_points++;
+      cadence_points++;
+    end
+
+    if (cycle == cadence_next - 3) begin
+      int count = cadence_count();
+      int every = cadence_regs.ts_ref_every == 0 ? 1 : int'(cadence_regs.ts_ref_every);
+      int gap = cadence_gap();
+      bit refresh;
+      cadence_since_ref++;
+      refresh = cadence_since_ref >= every;
+      if (refresh) cadence_since_ref = 0;
+      cadence_close = cadence_next + count * gap + 2;
       for (int r = 0; r < cfg.ranks; r++) begin
         cadence_slot_t slot;
         slot.rank         = r;
@@ -1202,22 +1215,28 @@ class tmc_tb_phy_model;
         if (cadence_asleep[r]) continue;
         for (int j = 0; j < count; j++) begin
           slot.kind = CMD_RFMAB;
-          slot.ck   = 8 * (cadence_point + j * gap + r);
+          slot.ck   = 8 * (cadence_next + j * gap + r);
           cadence_due.push_back(slot);
         end
-        if (cadence_index % every == 0) begin
+        if (refresh) begin
           slot.kind = CMD_REFAB;
-          slot.ck   = 8 * (cadence_point + count * gap + r);
+          slot.ck   = 8 * (cadence_next + count * gap + r);
           cadence_due.push_back(slot);
         end
       end
       cadence_next += longint'(cadence_regs.ts_period);
+      cadence_lead = longint'(cadence_regs.ts_lead);
       cadence_index++;
     end
+
     if (cadence_window(cycle) && !cadence_moved && obligations_open()) begin
       cadence_moved = 1;
       cadence_points_moved++;
     end
+  endfunction
+
+  function int cadence_count();
+    return cadence_regs.rfm_count inside {3'd1, 3'd2, 3'd4} ? int'(cadence_regs.rfm_count) : 4;
   endfunction
 
   // window rules and the cadence commands of one command
@@ -1255,9 +1274,8 @@ class tmc_tb_phy_model;
     if (kind == CMD_RFMAB && obligation[r].open) return;
     if (cadence_moved && kind == CMD_RFMAB) return;
     if (kind == CMD_REFAB && !cadence_window(cycle)) return;
-    fail($sformatf("%s is no cadence command of rank %0d (point %0d at cycle %0d, %s)",
-                   show(cmd, t), r, cadence_point_index, cadence_point,
-                   cadence_moved ? "moved by an obligation" : "no obligation"));
+    fail($sformatf("%s is no cadence command of rank %0d (point %0d at cycle %0d)", show(cmd, t),
+                   r, cadence_point_index, cadence_point));
   endfunction
 
   // Commands not on the slots at their CK. A rank in self-refresh has no slots.
@@ -1277,8 +1295,8 @@ class tmc_tb_phy_model;
         continue;
       end
       fail($sformatf("cadence %s of point %0d (cycle %0d) to rank %0d not on the slots at CK %0d",
-                     slot.kind == CMD_RFMAB ? "RFMab" : "REFab", cadence_point_index,
-                     cadence_point, slot.rank, slot.ck));
+                     slot.kind == CMD_RFMAB ? "RFMab" : "REFab", cadence_point_index - 1,
+                     cadence_next - longint'(cadence_regs.ts_period), slot.rank, slot.ck));
     end
     for (int r = 0; r < cfg.ranks; r++)
     if (cycle >= cadence_ref_by[r]) begin
