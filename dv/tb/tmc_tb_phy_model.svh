@@ -1295,8 +1295,8 @@ class tmc_tb_phy_model;
         continue;
       end
       fail($sformatf("cadence %s of point %0d (cycle %0d) to rank %0d not on the slots at CK %0d",
-                     slot.kind == CMD_RFMAB ? "RFMab" : "REFab", cadence_point_index - 1,
-                     cadence_next - longint'(cadence_regs.ts_period), slot.rank, slot.ck));
+                     slot.kind == CMD_RFMAB ? "RFMab" : "REFab", cadence_point_index,
+                     cadence_point, slot.rank, slot.ck));
     end
     for (int r = 0; r < cfg.ranks; r++)
     if (cycle >= cadence_ref_by[r]) begin
