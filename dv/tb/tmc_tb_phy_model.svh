@@ -400,11 +400,11 @@ class tmc_tb_phy_model;
   endfunction
 
   // A program may be pre-empted by RFMab, by the REFab of a rank at its postponement limit and by
-  // the cadence's REFab.
+  // the cadence's PREab and REFab.
   function bit preempting(tmc_phy_cmd_t cmd);
     tmc_tb_ddr5_device device = devices[cmd.rank];
     if (cmd.cmd == CMD_RFMAB) return 1;
-    if (cmd.cmd == CMD_REFAB && cadence_regs.ts_en) return 1;
+    if (cmd.cmd inside {CMD_PREAB, CMD_REFAB} && cadence_regs.ts_en) return 1;
     return cmd.cmd == CMD_REFAB && device.refresh_on && device.debt >= device.postpone_limit();
   endfunction
 
