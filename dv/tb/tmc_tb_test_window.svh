@@ -187,7 +187,10 @@ class tmc_tb_window_test extends tmc_tb_raa_test;
     program_registers();
     gap = env.phys[0].cadence_gap();
     backpressure(100, 100);
-    random_traffic(300, 66, 0, 0);
+    busy = 1;
+    fork
+      keep_busy(0);
+    join_none
     for (int k = 1; k <= 3; k++) wait_until(cadence_point(k) + 1);
     point = cadence_point(4);
     wait_until(point + 2 * gap + 2);
@@ -207,6 +210,7 @@ class tmc_tb_window_test extends tmc_tb_raa_test;
       expect_traffic(close + 1, close + env.cfg.tim.t_rfc / 8 + 60, "after the next point");
       wait_until(cadence_point(8));
     end else wait_cycles(3000);
+    busy = 0;
     wait_idle();
     expect_points(2 * (keep_mode ? 7 : 4));
   endtask
