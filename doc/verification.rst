@@ -790,7 +790,7 @@ Test plan
        slot of the fourth point, with ``ts_en`` cleared or with N = 1. The point keeps one
        REFab, traffic must resume within tRFC plus 60 cycles of the window's end, and the new
        count applies from the next point
-   * - ts_power_window
+   * - ts_power_window, ts_power_window_s11
      - Two ranks, period 260, lead 26, a REFab every third point, power-down after 6 idle
        cycles and almost no traffic, then three self-refresh stays requested at random
        offsets. No PDE or SRE may land in a window, and the cadence keeps its times
