@@ -433,6 +433,19 @@ a column candidate is in its mask exactly when every legal phase is, and the che
 the phase choice. The random mix target needs closed
 or adaptive, because the row slot carries only one ACT or PRE per cycle.
 
+On DDR5 parts without PRAC, tRAS (32 ns) is longer than tRCD plus tRTP (23.5 ns), so most
+closed-page reads go out as RD and their rows must still be closed. We use the idle close for
+that. Under the closed and adaptive policies, an open bank without a claim can only be one
+whose last column command went out without auto-precharge, so that command zeroes the bank's
+idle timer instead of loading it. A bank whose close is blocked by waiting hits loads
+``idle_timer`` as under the open policy, and its next column command zeroes the timer again.
+The pick of the idle bank waits for the timing engine's PRE-soon bit, so it does not hold a
+bank whose tRAS or tWR is still running while another bank could close. It also passes over
+the bank it holds when that bank's PRE is legal in the current cycle, which avoids picking a
+bank again in the cycle its PREpb goes out. A run of closes therefore takes one row slot per
+cycle. The new terms of the pick come from registers and the idle PRE mask, so they stay off
+the column path.
+
 Forwarding, merging and RMW
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

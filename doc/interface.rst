@@ -712,9 +712,14 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
   starts again), closed (every column command is RDA or WRA) or adaptive (auto-precharge when
   no other queued request hits the row). Under the closed and adaptive policies a column command
   is RD or WR instead where the internal precharge would break a timing rule, which happens
-  before ACT + tRAS and, for a read, inside the write recovery of the bank. The row then stays
-  open until a PREpb or PREab closes it. For example, with tRCD 26, tRAS 52 and tRTP 12 a read
-  is RDA no earlier than 40 CK after its ACT.
+  before ACT + tRAS and, for a read, inside the write recovery of the bank. For example, with
+  tRCD 26, tRAS 52 and tRTP 12 a read is RDA no earlier than 40 CK after its ACT. Such a row is
+  closed by a PREpb once no queued request hits it. The PREpb is on the slots in the later of
+  the first cycle in which the PRE is legal and the second cycle after the column command, or
+  one cycle later when the column slot takes the PRE's phase. Every other command on the
+  row slot in that time can delay it by up to two cycles. Where a queued request still hits
+  the row, the close is tried again after the next column command to the bank or after the
+  programmed idle time, whichever comes first.
 
 
 Maintenance

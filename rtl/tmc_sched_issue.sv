@@ -9,7 +9,7 @@
 // phase, then the row slot (maintenance first, then a row candidate, then an idle precharge)
 // takes the first legal phase that does not overlap it on the CA bus. This stage also owns the bank
 // table, the forward credits, the write recovery counters, the auto-precharge tRAS timers and the
-// open-page idle timers.
+// idle close.
 module tmc_sched_issue
   import tmc_pkg::*;
   import tmc_sched_pkg::*;
@@ -247,6 +247,7 @@ module tmc_sched_issue
 
   tmc_issue_t [NUM_SLOTS-1:0] issue;
   logic [NUM_BANKS-1:0] idle_expired;
+  logic [NUM_BANKS-1:0] idle_held;
 
   // phases free for a command of one or two CK after the column command
   function automatic logic [NUM_PHASES-1:0] fit(logic [NUM_PHASES-1:0] mask,
@@ -500,8 +501,8 @@ module tmc_sched_issue
   // page policy for the column command
   // A read inside its bank's write recovery goes out as RD, because the internal precharge of
   // an RDA at T + tRTP would cut tWR of the earlier WR short. An RDA or WRA whose internal
-  // precharge would come before ACT + tRAS goes out as RD or WR too. The row is closed later
-  // by PRE.
+  // precharge would come before ACT + tRAS goes out as RD or WR too, and the idle close shuts
+  // the row once its PRE is due.
   always_comb begin
     for (int k = 0; k < NUM_CAND; k++) begin
       unique case (i_cfg.page_policy)
@@ -671,7 +672,7 @@ module tmc_sched_issue
   assign row_issued = row_second ? row_r[1] : row_r[0];
   assign row_issued_act = row_second ? row_need_act[1] : row_need_act[0];
 
-  // open page: close an idle bank when the row slot is free
+  // idle close when the row slot is free
   assign idle_first = select_fit(first_fits(idle_mask, 1'b0), col_slot);
   assign idle_blocked = i_rq_chk_hit[CHK_IDLE] || i_wq_chk_hit[CHK_IDLE];
   assign idle_go = idle_valid_r && !idle_blocked && !pre_gate[idle_bank_r[BANK_IDX_W-1-:RANK_W]] &&
@@ -1004,12 +1005,17 @@ module tmc_sched_issue
     end
   end
 
-  // Open-page idle timers. A bank that queued entries still hit is not closed; its timer starts
-  // again, so the next expired bank gets its turn.
+  // Idle close. Under the open policy a bank is closed once its idle timer has run out. Under
+  // the closed and adaptive policies an open bank without a claim is one whose column command
+  // went out without auto-precharge, so its timer is zero from that command on. A bank that
+  // queued entries still hit is not closed, and its timer starts again so the next bank gets
+  // its turn. The pick waits for the bank's PRE to be due, and it passes over the bank picked
+  // now when that bank's PRE is legal, so a run of closes takes one cycle each.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      idle_expired[b] = open_r[b] && !claim_r[b] && idle_zero_r[b] &&
-        i_cfg.page_policy == PAGE_OPEN;
+      idle_held[b] = idle_sel_r[b] && idle_blocked;
+      idle_expired[b] = open_r[b] && !claim_r[b] && idle_zero_r[b] && i_pre_soon[b] &&
+        !pre_gate[b/BANKS_PER_RANK] && !(idle_sel_r[b] && |idle_mask);
     end
   end
 
@@ -1032,7 +1038,8 @@ module tmc_sched_issue
       if (!rst_n) begin
         idle_zero_r[b] <= 1'b1;
       end else if (idle_reload[b]) begin
-        idle_zero_r[b] <= i_cfg.idle_timer == '0;
+        idle_zero_r[b] <= i_cfg.idle_timer == '0 ||
+          (i_cfg.page_policy != PAGE_OPEN && !idle_held[b]);
       end else if (i_now == idle_due_r[b]) begin
         idle_zero_r[b] <= 1'b1;
       end
