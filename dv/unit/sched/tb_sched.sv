@@ -351,6 +351,7 @@ module tb_sched;
   bit                     sh_alloc[WQ_DEPTH];
   bit                     sh_wr_issued[WQ_DEPTH];
   longint                 sh_free_at[WQ_DEPTH];
+  longint                 sh_ins_cycle[WQ_DEPTH];
 
   // scrub requests: waiting to be offered, and taken but not issued
   logic [LINE_ADDR_W-1:0] scrub_rd_q[$];
@@ -857,6 +858,112 @@ module tb_sched;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Rows left open by RD or WR under the closed and adaptive policies. A column command without
+  // auto-precharge after which no queued entry hits the row owes its bank a PREpb. The PRE is
+  // legal from the later of ACT + tRAS, T + tRTP for a read and the last WR + CWL + 8 + tWR.
+  // The issue stage sees the column command's bank unclaimed in the next cycle, picks it there
+  // and issues its PRE in the cycle after, and it picks a bank one cycle ahead of the PRE's
+  // first legal cycle. So the PRE is due in the later of the legal cycle and T + 2 cycles,
+  // with one more cycle for a phase that the column command takes on the CA bus. Each other
+  // command on the row slot meanwhile can cost the close two cycles (the slot, then the pick
+  // that passed over the bank).
+  localparam int CLOSE_PICK = 2;
+  localparam int CLOSE_CA = 1;
+  localparam int CLOSE_PER_ROW_CMD = 2;
+
+  bit     close_watch;
+  longint close_ready[NUM_BANKS];
+  longint close_by[NUM_BANKS];
+  longint n_close_owed;
+  longint n_close_owed_wr;
+  longint n_close_done;
+  longint n_close_kept;
+  longint close_late_max;
+
+  // a queued read or write inserted before the given cycle hits the row
+  function automatic bit row_needed(int b, logic [ROW_W-1:0] row, longint limit);
+    for (int k = 0; k < ROB_DEPTH; k++) begin
+      tmc_daddr_t a;
+      a = decode(slot_line[k]);
+      if (slot_busy[k] && !slot_issued[k] && slot_ins_cycle[k] < limit &&
+          int'({a.rank, a.bg, a.ba}) == b && a.row == row) begin
+        return 1'b1;
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      tmc_daddr_t a;
+      a = decode(sh_line[e]);
+      if (sh_alloc[e] && !sh_wr_issued[e] && sh_ins_cycle[e] < limit &&
+          int'({a.rank, a.bg, a.ba}) == b && a.row == row) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_close();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tmc_phy_cmd_t c;
+      int b;
+      c = issue[s].cmd;
+      if (!c.valid) continue;
+      b = cmd_bank(c);
+      case (c.cmd)
+        CMD_RD, CMD_WR: begin
+          if (!row_needed(b, tb_row[b], cycle + 1)) begin
+            longint legal_ck;
+            legal_ck = tb_act_ck[b] + longint'(tim.t_ras);
+            if (c.cmd == CMD_RD) begin
+              legal_ck = legal_ck > 8 * cycle + c.phase + longint'(tim.t_rtp) ? legal_ck :
+                8 * cycle + c.phase + longint'(tim.t_rtp);
+            end
+            if (tb_wr_ck[b] + longint'(tim.cwl) + 8 + longint'(tim.t_wr) > legal_ck) begin
+              legal_ck = tb_wr_ck[b] + longint'(tim.cwl) + 8 + longint'(tim.t_wr);
+            end
+            close_ready[b] = legal_ck / 8 > cycle + CLOSE_PICK ? legal_ck / 8 : cycle + CLOSE_PICK;
+            close_by[b] = close_ready[b] + CLOSE_CA;
+            n_close_owed++;
+            if (c.cmd == CMD_WR) n_close_owed_wr++;
+          end else begin
+            close_by[b] = -1;
+          end
+        end
+        CMD_RDA, CMD_WRA, CMD_ACT: close_by[b] = -1;
+        CMD_PREPB: begin
+          if (row_needed(b, tb_row[b], cycle)) begin
+            fail($sformatf("PRE to bank %0d closes row %0d while a queued entry hits it", b,
+                           tb_row[b]));
+          end
+          if (close_by[b] >= 0) begin
+            n_close_done++;
+            if (cycle - close_ready[b] > close_late_max) close_late_max = cycle - close_ready[b];
+          end
+          close_by[b] = -1;
+        end
+        default: ;
+      endcase
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (close_by[b] < 0) continue;
+      if (!tb_open[b]) begin
+        close_by[b] = -1;
+      end else if (row_needed(b, tb_row[b], cycle + 1)) begin
+        // a hit inserted since: its own column command owes the close
+        n_close_kept++;
+        close_by[b] = -1;
+      end else if (cycle >= close_by[b]) begin
+        fail($sformatf("row %0d of bank %0d still open at cycle %0d, PRE due by %0d", tb_row[b],
+                       b, cycle, close_by[b]));
+        close_by[b] = -1;
+      end else if (cycle >= close_ready[b] && issue[1].cmd.valid && cmd_bank(issue[1].cmd) != b)
+          begin
+        close_by[b] += CLOSE_PER_ROW_CMD;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
   // Exact check against the testbench model, whose masks have seen every earlier command,
   // and the outcome of the two stage 3 candidates of each slot. It runs at the falling edge,
   // when the slots of the cycle and the model's state before them are settled. The candidates
@@ -1220,6 +1327,7 @@ module tb_sched;
             sh_alloc[e] = 1'b1;
             sh_wr_issued[e] = 1'b0;
             sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
+            sh_ins_cycle[e] = cycle;
             if (wr_ins.wq_hit) n_stale_hit++;
           end
         end else if (!fence) begin
@@ -1274,6 +1382,7 @@ module tb_sched;
           sh_alloc[e] = 1'b1;
           sh_wr_issued[e] = 1'b0;
           sh_free_at[e] = 64'h7FFF_FFFF_FFFF_FFFF;
+          sh_ins_cycle[e] = cycle;
           n_scrub_wr++;
         end
         void'(scrub_wr_q.pop_front());
@@ -1281,6 +1390,7 @@ module tb_sched;
 
       // commands and write buffer reads of the cycle
       check_issue();
+      if (close_watch) check_close();
 
       // write buffer output
       if (wline_valid) begin
@@ -2126,6 +2236,51 @@ module tb_sched;
     $display("column commands with the internal precharge before tRAS %0d, auto-precharge %0d",
              n_ras_early, n_auto_pre);
     if (n_ras_early == 0) fail("no column command came before ACT + tRAS less its precharge delay");
+  endtask
+
+  // Single reads (or full writes) to distinct rows of eight banks, some followed a few cycles
+  // later by a hit to the same row. The column commands come before ACT + tRAS less their
+  // precharge delay, so many go out as RD or WR, and check_close holds each such row to its
+  // close and keeps every row with a queued hit open.
+  task automatic test_close_left(tmc_page_e policy, bit writes);
+    cfg.page_policy = policy;
+    cfg.age_cap     = 16'd2000;
+    if (writes) begin
+      tim.cwl  = 8;
+      tim.t_wr = 4;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) close_by[b] = -1;
+    close_watch = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      for (int i = 0; i < 8; i++) begin
+        int bank;
+        int row;
+        logic [LINE_ADDR_W-1:0] line;
+        bank = (i + 3 * round) % 8;
+        row  = 1 + round * 8 + i;
+        line = compose(bank % 2, bank / 2 + 2 * (round % 2), round % 4, row, 8 * i);
+        if (writes) push_write(line);
+        else push_read(line);
+        wait_cycles($urandom_range(4));
+        if ($urandom_range(99) < 25) begin
+          wait_cycles($urandom_range(8));
+          line[6:0] = 7'(8 * i + 1);
+          if (writes) push_write(line);
+          else push_read(line);
+        end
+      end
+      wait_idle();
+      wait_cycles(40);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (tb_open[b]) fail($sformatf("bank %0d still open 40 cycles after the traffic", b));
+      end
+    end
+    close_watch = 1'b0;
+    $display("rows owed a close %0d (after WR %0d), closed %0d, kept for a hit %0d, latest %0d cycles after the legal point, auto-precharge %0d",
+             n_close_owed, n_close_owed_wr, n_close_done, n_close_kept, close_late_max, n_auto_pre);
+    if (n_close_owed < 20) fail("too few rows left open by RD or WR to test their close");
+    if (writes && n_close_owed_wr < 10) fail("too few rows left open by WR to test their close");
+    if (n_close_done < n_close_owed / 2) fail("too few owed rows closed by PREpb");
   endtask
 
   // The PREab that the issue stage puts in front of a drained REFab, then a PREab request to
@@ -3212,6 +3367,9 @@ module tb_sched;
       "batch_len":   test_batch_len();
       "ap_tras_rd":  test_ap_tras(1'b0);
       "ap_tras_wr":  test_ap_tras(1'b1);
+      "close_left_rd": test_close_left(PAGE_CLOSED, 1'b0);
+      "close_left_wr": test_close_left(PAGE_CLOSED, 1'b1);
+      "close_left_adaptive": test_close_left(PAGE_ADAPTIVE, 1'b0);
       "maint_repeat": test_maint_repeat();
       "batch_max_exact": test_batch_exact(10, 2, 3, 28);
       "batch_lwm_exact": test_batch_exact(12, 4, 64, 14);
