@@ -713,8 +713,9 @@ hits, and it batches reads and writes by watermark. The rules that bound waiting
   no other queued request hits the row). Under the closed and adaptive policies a column command
   is RD or WR instead where the internal precharge would break a timing rule, which happens
   before ACT + tRAS and, for a read, inside the write recovery of the bank. For example, with
-  tRCD 26, tRAS 52 and tRTP 12 a read is RDA no earlier than 40 CK after its ACT. Such a row is
-  closed by a PREpb once no queued request hits it. The PREpb is on the slots in the later of
+  tRCD 26, tRAS 52 and tRTP 12 a read is RDA no earlier than 40 CK after its ACT. Under these
+  two policies a row that an RD or WR leaves open is closed by a PREpb once no queued request
+  hits it. The PREpb is on the slots in the later of
   the first cycle in which the PRE is legal and the second cycle after the column command, or
   one cycle later when the column slot takes the PRE's phase. Every other command on the
   row slot in that time can delay it by up to two cycles. Where a queued request still hits
