@@ -34,13 +34,13 @@ lint-format:
 # are linted with their cover code, which holds everything the other runs read.
 lint-verilator:
 	verilator --lint-only -Wall -fno-dfg-peephole rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
-	verilator --lint-only -Wall -DFORMAL -DCOVER dv/formal/lint.vlt $(ABO_SRCS) --top-module prac_abo_wrap
+	verilator --lint-only -Wall -DFORMAL -DCOVER -DLEMMAS dv/formal/lint.vlt $(ABO_SRCS) --top-module prac_abo_wrap
 	verilator --lint-only -Wall -DCOVER dv/formal/lint.vlt $(DEBT_SRCS) --top-module refresh_debt_env
 	verilator --lint-only -Wall -DCOVER $(DEBT_BMC) dv/formal/lint.vlt $(DEBT_SRCS) --top-module refresh_debt_env
 
 lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
-	slang -q -D FORMAL -D COVER $(ABO_SRCS) --top prac_abo_wrap
+	slang -q -D FORMAL -D COVER -D LEMMAS $(ABO_SRCS) --top prac_abo_wrap
 	slang -q -D COVER $(DEBT_SRCS) --top refresh_debt_env
 	slang -q -D COVER $(DEBT_BMC) $(DEBT_SRCS) --top refresh_debt_env
 

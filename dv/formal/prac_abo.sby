@@ -18,7 +18,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -f files.f --top prac_abo_wrap -D FORMAL
+read_slang -f files.f --top prac_abo_wrap -D FORMAL -D LEMMAS
 prep -top prac_abo_wrap
 
 [files]

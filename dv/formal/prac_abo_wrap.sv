@@ -358,9 +358,16 @@ module prac_abo_wrap
     end
   end
 
-  // Independent window reference. i_alert is the registered pin and the slots reach the pins a
-  // cycle later, so the cycle with the edge is R and its commands already belong to the new
-  // window. A REFab or RFMab still busy at R moves the deadline by what is left of it.
+  // Window reference from the Interface document, one per rank. i_alert is the registered pin
+  // and the slots reach the pins a cycle later, so the cycle with the edge is R and its
+  // commands already belong to the new window. A REFab or RFMab still busy at R moves the
+  // deadline by what is left of it.
+  //
+  // Every Alert that is still waiting for its first RFMab is answered by the same next RFMab,
+  // so the earliest of them sets the bounds: we count ACTs from its start and keep its
+  // deadline. A later Alert only adds a later deadline and fewer ACTs. An Alert that finds a
+  // sequence under way leaves that sequence unfinished, so the rank stays closed to ACTs
+  // until the reloaded count of N RFMab has been served.
   logic alert_q;
   logic rise;
 
@@ -382,6 +389,8 @@ module prac_abo_wrap
     logic          first;
     logic          hold;
     logic [DW-1:0] deadline;
+    logic [DW-1:0] new_deadline;
+    logic          waiting;
     logic          act_now;
     logic          rfm_now;
     logic [   2:0] rfm_phase;
@@ -391,6 +400,8 @@ module prac_abo_wrap
     assign rfm_now = issue[1].cmd.valid && issue[1].cmd.cmd == CMD_RFMAB &&
       issue[1].cmd.rank == RANK_W'(r);
     assign rfm_phase = issue[1].cmd.phase;
+    assign waiting = need_r != '0 && !first_r;
+    assign new_deadline = DW'(rank_wait[r]) + DW'(T_ABO);
 
     // state at the start of this cycle, with a window opened now
     always_comb begin
@@ -400,14 +411,19 @@ module prac_abo_wrap
       hold     = hold_r;
       deadline = deadline_r;
       if (rise) begin
-        need     = count;
-        acts     = '0;
-        first    = 1'b0;
-        hold     = need_r != '0 && first_r;
-        deadline = DW'(rank_wait[r]) + DW'(T_ABO);
+        need  = count;
+        first = 1'b0;
+        hold  = need_r != '0 && (first_r || hold_r);
+        if (!waiting) begin
+          acts     = '0;
+          deadline = new_deadline;
+        end else if (new_deadline < deadline_r) begin
+          deadline = new_deadline;
+        end
       end
     end
 
+    // only the served count ends a sequence and its hold
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         need_r     <= '0;
@@ -421,7 +437,7 @@ module prac_abo_wrap
         first_r <= first;
         hold_r  <= hold;
         if (need != '0) begin
-          if (act_now && acts != 2'd3) acts_r <= acts + 2'd1;
+          if (act_now && !first && acts != 2'd3) acts_r <= acts + 2'd1;
           if (rfm_now) begin
             need_r  <= need - 3'd1;
             first_r <= 1'b1;
@@ -448,8 +464,9 @@ module prac_abo_wrap
       end
     end
 
-    // Strengthening invariants. The manager sees the slots a cycle late, so its window state
-    // equals the reference of the previous cycle.
+`ifdef LEMMAS
+    // Strengthening invariants, for the unbounded proof only. The manager sees the slots a
+    // cycle late, so its window state equals the reference of the previous cycle.
     logic [2:0] need_d;
     logic [1:0] acts_d;
     logic       first_d;
@@ -472,11 +489,12 @@ module prac_abo_wrap
     always_ff @(posedge clk) begin
       if (rst_n) begin
         a_same_need : assert (need_d == u_prac.g_abo[r].u_abo.need_r);
-        a_same_acts : assert (need_d == '0 || acts_d == u_prac.g_abo[r].u_abo.acts_r);
+        a_same_acts : assert (need_d == '0 || first_d || acts_d == u_prac.g_abo[r].u_abo.acts_r);
         a_same_first : assert (first_d == u_prac.g_abo[r].u_abo.first_r);
         a_same_hold : assert (hold_d == u_prac.g_abo[r].u_abo.hold_r);
       end
     end
+`endif
 
 `ifdef COVER
     // cases the proof must reach
@@ -499,6 +517,8 @@ module prac_abo_wrap
       if (rst_n) begin
         c_window_after_refab : cover (late_window_r && !rise && need != '0 && !first && rfm_now);
         c_alert_in_sequence : cover (rise && need_r != '0 && first_r);
+        c_alert_before_first : cover (rise && waiting && acts_r != '0);
+        c_alert_in_hold : cover (rise && waiting && hold_r);
         c_reload_served : cover (hold && rfm_now && need == 3'd1);
         c_three_acts : cover (need != '0 && !first && acts == 2'd3);
         c_limit_zero : cover (limit == 2'd0 && need != '0 && !first && rfm_now);

@@ -7,8 +7,8 @@
 # only if its rank had no command in the previous cycle; a request offered unchanged is issued
 # by its second cycle unless a due PDX takes the slot or it may not be taken; ABO-class PRAC
 # requests last at most two cycles with three free cycles after each burst, and PRAC requests
-# of lower classes are free; a rank stays at least four cycles in a power state, enters
-# power-down only at a debt of zero or less, and gets PDX within two cycles of asking to wake;
+# of lower classes are free; a rank stays at least four cycles in a power state, may enter
+# power-down at any debt, and gets PDX within two cycles of asking to wake;
 # REFab from other units may come to an awake rank that had no command in the previous cycle,
 # unless its debt is at the pull-in limit. The DRAM reset input is held low, because a reset
 # only returns the engine to the state it has with refresh disabled. The strengthening

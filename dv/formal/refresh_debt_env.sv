@@ -208,10 +208,10 @@ module refresh_debt_env
     end else begin
       pwr_cmd = CMD_SRX;
     end
-    // Power-down is entered only at a debt of zero or less, as the power sequencer does.
+    // Power-down may be entered at any debt, so the proof does not lean on the power
+    // sequencer's debt rule.
     pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
-      (i_pwr_rank == '0 || cfg.two_ranks) && !rank_used_r[i_pwr_rank] &&
-      !(pwr_cmd == CMD_PDE && $signed(debt[i_pwr_rank]) > 0);
+      (i_pwr_rank == '0 || cfg.two_ranks) && !rank_used_r[i_pwr_rank];
     pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
 
