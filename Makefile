@@ -10,7 +10,8 @@ JOBS         ?= $(shell nproc)
 # proof harnesses, each with the RTL it reads (as in its .sby file)
 FORMAL_SRCS  := $(wildcard dv/formal/*.sv)
 ABO_SRCS     := $(foreach f,$(shell grep -v '^\s*\#' dv/formal/files.f),$(firstword $(wildcard rtl/$(f) dv/formal/$(f))))
-DEBT_SRCS    := rtl/tmc_pkg.sv rtl/tmc_maint_arb.sv rtl/tmc_refresh.sv dv/formal/refresh_debt_env.sv
+DEBT_SRCS    := rtl/tmc_pkg.sv rtl/tmc_maint_arb.sv rtl/tmc_refresh.sv rtl/tmc_init_seq_power.sv \
+                dv/formal/refresh_debt_env.sv
 DEBT_BMC     := -GREFI_MAX=400 -GPOSTPONE_FIELD_MAX=2 -GPULLIN_FIELD_MAX=1
 export TMPDIR ?= /tmp
 

@@ -15,12 +15,14 @@ mkdir -p "$out"
 # proof @ file @ old text (found exactly once) @ new text
 bugs=(
   "prac_abo@rtl/tmc_prac_abo.sv@acts_nxt >= i_limit@acts_nxt > i_limit"
-  "prac_abo@rtl/tmc_prac_abo.sv@(first_nxt || hold_nxt || left_nxt < i_drain_thr)@(first_nxt || hold_nxt)"
-  "prac_abo@rtl/tmc_prac_abo.sv@hold_nxt  = need_r != '0 && first_r;@hold_nxt  = 1'b0;"
+  "prac_abo@rtl/tmc_prac_abo.sv@(first_nxt || hold_nxt || drain_cut_nxt)@(first_nxt || hold_nxt)"
+  "prac_abo@rtl/tmc_prac_abo.sv@hold_nxt  = hold_r || first_r;@hold_nxt  = 1'b0;"
   "prac_abo@rtl/tmc_prac.sv@CMD_ACT:   act[r] = 1'b1;@CMD_ACT:   act[0] = 1'b1;"
   "refresh_debt@rtl/tmc_refresh.sv@end else if (debt_r[r] >= limit_hi) begin@end else if (debt_r[r] > limit_hi) begin"
   "refresh_debt@rtl/tmc_refresh.sv@debt_r[r] > limit_lo;@debt_r[r] >= limit_lo;"
   "refresh_debt@rtl/tmc_maint_arb.sv@(!i_ref_req.req.valid ||@(1'b1 ||"
+  "prac_abo@rtl/tmc_prac_abo.sv@if (!waiting) begin@if (1'b1) begin"
+  "prac_abo@rtl/tmc_prac_abo.sv@restart && (!waiting || start_left < kept_left)@restart"
 )
 
 failed=0

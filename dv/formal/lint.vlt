@@ -27,3 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'gra
 // The package serves the whole design, and a harness around one unit uses part of it. The
 // lint of tmc_top still checks every package parameter.
 lint_off -rule UNUSEDPARAM -file "*rtl/tmc_pkg.sv"
+
+// The refresh environment takes only the power-down requests of the power unit and keeps its
+// own power state, which tracks the slots a cycle earlier.
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'seq_pwr'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/refresh_debt_env.sv" -match "*'seq_req_r'*"

@@ -10,6 +10,9 @@ depth 80
 abc bmc3
 
 [script]
+# The power unit is read first with SYNTHESIS defined, which leaves out its assertions: they
+# use implications, which this front end does not take.
+read_slang tmc_pkg.sv tmc_init_seq_power.sv --top tmc_init_seq_power
 read_slang --no-synthesis-define -G REFI_MAX=400 -G POSTPONE_FIELD_MAX=2 -G PULLIN_FIELD_MAX=1 tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env
 prep -top refresh_debt_env
 
@@ -17,4 +20,5 @@ prep -top refresh_debt_env
 ../../rtl/tmc_pkg.sv
 ../../rtl/tmc_maint_arb.sv
 ../../rtl/tmc_refresh.sv
+../../rtl/tmc_init_seq_power.sv
 refresh_debt_env.sv

@@ -9,6 +9,9 @@ depth 48
 smtbmc yices
 
 [script]
+# The power unit is read first with SYNTHESIS defined, which leaves out its assertions: they
+# use implications, which this front end does not take.
+read_slang tmc_pkg.sv tmc_init_seq_power.sv --top tmc_init_seq_power
 read_slang --no-synthesis-define -D COVER tmc_pkg.sv tmc_maint_arb.sv tmc_refresh.sv refresh_debt_env.sv --top refresh_debt_env
 prep -top refresh_debt_env
 
@@ -16,4 +19,5 @@ prep -top refresh_debt_env
 ../../rtl/tmc_pkg.sv
 ../../rtl/tmc_maint_arb.sv
 ../../rtl/tmc_refresh.sv
+../../rtl/tmc_init_seq_power.sv
 refresh_debt_env.sv

@@ -23,9 +23,11 @@ module refresh_debt_env
   input logic           [   REFI_W-1:0] i_refi,
   input logic           [    TIM_W-1:0] i_rfcsb,
   input logic           [    TIM_W-1:0] i_abo,
+  input logic           [          3:0] i_pd_idle,
   // choices of every cycle
   input logic                           i_temp_high,
   input logic           [MAX_RANKS-1:0] i_rank_pending,
+  input logic           [MAX_RANKS-1:0] i_quiet,
   input tmc_maint_src_t                 i_prac_req,
   input logic                           i_take,
   input logic                           i_foreign,
@@ -81,6 +83,12 @@ module refresh_debt_env
   logic                                      take_legal;
   logic                                      foreign_floor;
   logic signed    [          4:0]            pullin_floor;
+  logic           [          3:0]            pd_idle_r;
+  logic           [MAX_RANKS-1:0]            debt_due;
+  tmc_pwr_e       [MAX_RANKS-1:0]            seq_pwr;
+  tmc_maint_req_t                            seq_req;
+  tmc_maint_req_t                            seq_req_r;
+  logic                                      pde_asked;
 
   always_ff @(posedge clk) started_r <= 1'b1;
   assign rst_n = started_r;
@@ -96,6 +104,7 @@ module refresh_debt_env
       rfcsb_r     <= i_rfcsb;
       abo_r       <= i_abo;
       ref_cfg_r   <= i_ref_cfg;
+      pd_idle_r   <= i_pd_idle;
     end
   end
 
@@ -208,16 +217,52 @@ module refresh_debt_env
     end else begin
       pwr_cmd = CMD_SRX;
     end
-    // Power-down may be entered at any debt, so the proof does not lean on the power
-    // sequencer's debt rule.
     pwr_ok = i_pwr_change && !take && (hold_r[i_pwr_rank] == '0 || pwr_cmd == CMD_PDX) &&
-      (i_pwr_rank == '0 || cfg.two_ranks) && !rank_used_r[i_pwr_rank];
+      (i_pwr_rank == '0 || cfg.two_ranks) && !rank_used_r[i_pwr_rank] &&
+      (pwr_cmd != CMD_PDE || pde_asked);
     pdx_now = pwr_ok && pwr_cmd == CMD_PDX;
   end
 
+  // Power-down entry comes from the power unit of the sequencer, fed as in the subchannel. Its
+  // request is registered once more on the way to the issue stage, which may take it in the
+  // cycle it is shown. Obligations, self-refresh requests and the timing-safe window are left
+  // out, because each of them only holds a PDE back.
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      debt_due[r] = $signed(debt[r]) > 0;
+    end
+  end
+
+  tmc_init_seq_power u_power (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .i_two_ranks   (two_ranks_r),
+    .i_enable      (1'b1),
+    .i_drain       (1'b0),
+    .i_pd_en       (1'b1),
+    .i_pd_idle     ({12'b0, pd_idle_r}),
+    .i_sr_req      ('0),
+    .i_issue       (issue_r),
+    .i_wake        (wake),
+    .i_rank_pending(i_rank_pending),
+    .i_obligation  ('0),
+    .i_quiet       (i_quiet),
+    .i_debt_due    (debt_due),
+    .i_ts_window   (1'b0),
+    .o_pwr         (seq_pwr),
+    .o_req         (seq_req)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seq_req_r <= '0;
+    else seq_req_r <= seq_req;
+  end
+
+  assign pde_asked = seq_req_r.valid && seq_req_r.cmd == CMD_PDE && seq_req_r.rank == i_pwr_rank;
+
   // Another unit's REFab passes the subchannel's gate, which holds it while the debt is at the
   // pull-in limit.
-  assign pullin_floor  = -$signed({1'b0, ref_pullin_limit(ref_cfg_r.pullin_max)});
+  assign pullin_floor = -$signed({1'b0, ref_pullin_limit(ref_cfg_r.pullin_max)});
   assign foreign_floor = ref_cfg_r.enable && $signed(debt[i_foreign_rank]) <= pullin_floor;
 
   always_comb begin
