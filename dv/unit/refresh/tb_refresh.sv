@@ -76,6 +76,7 @@ module tb_refresh;
   int          max_wait;
   int          busy_max;
   int          pending_pct;
+  int          cadence_pct;
   int          temp_period;
   int          act_pct;
   // DRAM resets: one every reset_period cycles, each low for 1 to reset_len cycles
@@ -133,6 +134,7 @@ module tb_refresh;
   int          n_foreign_held;
   int          n_pre_sre;
   int          n_back_to_back;
+  int          n_ts_lost;
   int          n_first_tick;
   int          max_debt_seen;
   int          min_debt_seen;
@@ -334,6 +336,7 @@ module tb_refresh;
       if (tick && !done && model[r].debt >= limit_hi() && !ts) begin
         fail($sformatf("rank %0d: tick at the postponement limit (environment too slow)", r));
       end
+      if (en && ts && rank_present(r) && tick && !done && model[r].debt >= limit_hi()) n_ts_lost++;
 
       // the choice for the next cycle uses the debt before this cycle's update
       cls[r] = int'(MPRI_NONE);
@@ -495,7 +498,7 @@ module tb_refresh;
         prac_hold = urand(0, 8);
       end
     end else if (test == "ts_mode") begin
-      if (chance(5)) begin
+      if (chance(cadence_pct)) begin
         int r;
         r = urand(0, ranks - 1);
         if (pwr_live[r] != PWR_AWAKE) return;
@@ -670,6 +673,7 @@ module tb_refresh;
     if (!$value$plusargs("max_wait=%d", max_wait)) max_wait = 6;
     if (!$value$plusargs("busy=%d", busy_max)) busy_max = 20;
     if (!$value$plusargs("pending=%d", pending_pct)) pending_pct = 50;
+    if (!$value$plusargs("cadence=%d", cadence_pct)) cadence_pct = 5;
     if (!$value$plusargs("temp_period=%d", temp_period)) temp_period = 0;
     if (!$value$plusargs("act=%d", act_pct)) act_pct = 40;
     if (!$value$plusargs("reset_period=%d", reset_period)) reset_period = 0;
@@ -859,6 +863,7 @@ module tb_refresh;
              max_debt_seen, n_limit, n_floor);
     $display("foreign held %0d pre-SRE %0d first ticks %0d back-to-back ticks %0d", n_foreign_held,
              n_pre_sre, n_first_tick, n_back_to_back);
+    $display("ticks lost at the limit in timing-safe mode %0d", n_ts_lost);
     $display("DRAM resets %0d, met with debt %0d, urgent %0d, a REF request %0d", n_resets,
              n_reset_debt, n_reset_urgent, n_reset_request);
     $display("parks %0d, long %0d, without the pin %0d, met with debt %0d, urgent %0d, a REF request %0d, releases %0d",
@@ -887,7 +892,10 @@ module tb_refresh;
         if (n_wake == 0 || n_sr_cycles == 0) fail("no wake request or no self-refresh");
         if (n_first_tick == 0) fail("no first tick after SRX checked");
       end
-      "ts_mode": if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
+      "ts_mode": begin
+        if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
+        if ($test$plusargs("ts_lost") && n_ts_lost == 0) fail("no tick lost at the postponement limit");
+      end
       "foreign": if (n_foreign == 0 || n_foreign_held == 0) fail("no REF from another source, or none held at the limit");
       "pre_sre": begin
         if (n_pre_sre == 0 || n_foreign == 0 || n_foreign_held == 0 || n_sr_cycles == 0) begin
