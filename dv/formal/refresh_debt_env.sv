@@ -85,6 +85,7 @@ module refresh_debt_env
   logic signed    [          4:0]            pullin_floor;
   logic           [          3:0]            pd_idle_r;
   logic           [MAX_RANKS-1:0]            debt_due;
+  logic           [MAX_RANKS-1:0]            tick_near;
   tmc_pwr_e       [MAX_RANKS-1:0]            seq_pwr;
   tmc_maint_req_t                            seq_req;
   tmc_maint_req_t                            seq_req_r;
@@ -229,7 +230,7 @@ module refresh_debt_env
   // out, because each of them only holds a PDE back.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      debt_due[r] = $signed(debt[r]) > 0;
+      debt_due[r] = $signed(debt[r]) > 0 || (debt[r] == '0 && tick_near[r]);
     end
   end
 
@@ -329,6 +330,7 @@ module refresh_debt_env
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
+    .o_tick_near     (tick_near),
     .o_floor         (floor),
     .o_refsb_fallback(refsb_fallback)
   );

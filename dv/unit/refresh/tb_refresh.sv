@@ -8,38 +8,39 @@ module tb_refresh;
 
   // model state
   typedef struct {
-    int        debt;
-    int        ck;
-    bit [3:0]  round;
-    bit        act_block;
-    bit        wake;
+    int       debt;
+    int       ck;
+    bit [3:0] round;
+    bit       act_block;
+    bit       wake;
   } rank_model_t;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  tmc_cfg_t                             cfg;
-  tmc_timing_t                          tim;
-  tmc_ref_cfg_t                         ref_cfg;
-  tmc_prac_cfg_t                        prac_cfg;
-  logic                                 temp_high;
-  logic                                 dram_reset;
+  logic                                clk;
+  logic                                rst_n;
+  tmc_cfg_t                            cfg;
+  tmc_timing_t                         tim;
+  tmc_ref_cfg_t                        ref_cfg;
+  tmc_prac_cfg_t                       prac_cfg;
+  logic                                temp_high;
+  logic                                dram_reset;
   // the sequencer parked before a cold start, which holds the engine as a low pin does
-  logic                                 parked;
-  logic                                 hold;
-  tmc_issue_t     [NUM_SLOTS-1:0]       issue;
-  tmc_pwr_e       [MAX_RANKS-1:0]       pwr;
+  logic                                parked;
+  logic                                hold;
+  tmc_issue_t     [NUM_SLOTS-1:0]      issue;
+  tmc_pwr_e       [MAX_RANKS-1:0]      pwr;
   // the power state as the sequencer decides it, which the refresh engine sees a cycle later
-  tmc_pwr_e       [MAX_RANKS-1:0]       pwr_live;
-  logic           [MAX_RANKS-1:0]       rank_pending;
-  tmc_maint_src_t                       prac_req;
+  tmc_pwr_e       [MAX_RANKS-1:0]      pwr_live;
+  logic           [MAX_RANKS-1:0]      rank_pending;
+  tmc_maint_src_t                      prac_req;
   // the slots of the previous cycle, as the PHY interface registers them for the engine
-  tmc_issue_t     [NUM_SLOTS-1:0]       issue_prev;
-  tmc_maint_req_t                       maint;
-  logic           [MAX_RANKS-1:0]       act_block;
-  logic           [MAX_RANKS-1:0]       wake;
-  logic           [MAX_RANKS-1:0][ 4:0] debt;
-  logic           [MAX_RANKS-1:0]       floor;
-  logic                                 refsb_fallback;
+  tmc_issue_t     [NUM_SLOTS-1:0]      issue_prev;
+  tmc_maint_req_t                      maint;
+  logic           [MAX_RANKS-1:0]      act_block;
+  logic           [MAX_RANKS-1:0]      wake;
+  logic           [MAX_RANKS-1:0][4:0] debt;
+  logic           [MAX_RANKS-1:0]      floor;
+  logic           [MAX_RANKS-1:0]      tick_near;
+  logic                                refsb_fallback;
 
   tmc_refresh dut (
     .clk             (clk),
@@ -59,111 +60,126 @@ module tb_refresh;
     .o_wake          (wake),
     .o_debt          (debt),
     .o_floor         (floor),
+    .o_tick_near     (tick_near),
     .o_refsb_fallback(refsb_fallback)
   );
 
   // settings of the run
-  string       test;
-  int          cycles;
-  int          seed;
-  int          ranks;
-  int          banks;
-  int          refi;
-  int          postpone;
-  int          pullin;
-  int          reset_at;
-  int          serve_pct;
-  int          max_wait;
-  int          busy_max;
-  int          pending_pct;
-  int          cadence_pct;
-  int          temp_period;
-  int          act_pct;
+  string          test;
+  int             cycles;
+  int             seed;
+  int             ranks;
+  int             banks;
+  int             refi;
+  int             postpone;
+  int             pullin;
+  int             reset_at;
+  int             serve_pct;
+  int             max_wait;
+  int             busy_max;
+  int             pending_pct;
+  int             cadence_pct;
+  int             temp_period;
+  int             act_pct;
   // DRAM resets: one every reset_period cycles, each low for 1 to reset_len cycles
-  int          reset_period;
-  int          reset_len;
-  int          reset_left;
-  int          reset_due;
+  int             reset_period;
+  int             reset_len;
+  int             reset_left;
+  int             reset_due;
   // Parks: one every park_period cycles, each starting with the pin low for up to reset_len
   // cycles (every third one without, as when software sets the bit again before the pin falls)
   // and then parked with the pin high for park_len / 2 to park_len cycles. A run with
   // park_first starts parked for that many cycles, as at bring-up.
-  int          park_period;
-  int          park_len;
-  int          park_first;
-  int          park_left;
-  int          park_due;
+  int             park_period;
+  int             park_len;
+  int             park_first;
+  int             park_left;
+  int             park_due;
 
   // model
-  rank_model_t model            [MAX_RANKS];
+  rank_model_t    model             [MAX_RANKS];
   tmc_maint_src_t model_ref_req;
-  int          model_rr;
-  int          errors;
-  int          cycle;
+  int             model_rr;
+  int             errors;
+  int             cycle;
 
   // environment
-  int          busy             [MAX_RANKS];
-  int          wait_cycles;
+  int             busy              [MAX_RANKS];
+  int             wait_cycles;
   tmc_maint_req_t last_maint;
-  int          prac_gap;
-  int          prac_hold;
-  int          stream_left;
-  int          stream_due;
-  int          n_urgent_over_abo;
-  int          pwr_hold         [MAX_RANKS];
-  int          wake_wait        [MAX_RANKS];
-  bit          issued_prac;
+  int             prac_gap;
+  int             prac_hold;
+  int             stream_left;
+  int             stream_due;
+  int             n_urgent_over_abo;
+  int             pwr_hold          [MAX_RANKS];
+  int             wake_wait         [MAX_RANKS];
+  bit             issued_prac;
 
   // tallies that every test needs above zero for what it covers
-  int          n_refab;
-  int          n_refsb;
-  int          n_rounds;
-  int          n_urgent;
-  int          n_opp;
-  int          n_normal;
-  int          n_ticks;
-  int          n_prac_won;
-  int          n_ref_won;
-  int          n_acts_blocked;
-  int          n_wake;
-  int          n_sr_cycles;
-  int          n_fallback;
-  int          n_floor;
-  int          n_limit;
-  int          n_foreign;
-  int          n_foreign_held;
-  int          n_pre_sre;
-  int          n_back_to_back;
-  int          n_ts_lost;
-  int          n_first_tick;
-  int          max_debt_seen;
-  int          min_debt_seen;
-  int          n_resets;
-  int          n_reset_debt;
-  int          n_reset_urgent;
-  int          n_reset_request;
-  int          n_parks;
-  int          n_long_parks;
-  int          n_pinless_parks;
-  int          n_park_debt;
-  int          n_park_urgent;
-  int          n_park_request;
-  int          n_releases;
+  int             n_refab;
+  int             n_refsb;
+  int             n_rounds;
+  int             n_urgent;
+  int             n_opp;
+  int             n_normal;
+  int             n_ticks;
+  int             n_prac_won;
+  int             n_ref_won;
+  int             n_acts_blocked;
+  int             n_wake;
+  int             n_sr_cycles;
+  int             n_fallback;
+  int             n_floor;
+  int             n_limit;
+  int             n_foreign;
+  int             n_foreign_held;
+  int             n_pre_sre;
+  int             n_back_to_back;
+  int             n_ts_lost;
+  int             n_first_tick;
+  int             max_debt_seen;
+  int             min_debt_seen;
+  int             n_resets;
+  int             n_reset_debt;
+  int             n_reset_urgent;
+  int             n_reset_request;
+  int             n_parks;
+  int             n_long_parks;
+  int             n_pinless_parks;
+  int             n_park_debt;
+  int             n_park_urgent;
+  int             n_park_request;
+  int             n_releases;
 
   // Another unit's REFab goes through the subchannel's gate: none while the debt is at the
   // pull-in limit, and none right after a REF that the debt does not show yet. In pre_sre
   // each such REFab, or its skip, is followed by SRE as in a speed change.
-  bit          ref_driven_prev  [MAX_RANKS];
-  bit          sre_pending      [MAX_RANKS];
+  bit             ref_driven_prev   [MAX_RANKS];
+  bit             sre_pending       [MAX_RANKS];
 
   // closed-form cycle of the first tick after an enable or an SRX, -1 while none is due
-  int          first_due        [MAX_RANKS];
-  bit          tick_prev        [MAX_RANKS];
-  bit          enable_prev;
+  int             first_due         [MAX_RANKS];
+  bit             tick_prev         [MAX_RANKS];
+  bit             enable_prev;
+
+  // Look-ahead for the power sequencer's PDE, which is on the slots three cycles after its
+  // decision: every tick of cycle u has o_tick_near high in cycles u - 3 to u, and a raised flag
+  // is followed by a tick within NEAR_SPAN cycles unless the rank stops counting. A tREFI write
+  // or a reset cannot be foreseen, so the cycles around one are not judged.
+  localparam int NEAR_LEAD = 3;
+  localparam int NEAR_SPAN = 11;
+  bit                  near_hist      [MAX_RANKS] [$];
+  bit                  tick_hist      [MAX_RANKS] [$];
+  bit                  count_hist     [MAX_RANKS] [$];
+  bit                  excused_hist   [        $];
+  int                  near_from;
+  int                  n_near_checked;
+  logic   [REFI_W-1:0] refi_prev;
 
   // CK counted per rank since refresh was enabled, for the closed-form tick count
-  longint      total_ck         [MAX_RANKS];
-  int          rank_ticks       [MAX_RANKS];
+  longint              total_ck       [MAX_RANKS];
+  int                  rank_ticks     [MAX_RANKS];
 
   initial begin
     clk = 1'b0;
@@ -217,7 +233,7 @@ module tb_refresh;
   endfunction
 
   // the engine sees a timing change three cycles late
-  bit          fits_hist        [3];
+  bit fits_hist[3];
 
   function automatic bit fallback_now();
     return ref_cfg.same_bank && prac_cfg.prac_en && !fits_hist[2];
@@ -239,16 +255,16 @@ module tb_refresh;
       model[r] = '{debt: 0, ck: 0, round: '0, act_block: 0, wake: 0};
     end
     model_ref_req = '0;
-    model_rr = 0;
+    model_rr      = 0;
     for (int r = 0; r < MAX_RANKS; r++) begin
-      total_ck[r] = 0;
+      total_ck[r]   = 0;
       rank_ticks[r] = 0;
-      first_due[r] = -1;
-      tick_prev[r] = 0;
+      first_due[r]  = -1;
+      tick_prev[r]  = 0;
     end
     // a reset clears both phases, so no closed form applies until the next enable or SRX
     enable_prev = 1;
-    fits_hist = '{0, 0, 0};
+    fits_hist   = '{0, 0, 0};
   endfunction
 
   // One cycle of the specification: ticks, REFs seen on the row slot, debt, then the request
@@ -258,7 +274,7 @@ module tb_refresh;
     tmc_maint_src_t req;
     int             best;
     int             pick;
-    int             cls        [MAX_RANKS];
+    int             cls  [MAX_RANKS];
     bit             en;
     bit             ts;
     int             step;
@@ -273,9 +289,9 @@ module tb_refresh;
       bit here;
       bit touched;
       int next_debt;
-      here = row.valid && int'(row.rank) == r;
+      here    = row.valid && int'(row.rank) == r;
       touched = here && row.cmd inside {CMD_REFAB, CMD_REFSB, CMD_SRE, CMD_PDE};
-      tick = 0;
+      tick    = 0;
       if (!en || !rank_present(r)) begin
         model[r].ck = (r == 1) ? int'(tim.t_refi) / 2 : 0;
         total_ck[r] = model[r].ck;
@@ -295,15 +311,28 @@ module tb_refresh;
       if (here && row.cmd == CMD_REFSB) begin
         bit full;
         model[r].round[row.ba] = 1;
-        full = 1;
+        full                   = 1;
         for (int a = 0; a < bas_in_round(); a++) full &= model[r].round[a];
         if (full) begin
-          done = 1;
+          done           = 1;
           model[r].round = '0;
           if (en) n_rounds++;
         end
       end
       if (!en) model[r].round = '0;
+      tick_hist[r].push_back(tick);
+      count_hist[r].push_back(en && rank_present(r) && pwr[r] != PWR_SR);
+      if (tick && cycle >= near_from) begin
+        for (int k = 0; k <= NEAR_LEAD; k++) begin
+          if (!near_hist[r][cycle-k]) begin
+            fail(
+              $sformatf(
+              "rank %0d ticks in cycle %0d with o_tick_near low in cycle %0d", r, cycle, cycle - k
+              ));
+          end
+        end
+        n_near_checked++;
+      end
       if (tick) n_ticks++;
       if (tick && tick_prev[r]) n_back_to_back++;
       tick_prev[r] = tick;
@@ -313,13 +342,19 @@ module tb_refresh;
 
       // The first tick after an enable comes ceil((tREFI - phase) / 8) cycles into the enabled
       // run, and the first one after an SRX ceil(tREFI / 8) cycles after it.
-      if (temp_high || !en || !rank_present(r) || (pwr[r] == PWR_SR && !(here && row.cmd == CMD_SRX)))
-      begin
+      if (temp_high || !en || !rank_present(
+          r
+        ) || (pwr[r] == PWR_SR && !(here && row.cmd == CMD_SRX))) begin
         first_due[r] = -1;
       end
       if (first_due[r] >= 0 && (tick != (cycle == first_due[r]))) begin
-        fail($sformatf("rank %0d: first tick %0s at cycle %0d, due at %0d", r,
-                       tick ? "early" : "missing", cycle, first_due[r]));
+        fail($sformatf(
+             "rank %0d: first tick %0s at cycle %0d, due at %0d",
+             r,
+             tick ? "early" : "missing",
+             cycle,
+             first_due[r]
+             ));
         first_due[r] = -1;
       end else if (first_due[r] >= 0 && tick) begin
         n_first_tick++;
@@ -327,7 +362,7 @@ module tb_refresh;
       end
       if (en && !enable_prev && rank_present(r) && !temp_high) begin
         int phase0;
-        phase0 = (r == 1) ? int'(tim.t_refi) / 2 : 0;
+        phase0       = (r == 1) ? int'(tim.t_refi) / 2 : 0;
         first_due[r] = cycle + (int'(tim.t_refi) - phase0 + 7) / 8 - 1;
       end
       if (here && row.cmd == CMD_SRX && en && !temp_high) begin
@@ -340,8 +375,9 @@ module tb_refresh;
 
       // the choice for the next cycle uses the debt before this cycle's update
       cls[r] = int'(MPRI_NONE);
-      if (en && !ts && rank_present(r) && pwr[r] == PWR_AWAKE && !touched &&
-          model[r].debt > limit_lo()) begin
+      if (en && !ts && rank_present(
+          r
+        ) && pwr[r] == PWR_AWAKE && !touched && model[r].debt > limit_lo()) begin
         if (model[r].debt >= limit_hi()) cls[r] = int'(MPRI_URGENT);
         else if (model[r].debt > 0) cls[r] = int'(MPRI_NORMAL);
         else if (!rank_pending[r]) cls[r] = int'(MPRI_OPP);
@@ -351,9 +387,9 @@ module tb_refresh;
       if (next_debt > limit_hi()) next_debt = limit_hi();
       if (next_debt < limit_lo()) next_debt = limit_lo();
       if (!en || !rank_present(r)) next_debt = 0;
-      model[r].debt = next_debt;
+      model[r].debt      = next_debt;
       model[r].act_block = en && !ts && next_debt >= limit_hi();
-      model[r].wake = en && !ts && rank_present(r) && pwr[r] == PWR_PD && next_debt > 0;
+      model[r].wake      = en && !ts && rank_present(r) && pwr[r] == PWR_PD && next_debt > 0;
     end
 
     best = int'(MPRI_NONE);
@@ -368,10 +404,10 @@ module tb_refresh;
     end
     req = '0;
     if (best != int'(MPRI_NONE)) begin
-      req.pri = tmc_mpri_e'(best);
-      req.req.valid = 1;
-      req.req.rank = RANK_W'(pick);
-      req.req.drain = 1;
+      req.pri           = tmc_mpri_e'(best);
+      req.req.valid     = 1;
+      req.req.rank      = RANK_W'(pick);
+      req.req.drain     = 1;
       req.req.block_act = best == int'(MPRI_URGENT);
       if (use_refsb() && best != int'(MPRI_URGENT)) begin
         req.req.cmd = CMD_REFSB;
@@ -383,23 +419,32 @@ module tb_refresh;
       end
     end
     model_ref_req = req;
-    if (row.valid && row.cmd inside {CMD_REFAB, CMD_REFSB}) model_rr = (int'(row.rank) + 1) % MAX_RANKS;
+    if (row.valid && row.cmd inside {CMD_REFAB, CMD_REFSB})
+      model_rr = (int'(row.rank) + 1) % MAX_RANKS;
     enable_prev = en;
   endfunction
 
-  bit          hold_prev;
+  bit hold_prev;
 
   // outputs against the model, each cycle
   task automatic check_outputs();
     tmc_maint_req_t exp;
     exp = expected_maint();
+    for (int r = 0; r < MAX_RANKS; r++) near_hist[r].push_back(tick_near[r]);
     // From the cycle after the first held one, the subchannel's ranks have no debt, no request
     // and no gate, whatever the model says.
     if (hold_prev) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (debt[r] != '0 || act_block[r] || wake[r]) begin
-          fail($sformatf("rank %0d keeps debt %0d, ACT block %0b or wake %0b in a hold", r,
-                         $signed(debt[r]), act_block[r], wake[r]));
+          fail($sformatf(
+               "rank %0d keeps debt %0d, ACT block %0b or wake %0b in a hold",
+               r,
+               $signed(
+                 debt[r]
+               ),
+               act_block[r],
+               wake[r]
+               ));
         end
       end
       if (maint.valid && !(prac_req.req.valid && maint == prac_req.req)) begin
@@ -414,11 +459,17 @@ module tb_refresh;
         fail($sformatf("rank %0d debt %0d, expected %0d", r, $signed(debt[r]), model[r].debt));
       end
       if (floor[r] !== (ref_cfg.enable && model[r].debt <= limit_lo())) begin
-        fail($sformatf("rank %0d floor %0b with debt %0d and pull-in limit %0d", r, floor[r],
-                       model[r].debt, limit_lo()));
+        fail($sformatf(
+             "rank %0d floor %0b with debt %0d and pull-in limit %0d",
+             r,
+             floor[r],
+             model[r].debt,
+             limit_lo()
+             ));
       end
       if (act_block[r] !== model[r].act_block) begin
-        fail($sformatf("rank %0d act_block %0b, expected %0b", r, act_block[r], model[r].act_block));
+        fail($sformatf("rank %0d act_block %0b, expected %0b", r, act_block[r], model[r].act_block
+             ));
       end
       if (wake[r] !== model[r].wake) begin
         fail($sformatf("rank %0d wake %0b, expected %0b", r, wake[r], model[r].wake));
@@ -426,7 +477,8 @@ module tb_refresh;
       if (model[r].debt > max_debt_seen) max_debt_seen = model[r].debt;
       if (model[r].debt < min_debt_seen) min_debt_seen = model[r].debt;
       if (ref_cfg.enable && rank_present(r) && model[r].debt == limit_hi()) n_limit++;
-      if (ref_cfg.enable && rank_present(r) && limit_lo() < 0 && model[r].debt == limit_lo()) n_floor++;
+      if (ref_cfg.enable && rank_present(r) && limit_lo() < 0 && model[r].debt == limit_lo())
+        n_floor++;
       if (pwr[r] == PWR_SR) n_sr_cycles++;
     end
     if (refsb_fallback !== fallback_now()) begin
@@ -435,7 +487,8 @@ module tb_refresh;
     if (refsb_fallback) n_fallback++;
     if (maint.valid && maint.cmd inside {CMD_REFAB, CMD_REFSB} && pwr[maint.rank] != PWR_AWAKE &&
         !prac_cfg.ts_en) begin
-      fail($sformatf("REF requested for rank %0d in power state %s", maint.rank, pwr[maint.rank].name()));
+      fail($sformatf(
+           "REF requested for rank %0d in power state %s", maint.rank, pwr[maint.rank].name()));
     end
   endtask
 
@@ -453,21 +506,21 @@ module tb_refresh;
       end
       stream_left--;
       if (stream_due > 0) stream_due--;
-      r = urand(0, ranks - 1);
+      r        = urand(0, ranks - 1);
       prac_req = '0;
       if (pwr_live[r] != PWR_AWAKE) return;
       prac_req.req.valid = 1;
-      prac_req.req.cmd = CMD_RFMAB;
-      prac_req.req.rank = RANK_W'(r);
+      prac_req.req.cmd   = CMD_RFMAB;
+      prac_req.req.rank  = RANK_W'(r);
       prac_req.req.drain = 1;
-      prac_req.pri = stream_due > 0 ? MPRI_ABO : MPRI_CADENCE;
+      prac_req.pri       = stream_due > 0 ? MPRI_ABO : MPRI_CADENCE;
       if (maint.valid && maint.cmd == CMD_REFAB && maint.block_act) n_urgent_over_abo++;
       return;
     end
     if (issued_prac) begin
-      prac_req = '0;
+      prac_req    = '0;
       issued_prac = 0;
-      prac_gap = urand(1, 6);
+      prac_gap    = urand(1, 6);
       return;
     end
     if (prac_req.req.valid) begin
@@ -485,10 +538,12 @@ module tb_refresh;
         r = urand(0, ranks - 1);
         if (pwr_live[r] != PWR_AWAKE) return;
         prac_req.req.valid = 1;
-        prac_req.req.cmd = CMD_RFMAB;
-        prac_req.req.rank = RANK_W'(r);
+        prac_req.req.cmd   = CMD_RFMAB;
+        prac_req.req.rank  = RANK_W'(r);
         prac_req.req.drain = 1;
-        case (urand(0, 2))
+        case (urand(
+          0, 2
+        ))
           0: prac_req.pri = MPRI_ABO;
           1: prac_req.pri = MPRI_CADENCE;
           default: prac_req.pri = MPRI_RAA;
@@ -503,11 +558,11 @@ module tb_refresh;
         r = urand(0, ranks - 1);
         if (pwr_live[r] != PWR_AWAKE) return;
         prac_req.req.valid = 1;
-        prac_req.req.cmd = chance(50) ? CMD_REFAB : CMD_RFMAB;
-        prac_req.req.rank = RANK_W'(r);
+        prac_req.req.cmd   = chance(50) ? CMD_REFAB : CMD_RFMAB;
+        prac_req.req.rank  = RANK_W'(r);
         prac_req.req.drain = 1;
-        prac_req.pri = MPRI_CADENCE;
-        prac_hold = 2;
+        prac_req.pri       = MPRI_CADENCE;
+        prac_hold          = 2;
       end
     end
   endtask
@@ -554,8 +609,12 @@ module tb_refresh;
         if (maint.block_act) n_urgent++;
       end
       busy[maint.rank] = maint.cmd == CMD_REFSB ? urand(1, busy_max / 4 + 1) : urand(1, busy_max);
-      wait_cycles = 0;
-    end else if ((test == "foreign" && chance(3)) || (test == "pre_sre" && urand(0, 399) == 0)) begin
+      wait_cycles      = 0;
+    end else if ((test == "foreign" && chance(
+        3
+      )) || (test == "pre_sre" && urand(
+        0, 399
+      ) == 0)) begin
       int r;
       r = urand(0, ranks - 1);
       if (pwr_live[r] == PWR_AWAKE && busy[r] == 0 && !ref_driven_prev[r] && !sre_pending[r]) begin
@@ -587,7 +646,7 @@ module tb_refresh;
         cmd.ba    = BA_W'(urand(0, bas_in_round() - 1));
       end
     end
-    issue = '0;
+    issue               = '0;
     issue[SLOT_ROW].cmd = cmd;
     for (int r = 0; r < MAX_RANKS; r++) begin
       ref_driven_prev[r] = cmd.valid && cmd.cmd inside {CMD_REFAB, CMD_REFSB} && int'(cmd.rank) == r;
@@ -618,39 +677,43 @@ module tb_refresh;
       c = CMD_NOP;
       if (test == "pre_sre") begin
         if (pwr_live[r] == PWR_AWAKE && sre_pending[r]) begin
-          c = CMD_SRE;
+          c              = CMD_SRE;
           sre_pending[r] = 0;
         end else if (pwr_live[r] == PWR_SR && pwr_hold[r] == 0 && chance(3)) begin
           c = CMD_SRX;
         end
       end else if (pwr_live[r] == PWR_AWAKE && pwr_hold[r] == 0 && busy[r] == 0 && chance(4)) begin
         c = chance(50) ? CMD_SRE : CMD_PDE;
-      end else if (pwr_live[r] == PWR_PD && (wake_wait[r] > urand(0, 6) || (pwr_hold[r] == 0 && chance(3)))) begin
+      end else if (pwr_live[r] == PWR_PD && (wake_wait[r] > urand(
+          0, 6
+        ) || (pwr_hold[r] == 0 && chance(
+          3
+        )))) begin
         c = CMD_PDX;
       end else if (pwr_live[r] == PWR_SR && pwr_hold[r] == 0 && chance(3)) begin
         c = CMD_SRX;
       end
       if (c != CMD_NOP) begin
         issue[SLOT_ROW].cmd.valid = 1;
-        issue[SLOT_ROW].cmd.cmd = c;
-        issue[SLOT_ROW].cmd.rank = RANK_W'(r);
-        next[r] = c == CMD_SRE ? PWR_SR : c == CMD_PDE ? PWR_PD : PWR_AWAKE;
-        pwr_hold[r] = urand(5, 80);
+        issue[SLOT_ROW].cmd.cmd   = c;
+        issue[SLOT_ROW].cmd.rank  = RANK_W'(r);
+        next[r]                   = c == CMD_SRE ? PWR_SR : c == CMD_PDE ? PWR_PD : PWR_AWAKE;
+        pwr_hold[r]               = urand(5, 80);
         break;
       end
     end
   endtask
 
   function automatic void set_timing(bit fit);
-    tim = '0;
-    tim.t_refi = REFI_W'(refi);
-    tim.t_ras = 61;
-    tim.t_rp = 137;
-    tim.cwl = 60;
-    tim.t_wr = 114;
+    tim         = '0;
+    tim.t_refi  = REFI_W'(refi);
+    tim.t_ras   = 61;
+    tim.t_rp    = 137;
+    tim.cwl     = 60;
+    tim.t_wr    = 114;
     tim.t_rfcsb = 494;
     // 813 CK of tRFCsb and drain; a window of 900 fits it and 684 does not
-    tim.t_abo = fit ? 900 : 684;
+    tim.t_abo   = fit ? 900 : 684;
     if (fit && chance(50)) begin
       // the read drain decides this time
       tim.t_ras = 400;
@@ -683,9 +746,9 @@ module tb_refresh;
     if (!$value$plusargs("park_first=%d", park_first)) park_first = 0;
     void'($urandom(seed));
 
-    cfg = '0;
+    cfg           = '0;
     cfg.two_ranks = ranks == 2;
-    cfg.banks32 = banks == 32;
+    cfg.banks32   = banks == 32;
     set_timing(test != "prac_fallback");
     ref_cfg = '0;
     ref_cfg.enable = 1;
@@ -709,29 +772,32 @@ module tb_refresh;
     prac_hold = 0;
     wait_cycles = 0;
     for (int r = 0; r < MAX_RANKS; r++) begin
-      busy[r] = 0;
+      busy[r]            = 0;
       ref_driven_prev[r] = 0;
-      sre_pending[r] = 0;
-      pwr_hold[r] = 20;
-      wake_wait[r] = 0;
+      sre_pending[r]     = 0;
+      pwr_hold[r]        = 20;
+      wake_wait[r]       = 0;
     end
     max_debt_seen = 0;
     min_debt_seen = 0;
-    errors = 0;
-    dram_reset = 0;
-    parked = 0;
-    hold = 0;
-    hold_prev = 0;
-    reset_left = 0;
-    reset_due = -1;
-    park_left = 0;
-    park_due = -1;
+    errors        = 0;
+    dram_reset    = 0;
+    parked        = 0;
+    hold          = 0;
+    hold_prev     = 0;
+    reset_left    = 0;
+    reset_due     = -1;
+    park_left     = 0;
+    park_due      = -1;
 
-    rst_n = 0;
+    rst_n         = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
     model_reset();
+    refi_prev      = tim.t_refi;
+    near_from      = NEAR_LEAD + 2;
+    n_near_checked = 0;
 
     for (cycle = 0; cycle < cycles; cycle++) begin
       // settings that change during the run
@@ -813,6 +879,9 @@ module tb_refresh;
       end
       drive_prac();
       #1;
+      excused_hist.push_back(tim.t_refi != refi_prev || cycle < near_from);
+      if (tim.t_refi != refi_prev) near_from = cycle + NEAR_LEAD + 2;
+      refi_prev = tim.t_refi;
       check_outputs();
       issue_prev = issue;
       drive_issue();
@@ -822,7 +891,7 @@ module tb_refresh;
       fits_hist[2] = fits_hist[1];
       fits_hist[1] = fits_hist[0];
       fits_hist[0] = refsb_fits();
-      hold_prev = hold;
+      hold_prev    = hold;
 
       @(posedge clk);
       #1;
@@ -832,46 +901,72 @@ module tb_refresh;
       end
 
       if (cycle == reset_at) begin
-        rst_n = 0;
-        issue = '0;
+        rst_n      = 0;
+        issue      = '0;
         issue_prev = '0;
-        prac_req = '0;
-        pwr = {MAX_RANKS{PWR_AWAKE}};
-        pwr_live = {MAX_RANKS{PWR_AWAKE}};
+        prac_req   = '0;
+        pwr        = {MAX_RANKS{PWR_AWAKE}};
+        pwr_live   = {MAX_RANKS{PWR_AWAKE}};
         repeat (2) @(posedge clk);
         #1;
         rst_n = 1;
         model_reset();
         for (int r = 0; r < MAX_RANKS; r++) begin
-          busy[r] = 0;
+          busy[r]            = 0;
           ref_driven_prev[r] = 0;
-          sre_pending[r] = 0;
+          sre_pending[r]     = 0;
         end
-        last_maint = '0;
+        last_maint  = '0;
         wait_cycles = 0;
         issued_prac = 0;
-        hold_prev = 0;
+        hold_prev   = 0;
+        near_from   = cycle + 1 + NEAR_LEAD + 2;
       end
       @(negedge clk);
     end
 
     $display("refab %0d refsb %0d rounds %0d ticks %0d urgent %0d normal %0d opp %0d", n_refab,
              n_refsb, n_rounds, n_ticks, n_urgent, n_normal, n_opp);
-    $display("prac won %0d ref won %0d acts held %0d wake %0d sr cycles %0d fallback %0d foreign %0d",
-             n_prac_won, n_ref_won, n_acts_blocked, n_wake, n_sr_cycles, n_fallback, n_foreign);
+    $display(
+      "prac won %0d ref won %0d acts held %0d wake %0d sr cycles %0d fallback %0d foreign %0d",
+      n_prac_won, n_ref_won, n_acts_blocked, n_wake, n_sr_cycles, n_fallback, n_foreign);
     $display("debt range seen [%0d, %0d], cycles at limit %0d at floor %0d", min_debt_seen,
              max_debt_seen, n_limit, n_floor);
     $display("foreign held %0d pre-SRE %0d first ticks %0d back-to-back ticks %0d", n_foreign_held,
              n_pre_sre, n_first_tick, n_back_to_back);
     $display("ticks lost at the limit in timing-safe mode %0d", n_ts_lost);
+    $display("ticks checked against the look-ahead %0d", n_near_checked);
     $display("DRAM resets %0d, met with debt %0d, urgent %0d, a REF request %0d", n_resets,
              n_reset_debt, n_reset_urgent, n_reset_request);
-    $display("parks %0d, long %0d, without the pin %0d, met with debt %0d, urgent %0d, a REF request %0d, releases %0d",
-             n_parks, n_long_parks, n_pinless_parks, n_park_debt, n_park_urgent, n_park_request,
-             n_releases);
+    $display(
+      "parks %0d, long %0d, without the pin %0d, met with debt %0d, urgent %0d, a REF request %0d, releases %0d",
+      n_parks, n_long_parks, n_pinless_parks, n_park_debt, n_park_urgent, n_park_request,
+      n_releases);
+
+    // a raised look-ahead that no tick follows
+    for (int r = 0; r < ranks; r++) begin
+      for (int t = 1; t + NEAR_SPAN < cycles; t++) begin
+        bit explained;
+        if (!near_hist[r][t]) continue;
+        explained = 0;
+        for (int k = t - 1; k <= t + NEAR_SPAN; k++) begin
+          if (tick_hist[r][k] || !count_hist[r][k] || excused_hist[k]) explained = 1;
+        end
+        if (!explained) begin
+          fail($sformatf(
+               "rank %0d: o_tick_near high in cycle %0d with no tick up to cycle %0d",
+               r,
+               t,
+               t + NEAR_SPAN
+               ));
+          break;
+        end
+      end
+    end
 
     // what each test must have exercised
     if (n_ticks == 0) fail("no tREFI tick");
+    if (n_near_checked == 0) fail("no tick checked against the look-ahead");
     if (n_refab + n_refsb == 0) fail("no REF issued");
     case (test)
       "postpone": begin
@@ -886,7 +981,8 @@ module tb_refresh;
         if (serve_pct == 0 && n_urgent == 0) fail("no urgent refresh in same-bank mode");
         if (n_refab != n_urgent) fail("REFab other than an urgent one in same-bank mode");
       end
-      "prac_fallback": if (n_fallback == 0 || n_refab == 0 || n_refsb == 0) fail("no fallback seen");
+      "prac_fallback":
+      if (n_fallback == 0 || n_refab == 0 || n_refsb == 0) fail("no fallback seen");
       "arb_order", "arb_tie": if (n_prac_won == 0 || n_ref_won == 0) fail("one source never won");
       "sleep": begin
         if (n_wake == 0 || n_sr_cycles == 0) fail("no wake request or no self-refresh");
@@ -894,9 +990,12 @@ module tb_refresh;
       end
       "ts_mode": begin
         if (n_ref_won != 0) fail("refresh engine issued a REF in timing-safe mode");
-        if ($test$plusargs("ts_lost") && n_ts_lost == 0) fail("no tick lost at the postponement limit");
+        if ($test$plusargs("ts_lost") && n_ts_lost == 0)
+          fail("no tick lost at the postponement limit");
       end
-      "foreign": if (n_foreign == 0 || n_foreign_held == 0) fail("no REF from another source, or none held at the limit");
+      "foreign":
+      if (n_foreign == 0 || n_foreign_held == 0)
+        fail("no REF from another source, or none held at the limit");
       "pre_sre": begin
         if (n_pre_sre == 0 || n_foreign == 0 || n_foreign_held == 0 || n_sr_cycles == 0) begin
           fail("no self-refresh entry with a REFab before it and one held at the pull-in limit");
@@ -905,7 +1004,8 @@ module tb_refresh;
       end
       "refi_change": if (n_back_to_back == 0) fail("no back-to-back ticks after a tREFI change");
       "enable": if (n_first_tick < 4) fail("too few first ticks after an enable checked");
-      "abo_stream": if (n_urgent_over_abo == 0) fail("no urgent REF presented against an Alert sequence");
+      "abo_stream":
+      if (n_urgent_over_abo == 0) fail("no urgent REF presented against an Alert sequence");
       "dram_reset": begin
         if (n_resets < 4 || n_reset_urgent == 0 || n_reset_request == 0) begin
           fail("no DRAM reset met an urgent rank or a pending REF request");
@@ -932,8 +1032,9 @@ module tb_refresh;
         // one tick per tREFI of counted CK, rank 1 half a tREFI ahead
         for (int r = 0; r < ranks; r++) begin
           if (longint'(rank_ticks[r]) != total_ck[r] / longint'(refi)) begin
-            fail($sformatf("rank %0d: %0d ticks for %0d CK at tREFI %0d", r, rank_ticks[r],
-                           total_ck[r], refi));
+            fail($sformatf(
+                 "rank %0d: %0d ticks for %0d CK at tREFI %0d", r, rank_ticks[r], total_ck[r], refi
+                 ));
           end
         end
       end
