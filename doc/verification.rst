@@ -1197,6 +1197,9 @@ limit. A tick lost at the limit fails the test.
        every SRX
    * - ts_mode
      - Timing-safe mode: no REF of the engine, cadence REFs counted
+   * - ts_mode_lost
+     - Timing-safe mode with a cadence REF in 1% of cycles, so the debt stays at
+       ``postpone_max`` and ticks at the limit are lost
    * - foreign_refs
      - REFab from another unit counted, and held back while the debt is at the pull-in limit
    * - pre_sre, pre_sre_one_rank
@@ -1240,15 +1243,22 @@ fails gives UNKNOWN, which fails the target like a counterexample does.
 
 Each harness also asserts strengthening invariants over the design's and its own state. They
 are proved like every other assertion and are never assumed. Without them the ABO proof did
-not finish within 14 minutes and the refresh proof's induction step fails.
+not finish within 14 minutes and the refresh proof's induction step fails. The ABO invariants
+compare the manager's state with the harness's reference, so they are compiled only into the
+unbounded proof (``LEMMAS``), and the bounded ABO run checks the properties alone.
 
 ABO window
 ~~~~~~~~~~
 
 ``prac_abo.sby`` checks ``tmc_prac`` inside ``prac_abo_wrap.sv``. The harness plays the issue
 stage. It keeps the bank and rank timers in CK, issues only legal commands that the gates
-allow, and keeps its own copy of the window rule of the Interface document (Alert and the ABO
-window) for each rank. The environment is:
+allow, and keeps a reference of each rank's window, written from the rule for every Alert in
+the Interface document (Alert and the ABO window). Every Alert still waiting for its first
+RFMab is answered by the same next RFMab, so the earliest of them binds. The reference
+therefore counts ACTs from the earliest such Alert and keeps the earliest deadline, and a later
+Alert changes neither. An Alert that finds a sequence under way sets a hold that only the
+served count clears: no ACT reaches the rank until N RFMab have followed the latest reload,
+whatever further Alerts come. The environment is:
 
 * Two ranks of two banks each, both awake. Power-down, self-refresh, timing-safe mode, RAA and
   throttling are not part of this proof.
@@ -1294,9 +1304,17 @@ window) for each rank. The environment is:
      - The ACT gate that the issue stage uses (``act_block_next`` after its own ACT to the rank
        in the previous cycle) is closed while the count is at the limit
    * - a_same_need, a_same_acts, a_same_first, a_same_hold
-     - Strengthening invariants: the remaining count, the ACT count and the sequence flags of
-       ``tmc_prac_abo`` equal the harness's copy of the previous cycle, because the manager
-       sees the slots a cycle late
+     - Strengthening invariants of the unbounded proof: the remaining count, the ACT count
+       before the first RFMab and the sequence flags of ``tmc_prac_abo`` equal the reference
+       of the previous cycle, because the manager sees the slots a cycle late
+
+The harness issues a maintenance request at its first legal phase, so after a reload inside a
+sequence the next RFMab goes out before a third Alert can find the rank without it. A copy of
+the manager whose reload takes the hold from the first RFMab alone, so that a third Alert
+drops it, passes the bounded run at depth 32 (and at depth 40 with a 200 CK window), and the
+proof does not cover that case. Letting the harness hold the request for one cycle finds that
+copy, but the repaired manager then also fails a_first_rfm_deadline at step 15, so the harness
+keeps the issue at the first legal phase.
 
 Refresh debt
 ~~~~~~~~~~~~
@@ -1320,8 +1338,14 @@ within these rules:
   each burst. PRAC requests of the lower classes (cadence and RAA) are free, so they can hold
   normal refresh back until the debt reaches its limit.
 * A rank stays at least four cycles in a power state, except that PDX may come at any time.
-  It enters power-down only at a debt of zero or less, as the power sequencer does, and it gets
-  PDX within two cycles of asking to wake.
+  It gets PDX within two cycles of asking to wake. PDX, SRE and SRX are free, but a PDE goes
+  on the slots only in a cycle in which the sequencer's power unit asks for it. The harness
+  runs ``tmc_init_seq_power`` with the debt flag of the subchannel (debt above zero, or zero
+  with the tick look-ahead set), the engine's wake request, free queue and quiet flags, a
+  ``pd_idle`` of 0 to 15 chosen at reset, and no obligation, self-refresh request or
+  timing-safe window, each of which only holds a PDE back. Its request is registered once on
+  the way to the issue stage, as in the subchannel. The power unit is read with ``SYNTHESIS``
+  defined, which leaves its own assertions out, because they use implications.
 * REFab from other units may come to an awake rank that had no command in the previous cycle,
   except while its debt is at the pull-in limit, as the subchannel's gate and tRFC allow.
 
@@ -1436,6 +1460,13 @@ cycle.
    * - c_limit_zero
      - A first RFMab at limit 0 (each rank)
      - step 6 and 5
+   * - c_alert_before_first
+     - A second Alert arrives after an ACT of the window and before its first RFMab (each rank)
+     - step 5 and 5
+   * - c_alert_in_hold
+     - A third Alert arrives while the hold of a reload is set and before its first RFMab
+       (each rank)
+     - step 9 and 8
    * - c_postponed_two_hot
      - Debt 2 at ``postpone_max`` 2 with the temperature flag set
      - step 42
@@ -1455,10 +1486,10 @@ Planted bugs
 ``dv/formal/broken.sh`` applies each bug below to a copy of the RTL in a scratch folder, runs
 the proof on the copy and requires it to fail. The product RTL has no switch for any of them.
 The length is the counterexample's last step from the first reset cycle (step 0), as
-SymbiYosys reports it. The ABO rows come from two runs of the script on the previous version.
-PDR does not look for the shortest counterexample, so their length can change from run to
-run. The refresh rows come from one run on this version, in which the base case of the
-k-induction finds the shortest counterexample.
+SymbiYosys reports it. On this version the script was run with ``--bounded`` only (see
+`Bounded runs in CI`_), where ``bmc3`` stops at the shortest counterexample, and the table gives
+that run. The rows were not run against the unbounded proofs on this version. Rows 8 and 9 are
+the two ways in which a second Alert can break the first one's window.
 
 .. list-table:: Planted bugs
    :header-rows: 1
@@ -1470,45 +1501,55 @@ k-induction finds the shortest counterexample.
      - Failing assertion
      - Counterexample
    * - prac_abo
-     - tmc_prac_abo.sv 162
+     - tmc_prac_abo.sv 192
      - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
-     - a_gate_at_limit
-     - step 6, 5
+     - a_act_limit
+     - step 5
+   * - prac_abo
+     - tmc_prac_abo.sv 171
+     - ``drain_cut_nxt`` taken out of ``drain_nxt``, so the request drains only after the first
+       RFMab
+     - a_first_rfm_deadline
+     - step 15
    * - prac_abo
      - tmc_prac_abo.sv 141
-     - ``left_nxt < i_drain_thr`` taken out of ``drain_nxt``, so the request drains only after
-       the first RFMab
-     - a_first_rfm_deadline
-     - step 23, 21
-   * - prac_abo
-     - tmc_prac_abo.sv 126
      - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
-     - a_same_hold
-     - step 10, 8
+     - a_no_act_in_sequence
+     - step 8
    * - prac_abo
-     - tmc_prac.sv 196
+     - tmc_prac.sv 201
      - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
-     - a_same_acts
-     - step 6, 6
+     - a_gate_at_limit
+     - step 5
    * - refresh_debt
-     - tmc_refresh.sv 219
+     - tmc_refresh.sv 241
      - urgent class only above the limit (``>`` for ``>=``), so it is never reached
-     - a_urgent_served
+     - a_no_lost_tick
      - step 41
    * - refresh_debt
-     - tmc_refresh.sv 216
+     - tmc_refresh.sv 238
      - the engine may ask for a REF at the pull-in limit (``>=`` for ``>``)
      - a_own_ref_above_floor
      - step 3
    * - refresh_debt
      - tmc_maint_arb.sv 14
      - a valid PRAC request always wins, so a cadence or RAA stream holds the urgent REFab off
-     - a_urgent_served
+     - a_no_lost_tick
      - step 41
+   * - prac_abo
+     - tmc_prac_abo.sv 142
+     - a reload always restarts the ACT count (``if (1'b1)`` for ``if (!waiting)``), so a
+       second Alert before the first RFMab allows L more ACTs
+     - a_act_limit
+     - step 7
+   * - prac_abo
+     - tmc_prac_abo.sv 159
+     - a reload always takes the new deadline, so the first Alert's deadline is lost
+     - a_first_rfm_deadline
+     - step 15
 
-Rows 3, 4, 5 and 7 are caught first by a strengthening invariant, which is as much part of the
-proof as the other assertions. A copy in which ``tmc_prac`` always serves rank 0 first, instead
-of letting the ranks take turns, passed the proof of the previous version at these timings, so
+In rows 5 and 7 the strengthening invariant a_urgent_served fails in the same step. A copy in which ``tmc_prac`` always serves rank 0 first, instead
+of letting the ranks take turns, passed the proof of an earlier version at these timings, so
 it is not in the table. It has not been run against the current harness.
 
 Bounded runs in CI
@@ -1556,7 +1597,7 @@ RFMab, and the rest of a PRAC-4 sequence after it. The harness counts 8 CK per c
      - 26
 
 The run goes to depth 32, which leaves room for an ACT and a WR ahead of the Alert and covers
-every counterexample of the planted bugs above (the longest ends at step 23).
+every counterexample of the planted bugs above (the longest ends at step 15).
 
 The bounded refresh run sets parameters of the environment that narrow tREFI to 320 to 400
 CK, ``postpone_max`` to 0 to 2 and ``pullin_max`` to 0 or 1, because with the whole ranges of
@@ -1569,54 +1610,16 @@ depth 80. The normal rate, longer tREFI values and larger limits need more cycle
 the unbounded proof covers.
 
 ``dv/formal/broken.sh --bounded`` runs each planted bug of the table above against the
-bounded task of its proof instead. ``bmc3`` stops at the shortest counterexample. The ABO rows
-come from the previous version, where every row failed within 25 seconds of wall time, and the
-refresh rows from a run on this version:
-
-.. list-table:: Planted bugs against the bounded runs
-   :header-rows: 1
-   :widths: 14 26 30 30
-
-   * - Row
-     - Task
-     - Failing assertion
-     - Counterexample
-   * - 1
-     - prac_abo_bmc
-     - a_act_limit
-     - step 5
-   * - 2
-     - prac_abo_bmc
-     - a_first_rfm_deadline
-     - step 15
-   * - 3
-     - prac_abo_bmc
-     - a_no_act_in_sequence
-     - step 8
-   * - 4
-     - prac_abo_bmc
-     - a_same_acts
-     - step 5
-   * - 5
-     - refresh_debt_bmc
-     - a_no_lost_tick
-     - step 41
-   * - 6
-     - refresh_debt_bmc
-     - a_own_ref_above_floor
-     - step 3
-   * - 7
-     - refresh_debt_bmc
-     - a_no_lost_tick
-     - step 41
+bounded task of its proof instead. On this version the six ABO rows took 37 seconds and the
+three refresh rows 30 seconds of wall time.
 
 Run time
 ~~~~~~~~
 
-One run of ``make formal`` with ``JOBS=2`` on cores 2 to 7, which other jobs shared (load
-average 24 to 34 on eight cores), gave the first five rows below. The last row is a second run
-of the refresh proof alone, after the bounded run's parameters were added to its environment
-(their defaults keep the proof's ranges):
+On this version each task was run on its own, on one core of a machine that other jobs
+shared, next to one other run of ours. The ABO proof ran before the last change to the
+sequencer, which moves the cadence window by a cycle (``TS_SEQ_AHEAD``) and leaves the
+harness, whose timing-safe mode is off, unchanged:
 
 .. list-table:: Proof run times
    :header-rows: 1
@@ -1628,35 +1631,29 @@ of the refresh proof alone, after the bounded run's parameters were added to its
      - Processor time
    * - prac_abo
      - PASS
-     - 1:13:22
-     - 29:48
+     - 45:43
+     - 37:38
    * - refresh_debt
      - PASS
-     - 8:55
-     - 2:53
+     - 2:45
+     - 1:50
    * - prac_abo_cover
      - PASS
-     - 0:25
-     - 0:09
+     - 0:15
+     - 0:07
    * - refresh_debt_cover
      - PASS
-     - 1:09
-     - 0:22
-   * - refresh_debt, second run
-     - PASS
-     - 8:35
-     - 3:16
+     - 0:15
+     - 0:14
 
-The whole target took 1:13:23 of wall time and 33:13 of processor time, nearly all of it in
-the ABO proof, which ran on one core that it shared with the other jobs. The refresh proof
-runs its base case and its induction step as two processes side by side, and its processor
-time is their sum. With PDR, and before the bounds of the environment's counters were
-asserted, the same proof had no verdict after 86 minutes. PDR's time varies from run to run,
-and the ABO proof needs far more than CI can spend, so ``make formal`` stays outside CI, and
-CI runs ``make formal-bmc`` instead.
+The refresh proof runs its base case and its induction step as two processes side by side,
+and its processor time is their sum. With PDR, and before the bounds of the environment's
+counters were asserted, the same proof had no verdict after 86 minutes. PDR's time varies
+from run to run, and the ABO proof needs far more than CI can spend, so ``make formal`` stays
+outside CI, and CI runs ``make formal-bmc`` instead.
 
-One run of ``make formal-bmc`` with ``JOBS=2`` on the same shared machine took 10:28 of wall
-time and 4:28 of processor time:
+One run of ``make formal-bmc`` with ``JOBS=1`` on the same shared machine took 5:28 of wall
+time and 3:32 of processor time:
 
 .. list-table:: Bounded run times
    :header-rows: 1
@@ -1668,27 +1665,23 @@ time and 4:28 of processor time:
      - Processor time
    * - prac_abo_bmc (depth 32)
      - PASS
-     - 1:07
-     - 0:20
+     - 0:35
+     - 0:25
    * - refresh_debt_bmc (depth 80)
      - PASS
-     - 10:07
-     - 3:31
+     - 4:25
+     - 2:46
    * - prac_abo_cover
      - PASS
-     - 0:19
-     - 0:09
+     - 0:11
+     - 0:07
    * - refresh_debt_cover
      - PASS
-     - 1:28
-     - 0:25
+     - 0:18
+     - 0:14
 
 ``dv/formal/broken.sh`` takes ``--bounded``, an output folder and, optionally, the row
-numbers to run. On this version rows 5 to 7 ran on one core of the shared machine in 7:37 of
-wall time (2:58 of processor time) against the proof, and every one failed as planted. They
-failed as planted against the bounded run as well. Rows 1 to 4 were last run on the previous
-version, in two runs of 8:28 and 9:51 of wall time for all seven rows, where a row took
-between 1 second and 5 minutes.
+numbers to run.
 
 Coverage
 --------
