@@ -1488,8 +1488,12 @@ the proof on the copy and requires it to fail. The product RTL has no switch for
 The length is the counterexample's last step from the first reset cycle (step 0), as
 SymbiYosys reports it. On this version the script was run with ``--bounded`` only (see
 `Bounded runs in CI`_), where ``bmc3`` stops at the shortest counterexample, and the table gives
-that run. The rows were not run against the unbounded proofs on this version. Rows 8 and 9 are
-the two ways in which a second Alert can break the first one's window.
+that run. Rows 8 and 9 are the two ways in which a second Alert can break the first one's
+window. Against the unbounded ABO proof the six ABO rows failed as planted in 3 minutes 45
+seconds of wall time in all, PDR stopping at these counterexamples: row 1 a_gate_at_limit at
+step 6, row 2 a_first_rfm_deadline at step 20, row 3 a_same_hold at step 8, row 4 a_same_acts
+at step 5, row 8 a_same_acts at step 8 and row 9 a_first_rfm_deadline at step 21. The refresh
+rows were not run against the unbounded proof on this version.
 
 .. list-table:: Planted bugs
    :header-rows: 1
