@@ -1621,9 +1621,7 @@ Run time
 ~~~~~~~~
 
 On this version each task was run on its own, on one core of a machine that other jobs
-shared, next to one other run of ours. The ABO proof ran before the last change to the
-sequencer, which moves the cadence window by a cycle (``TS_SEQ_AHEAD``) and leaves the
-harness, whose timing-safe mode is off, unchanged:
+shared, next to one other run of ours:
 
 .. list-table:: Proof run times
    :header-rows: 1
@@ -1635,8 +1633,8 @@ harness, whose timing-safe mode is off, unchanged:
      - Processor time
    * - prac_abo
      - PASS
-     - 45:43
-     - 37:38
+     - 41:38
+     - 41:24
    * - refresh_debt
      - PASS
      - 2:45
