@@ -1153,6 +1153,12 @@ window cannot stay shut and no drain request is left outside it.
 the counter is within ``TS_LEAD + TS_SEQ_AHEAD`` of the point. It is a compare rather than an
 event so that it stays up when that margin reaches back past the previous point.
 
+The point also latches which ranks are in self-refresh, and a latched rank gets no owed command
+in that point, even once an SRX has woken it. ``o_srx_allowed`` is a flop set while the counter
+is 3 or 4 (and whenever the mode is off), so it is high in ``P_k - 6`` and ``P_k - 5``. An SRX
+decided in those two cycles is on the pins in ``P_k - 2`` or ``P_k - 1``, after the point has
+latched the rank as asleep and before the first RFMab of another rank at phase 0 of ``P_k``.
+
 The schedule is exact because nothing else can reach a rank inside the window. ACT and
 column commands are gated, PREpb has no open bank left after the PREab, the refresh engine
 is quiet in this mode and the RAA request is off. The lead must cover the last traffic
@@ -1257,7 +1263,7 @@ saturating idle count per rank. The count stops while ``i_debt_due`` or ``i_ts_w
 ``i_debt_due`` comes from the subchannel as the debt above zero or the refresh engine's
 ``o_tick_near``, a registered compare of the phase plus 80 CK with tREFI, because a PDE decided
 now is on the slots three cycles later and the tick may come in between. The window also holds
-back SRE and SRX, and the flag rises early enough that a PDE or SRE decided just before it is
+back SRE, an SRX waits for ``i_srx_allowed``, and the window flag rises early enough that a PDE or SRE decided just before it is
 on the pins before the cadence decides its first request. Its request is recomputed every cycle from the state after this
 cycle's commands, so a command never gets asked for twice. Exits (PDX, SRX) come first, then SRE,
 then PDE, lowest rank first. PDE and SRE requests carry ``drain``, which makes the issue stage
@@ -1334,6 +1340,20 @@ change, whose ranks are all in self-refresh. OWN falls back to SETTLE when one o
 five more cycles, which is why ``TS_SEQ_AHEAD`` is 5. The SRE of a quiesce and the power unit's
 PDE and SRE are decided from the window too, so none is on the pins when the cadence decides a
 request for the rank, which would then name a rank in self-refresh.
+
+Keeping commands out of the window is not enough for the two long rank-wide times. A REFab or
+SRX just before the lead keeps its rank busy for tRFC or tXS, past the point's first RFMab. The
+refresh step of a speed change therefore issues no REFab in timing-safe mode, which costs
+nothing because the cadence refreshes the ranks and self-refresh may be entered at any debt. An
+SRX cannot be left out, and waiting for a gap of tXS between windows could wait forever at the
+minimum period, so every SRX goes just before a point instead, where the point has found the
+rank asleep and keeps its slots empty. ``srx_allowed_r`` is ``i_srx_allowed`` registered for the
+cycle in which the request is presented, and it masks every SRX request, of the power units and
+of the engine alike, in place of the pause. Only one SRX per subchannel fits, because the
+request for the next rank is still computed from the state before the first SRX. The final SRX
+step of a speed change is not yielded while its SRX is presented, and while its SRX waits for a
+point an obligation yields the subchannel as if no SRX were left, or the RFMab could wait a
+whole period.
 
 Timing set change
 ~~~~~~~~~~~~~~~~~

@@ -917,7 +917,8 @@ and its phase is 0. With the flag clear, the first tick after an SRX in cycle x 
 in cycle ``x + ceil(tREFI / 8)``. Self-refresh may be entered at any debt, including ``P``.
 For example, with ``U`` = 2 a speed-bin change gives a rank at debt -2 no REFab before its SRE,
 and the rank leaves self-refresh at debt -2. A rank at debt 3 gets its REFab and leaves at
-debt 2, or at debt 3 if it ticks between the REFab and the SRE.
+debt 2, or at debt 3 if it ticks between the REFab and the SRE. In timing-safe mode the
+speed change gives no rank a REFab, and every rank enters self-refresh at the debt it has.
 
 In timing-safe mode (``prac.ts_en``) the refresh engine issues no REF, sets no ACT block and
 raises no wake request. The PRAC manager issues the fixed-schedule REFab instead, and the
@@ -1045,14 +1046,26 @@ fits before the next drain:
   controller's own Alert delay, has run out by the REFab
 
 A rank in power-down is woken from ``P_k - TS_LEAD`` on and its PDX and tXP must fit in the
-lead. A rank in self-refresh keeps its slots empty. The refresh engine issues no REF of its
-own in this mode. Alerts are still answered and counted.
+lead. A rank that is in self-refresh in cycle ``P_k - 3`` keeps the slots of point k empty, also
+if it leaves self-refresh later in the point. The refresh engine issues no REF of its own in
+this mode. Alerts are still answered and counted.
 
 The init and power sequencer issues nothing but that PDX from cycle ``P_k - TS_LEAD - 2``
 through the last cycle of the point's window (``W_k - 1``, see `Obligations at a cadence
 point`_), and it neither owns the subchannel nor presents another request from cycle
 ``P_k - TS_LEAD - 1``, unless every rank of the subchannel is in self-refresh or a RESET
 instruction holds its DRAM reset (see `Pre-emption by an obligation or an urgent REF`_).
+
+The one exception is SRX, because tXS runs longer than any gap that the minimum period leaves
+between two windows. In this mode every SRX, whether the power sequencer or a sequence asks for
+it, is on the slots in cycle ``P_k - 2`` or ``P_k - 1`` of some point, and never elsewhere. The
+point has then found the rank in self-refresh, so the rank has no slot in it, and the tXS has run
+out before the next point's lead as long as ``ceil(tXS / 8) <= ceil(tRFC / 8) + N*G + 3``, which
+holds for DDR5, where tXS is tRFC plus 10 ns. An SRX that misses these two cycles waits for the
+next point, so each subchannel takes at most one SRX per point. For example, with sr_req
+cleared for both ranks, rank 0 of each subchannel leaves self-refresh before one point and
+rank 1 before the next. The quiesce of a speed change issues no REFab in this mode, because
+its tRFC could still run at the next point, and the cadence's REFab refresh the ranks instead.
 
 Obligations at a cadence point
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1411,19 +1424,23 @@ step starts, and neither does the ownership of a timer wait (a copy decided befo
 ends its owned cycles before the cadence's first request). The timer wait and copy of a speed
 change are the exception, because every rank is then in self-refresh, where the cadence issues
 nothing, so the copy stays at the cycle given in `Timing set change`_. A started instruction or
-step pauses on a subchannel whose window is open. It presents no request there from the cycle
+step pauses on a subchannel whose window is open, except for its SRX in the two cycles that
+`Timing-safe mode`_ gives it. It presents no request there from the cycle
 in which the window is seen until a cycle after the window in which the subchannel is ready as
 for the start of an MRW (no obligation open, no REF urgent on it and ``o_settled``), so that no
 command waits out the tRFM or tRFC of the cadence on the slot. A subchannel the sequencer
 owns is yielded in the cycle after it is paused and until the pause ends, also inside a WAIT,
-with commands of the instruction left, or during a RESET of the other subchannel. While it is
+with commands of the instruction left, or during a RESET of the other subchannel. The final SRX
+step of a speed change is not yielded while it presents its SRX, and while its SRX waits for a
+point it is yielded for an obligation as if no SRX were left. While it is
 yielded in timing-safe mode, every PRAC request takes the slot, so the cadence's PREab, RFMab
 and REFab go out at their times during a program or a quiesce. A RESET holds its own
 subchannels to the end, and the cadence's commands to a subchannel whose pin is low are not
 issued, so software enables timing-safe mode after the cold-start program. The cadence's
 commands restart a quiet wait like any command to its targets, so in timing-safe mode a quiet
 wait must be shorter than the time between two windows, or it never ends. The power sequencer
-decides no PDE, SRE or SRX while it sees the window (see `Power states`_).
+decides no PDE or SRE while it sees the window, and an SRX only as given in `Timing-safe mode`_
+(see `Power states`_).
 
 Self-refresh entry and the clock-change request wait until no obligation is open. SRE and PDE
 requests are withdrawn while an obligation is open on their subchannel, the SRE step starts
@@ -1455,12 +1472,12 @@ PRAC manager asks for it (``i_wake``, for a REF or an RFMab), or self-refresh is
 it.
 
 Setting ``sr_req[r]`` puts rank r of both subchannels into self-refresh. SRE is requested while
-no Alert obligation and no timing-safe window is open on the subchannel, and SRX, also the one
-that wakes a rank with queued requests in a drain, waits for the end of a window, because the
-cadence keeps the slots of a rank in self-refresh empty. A PDE, SRE or SRX is decided three
-cycles before it is on the slots, so none is on the slots from cycle ``P_k - TS_LEAD - 2`` to
-the end of the point's sequence, and the PDX that the window asks for is the only command of
-the power sequencer there. It drains the rank first and waits for the alert
+no Alert obligation and no timing-safe window is open on the subchannel. In timing-safe mode an
+SRX, also the one that wakes a rank with queued requests in a drain, is issued only in the two
+cycles before a point that `Timing-safe mode`_ gives it. A PDE or SRE is decided three cycles
+before it is on the slots, so none is on the slots from cycle ``P_k - TS_LEAD - 2`` to the end
+of the point's sequence, and the PDX that the window asks for and those SRX are the only
+commands of the power sequencer there. It drains the rank first and waits for the alert
 quiet time, tRDPDEN and tWRPDEN like PDE. Clearing the bit gives SRX. Host requests for a rank
 in self-refresh wait in the queues until it leaves, so software stops traffic to the rank
 first. The refresh engine issues no REF to a rank in self-refresh and counts no tREFI tick for
@@ -1477,8 +1494,8 @@ A ``speed_change`` pulse walks through these steps:
 1. The host hold is raised. After four cycles we wait until both subchannels are idle. Ranks in
    power-down or self-refresh that still have queued requests are woken so that the drain ends.
 2. Every rank in power-down gets PDX.
-3. Every awake rank gets PREab, then every awake rank whose debt is above ``-U`` gets REFab,
-   then every awake rank gets SRE. REFab and SRE wait for the alert quiet time. PREab, REFab
+3. Every awake rank gets PREab, then every awake rank whose debt is above ``-U`` gets REFab
+   (none in timing-safe mode), then every awake rank gets SRE. REFab and SRE wait for the alert quiet time. PREab, REFab
    and SRE are withdrawn while an obligation is open on their subchannel, and no step starts
    while an obligation is open. A rank at the pull-in limit is skipped, because its REFab would
    pull refresh in by ``U + 1``. The skip is decided from the debt of every cycle, so a rank
@@ -1490,7 +1507,8 @@ A ``speed_change`` pulse walks through these steps:
    looked at while its request is high.
 6. With both acknowledges seen, we own the slots and pulse ``o_tim_copy``, which copies the
    shadow set into the active set (see Timing set change).
-7. Every rank in self-refresh gets SRX, including ranks put there by ``sr_req``.
+7. Every rank in self-refresh gets SRX, including ranks put there by ``sr_req``. In
+   timing-safe mode the SRX go in the cycles given in `Timing-safe mode`_.
 8. The program runs from ``speed_entry``. When it ends the hold is released, and ranks with
    ``sr_req`` set go back to self-refresh.
 

@@ -33,6 +33,8 @@ module tmc_init_seq
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_ref_floor,
   input  logic            [   NUM_SC-1:0][MAX_RANKS-1:0] i_debt_due,
   input  logic            [   NUM_SC-1:0]                i_ts_window,
+  input  logic            [   NUM_SC-1:0]                i_srx_allowed,
+  input  logic                                           i_ts_en,
   input  logic            [   NUM_SC-1:0]                i_idle,
   input  logic            [   NUM_SC-1:0]                i_settled,
   input  logic            [   NUM_SC-1:0]                i_mrr_valid,
@@ -168,6 +170,7 @@ module tmc_init_seq
   logic           [   NUM_SC-1:0]                pause_r;
   logic           [   NUM_SC-1:0]                pause_nxt;
   logic           [   NUM_SC-1:0]                pause;
+  logic           [   NUM_SC-1:0]                srx_allowed_r;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -193,6 +196,7 @@ module tmc_init_seq
       .i_quiet       (i_quiet[sc]),
       .i_debt_due    (i_debt_due[sc]),
       .i_ts_window   (i_ts_window[sc]),
+      .i_srx_allowed (i_srx_allowed[sc]),
       .o_pwr         (pwr[sc]),
       .o_req         (auto_req[sc])
     );
@@ -249,10 +253,10 @@ module tmc_init_seq
     for (int sc = 0; sc < NUM_SC; sc++) begin
       for (int r = 0; r < MAX_RANKS; r++) begin
         unique case (pass)
-          PASS_PDX:            targets[sc][r] = pwr[sc][r] == PWR_PD;
+          PASS_PDX: targets[sc][r] = pwr[sc][r] == PWR_PD;
           PASS_SRX, PASS_WAKE: targets[sc][r] = pwr[sc][r] == PWR_SR;
-          PASS_REF:            targets[sc][r] = pwr[sc][r] == PWR_AWAKE && !i_ref_floor[sc][r];
-          default:             targets[sc][r] = pwr[sc][r] == PWR_AWAKE;
+          PASS_REF: targets[sc][r] = pwr[sc][r] == PWR_AWAKE && !i_ref_floor[sc][r] && !i_ts_en;
+          default: targets[sc][r] = pwr[sc][r] == PWR_AWAKE;
         endcase
         targets[sc][r] = targets[sc][r] && present[r];
       end
@@ -563,8 +567,9 @@ module tmc_init_seq
     mrr_clear = |issued && cmd_r == CMD_MRR;
 
     // A rank that reaches the pull-in limit during the refresh step is done without its REFab,
-    // which would pull in past the limit.
-    skipped   = cmd_r == CMD_REFAB ? i_ref_floor : '0;
+    // which would pull in past the limit. In timing-safe mode the cadence refreshes the ranks,
+    // and a REFab here would still run its tRFC at the next point, so the step issues none.
+    skipped   = cmd_r == CMD_REFAB ? (i_ref_floor | {NUM_SC * MAX_RANKS{i_ts_en}}) : '0;
     todo_nxt  = (load ? load_targets : todo_r & ~issued & ~skipped) | part_load;
 
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -596,15 +601,19 @@ module tmc_init_seq
     logic preempt_point;
     logic quiet_next;
     logic reset_next;
+    logic srx_step;
+    logic srx_go;
     preempt_point = state_nxt == ST_FETCH || (state_nxt == ST_EXEC && instr_nxt.op != SEQ_RESET)
       || (state_nxt == ST_PASS && pass_nxt == PASS_WAKE);
     quiet_next = state_nxt == ST_EXEC && instr_nxt.op == SEQ_WAIT && |instr_nxt.sc_mask
       && |(instr_nxt.rank_mask & present);
     reset_next = state_nxt == ST_EXEC && instr_nxt.op == SEQ_RESET;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      yield_nxt[sc] = (preempt_point && todo_nxt[sc] == '0
+      srx_step = state_nxt == ST_PASS && pass_nxt == PASS_WAKE && todo_nxt[sc] != '0;
+      srx_go = srx_step && i_srx_allowed[sc];
+      yield_nxt[sc] = !srx_go && ((preempt_point && (todo_nxt[sc] == '0 || srx_step)
         && (|i_obligation[sc] || (|urgent[sc] && (!quiet_next || any_obligation || yield_r[sc]))))
-        || ((preempt_point || (reset_next && !instr_nxt.sc_mask[sc])) && pause_nxt[sc]);
+        || ((preempt_point || (reset_next && !instr_nxt.sc_mask[sc])) && pause_nxt[sc]));
     end
   end
 
@@ -612,8 +621,8 @@ module tmc_init_seq
   // the subchannel, because our request would otherwise hold the slot that its RFMs need. A
   // PREab of the precharge step can wait out a whole tRFC behind a REFab. Wake-ups stay, since
   // the RFMab need awake ranks. Program and quiesce commands pause while a timing-safe window is
-  // open and until the timers have run out after it. The power units keep out of the window on
-  // their own.
+  // open and until the timers have run out after it. An SRX goes only where the cadence allows
+  // it, which is inside the window, and the power units keep out of the window on their own.
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       tmc_maint_req_t pick;
@@ -634,7 +643,8 @@ module tmc_init_seq
       if (state_r == ST_HOLD && !(pick.cmd inside {CMD_PDX, CMD_SRX})) begin
         pick.valid = 1'b0;
       end
-      if (!(state_r inside {ST_RUN, ST_HOLD}) && pause[sc]) begin
+      if (pick.cmd == CMD_SRX ? !srx_allowed_r[sc] : !(state_r inside {ST_RUN, ST_HOLD})
+          && pause[sc]) begin
         pick.valid = 1'b0;
       end
       req[sc] = pick;
@@ -652,11 +662,13 @@ module tmc_init_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_d1 <= '0;
-      req_valid_d2 <= '0;
+      req_valid_d1  <= '0;
+      req_valid_d2  <= '0;
+      srx_allowed_r <= '1;
     end else begin
-      req_valid_d1 <= req_valid;
-      req_valid_d2 <= req_valid_d1;
+      req_valid_d1  <= req_valid;
+      req_valid_d2  <= req_valid_d1;
+      srx_allowed_r <= i_srx_allowed;
     end
   end
 
@@ -814,10 +826,35 @@ module tmc_init_seq
       && (load || (state_r == ST_FETCH && state_nxt != ST_FETCH))))
   else $error("instruction or quiesce step started inside a timing-safe window");
 
+  logic [NUM_SC-1:0] srx_req;
+
+  always_comb begin
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      srx_req[sc] = req[sc].valid && req[sc].cmd == CMD_SRX;
+    end
+  end
+
   a_no_request_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_r inside {ST_RUN, ST_HOLD} || (req_valid & i_ts_window) == '0)
+    state_r inside {ST_RUN, ST_HOLD} || (req_valid & ~srx_req & i_ts_window) == '0)
   else $error("program or quiesce request inside a timing-safe window");
+
+  a_srx_where_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (srx_req & ~srx_allowed_r) == '0)
+  else $error("SRX request where the cadence does not allow one");
+
+  // a REFab request of the step as the mode is switched on is withdrawn in the next cycle
+  logic ts_en_d1;
+
+  always_ff @(posedge clk) begin
+    ts_en_d1 <= rst_n && i_ts_en;
+  end
+
+  a_no_quiesce_refresh_in_timing_safe_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(i_ts_en && ts_en_d1 && !(state_r inside {ST_RUN, ST_HOLD}) && |req_valid
+      && cmd_r == CMD_REFAB))
+  else $error("quiesce REFab in timing-safe mode");
 
   a_no_request_in_dram_reset :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid & ~o_dram_reset_n) == '0)

@@ -23,6 +23,7 @@ module tmc_init_seq_power
   input  logic           [MAX_RANKS-1:0] i_quiet,
   input  logic           [MAX_RANKS-1:0] i_debt_due,
   input  logic                           i_ts_window,
+  input  logic                           i_srx_allowed,
   output tmc_pwr_e       [MAX_RANKS-1:0] o_pwr,
   output tmc_maint_req_t                 o_req
 );
@@ -73,13 +74,14 @@ module tmc_init_seq_power
     end
   end
 
-  // What each rank needs next. A rank in self-refresh stays there through a cadence window,
-  // because its cadence slots are empty, and a PDX inside the window is the wake it asks for.
+  // What each rank needs next. In timing-safe mode an SRX is decided only where the cadence
+  // allows it, just before a point that finds the rank in self-refresh, so its tXS never meets a
+  // cadence command. A PDX inside the window is the wake the window asks for.
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       want_exit[r] = present[r] && ((pwr_nxt[r] == PWR_PD
         && (i_rank_pending[r] || i_wake[r] || i_sr_req[r]))
-        || (pwr_nxt[r] == PWR_SR && !i_ts_window
+        || (pwr_nxt[r] == PWR_SR && i_srx_allowed
         && (!i_sr_req[r] || (i_drain && i_rank_pending[r]))));
       want_sre[r] = i_enable && present[r] && pwr_nxt[r] == PWR_AWAKE && i_sr_req[r]
         && !(|i_obligation) && !i_ts_window;

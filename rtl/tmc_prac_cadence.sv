@@ -28,6 +28,7 @@ module tmc_prac_cadence
   input  logic     [MAX_RANKS-1:0] i_refab,
   output logic                     o_window,
   output logic                     o_ts_window,
+  output logic                     o_srx_allowed,
   output logic                     o_req_valid_nxt,
   output tmc_cmd_e                 o_req_cmd_nxt,
   output logic     [   RANK_W-1:0] o_req_rank_nxt,
@@ -38,6 +39,8 @@ module tmc_prac_cadence
   localparam int RFM_OWED_W = 3;
   localparam int REF_OWED_W = 2;
   localparam int GRACE_W = 4;
+  // counter value of the cycle before the first SRX decision of a point
+  localparam int SRX_BEFORE_POINT = 3;
 
   logic                                     on_r;
   logic     [         15:0]                 until_r;
@@ -57,6 +60,8 @@ module tmc_prac_cadence
   logic     [MAX_RANKS-1:0]                 pre_pend_r;
   logic     [MAX_RANKS-1:0][RFM_OWED_W-1:0] rfm_owed_r;
   logic     [MAX_RANKS-1:0][REF_OWED_W-1:0] ref_owed_r;
+  logic     [MAX_RANKS-1:0]                 asleep_r;
+  logic                                     srx_allowed_r;
 
   logic     [MAX_RANKS-1:0]                 ranks;
   logic     [   SLOT_W-1:0]                 rfm_cycles;
@@ -96,11 +101,23 @@ module tmc_prac_cadence
   end
 
   // cadence counter
-  assign point = on_r && until_r == '0;
+  assign point      = on_r && until_r == '0;
   assign lead_start = on_r && until_r == {4'd0, lead_at_r};
   // A compare rather than an event, so that the flag stays up when the lead and the margin
   // reach back past the previous point.
   assign ahead_next = on_r && until_r <= {4'd0, lead_at_r} + 16'(TS_SEQ_AHEAD);
+
+  // An SRX decided in the last two cycles before the point's decision is on the pins after
+  // it, so the rank keeps its slots empty for the whole point and its tXS runs out before the
+  // next lead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      srx_allowed_r <= 1'b1;
+    end else begin
+      srx_allowed_r <= !i_enable
+        || (on_r && until_r inside {16'(SRX_BEFORE_POINT), 16'(SRX_BEFORE_POINT + 1)});
+    end
+  end
 
   // sequence slots, then the tail that waits for owed commands
   assign slot_cmd    = seq_r && !tail_r && slot_cyc_r < SLOT_W'(MAX_RANKS)
@@ -128,6 +145,7 @@ module tmc_prac_cadence
       grace_r     <= '0;
       ref_cnt_r   <= '0;
       ref_point_r <= 1'b0;
+      asleep_r    <= '0;
     end else begin
       gap_r   <= rfm_cycles <= SLOT_W'(MAX_RANKS) ? SLOT_W'(MAX_RANKS + 1) : rfm_cycles;
       on_r    <= i_enable;
@@ -158,7 +176,12 @@ module tmc_prac_cadence
           slot_cyc_r  <= '0;
           slot_r      <= '0;
           ref_point_r <= ref_cnt_r + 4'd1 >= ref_every;
-          ref_cnt_r   <= ref_cnt_r + 4'd1 >= ref_every ? '0 : ref_cnt_r + 4'd1;
+          // A rank asleep now keeps its slots empty for the whole point, also once its SRX
+          // has gone out.
+          for (int r = 0; r < MAX_RANKS; r++) begin
+            asleep_r[r] <= i_pwr[r] == PWR_SR;
+          end
+          ref_cnt_r <= ref_cnt_r + 4'd1 >= ref_every ? '0 : ref_cnt_r + 4'd1;
         end else if (seq_end) begin
           seq_r  <= 1'b0;
           tail_r <= 1'b0;
@@ -198,7 +221,7 @@ module tmc_prac_cadence
       if (lead_start && ranks[r]) begin
         pre_pend_nxt[r] = 1'b1;
       end
-      if (slot_cmd && int'(slot_cyc_r) == r) begin
+      if (slot_cmd && int'(slot_cyc_r) == r && !asleep_r[r]) begin
         if (slot_r < count_r) begin
           if (rfm_owed_nxt[r] != '1) begin
             rfm_owed_nxt[r] = rfm_owed_nxt[r] + RFM_OWED_W'(1);
@@ -268,6 +291,7 @@ module tmc_prac_cadence
   // once more in the manager, open a cycle after that command is on the pins.
   assign o_window        = i_enable && (lead_r || (seq_r && !seq_end));
   assign o_ts_window     = ahead_r || lead_r || seq_r;
+  assign o_srx_allowed   = srx_allowed_r;
   assign o_req_valid_nxt = req_valid_nxt;
   assign o_req_cmd_nxt   = req_cmd_nxt;
   assign o_req_rank_nxt  = req_rank_nxt;

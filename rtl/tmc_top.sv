@@ -100,6 +100,7 @@ module tmc_top
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  ref_floor;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  debt_due;
   logic              [   NUM_SC-1:0]                                 ts_window;
+  logic              [   NUM_SC-1:0]                                 srx_allowed;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  rank_pending;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  obligation;
   logic              [   NUM_SC-1:0][MAX_RANKS-1:0]                  ref_urgent;
@@ -291,6 +292,8 @@ module tmc_top
     .i_ref_floor      (ref_floor),
     .i_debt_due       (debt_due),
     .i_ts_window      (ts_window),
+    .i_srx_allowed    (srx_allowed),
+    .i_ts_en          (prac_cfg.ts_en),
     .i_idle           (idle),
     .i_settled        (settled),
     .i_mrr_valid      (mrr_valid),
@@ -476,6 +479,7 @@ module tmc_top
       .o_ref_floor       (ref_floor[s]),
       .o_debt_due        (debt_due[s]),
       .o_ts_window       (ts_window[s]),
+      .o_srx_allowed     (srx_allowed[s]),
       .o_maint_status    (maint_status[s]),
       .o_mrr_valid       (mrr_valid[s]),
       .o_mrr_data        (mrr_data[s]),

@@ -15,6 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'thrott
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'throttle_on'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'raa_rfm'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'ts_window'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/formal/prac_abo_wrap.sv" -match "*'srx_allowed'"
 
 // The ACT block, the pull-in floor and the REFsb fallback of tmc_refresh play no part in the
 // debt, and the environment keeps the whole granted request but compares only its command and

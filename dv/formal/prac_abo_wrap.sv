@@ -97,6 +97,7 @@ module prac_abo_wrap
   logic                           throttle_on;
   logic                           raa_rfm;
   logic                           ts_window;
+  logic                           srx_allowed;
 
   assign pwr = {PWR_AWAKE, PWR_AWAKE};
 
@@ -118,6 +119,7 @@ module prac_abo_wrap
     .o_abo_start  (abo_start),
     .o_wake       (wake),
     .o_ts_window  (ts_window),
+    .o_srx_allowed(srx_allowed),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
     .o_throttled  (throttled),

@@ -58,6 +58,8 @@ module tb_init_seq;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        ref_floor;
   logic            [   NUM_SC-1:0][MAX_RANKS-1:0]        debt_due = '0;
   logic            [   NUM_SC-1:0]                       ts_window = '0;
+  logic            [   NUM_SC-1:0]                       srx_allowed = '1;
+  logic                                                  ts_en = 1'b0;
   logic            [   NUM_SC-1:0]                       idle;
   logic            [   NUM_SC-1:0]                       settled;
   logic            [   NUM_SC-1:0]                       mrr_valid;
@@ -110,6 +112,8 @@ module tb_init_seq;
     .i_ref_floor        (ref_floor),
     .i_debt_due         (debt_due),
     .i_ts_window        (ts_window),
+    .i_srx_allowed      (srx_allowed),
+    .i_ts_en            (ts_en),
     .i_idle             (idle),
     .i_settled          (settled),
     .i_mrr_valid        (mrr_valid),
@@ -675,6 +679,13 @@ module tb_init_seq;
   // on the pins as the cadence decides its request.
   int          ts_rise;
   int          ts_last;
+  // The cadence of a window asks for the RFMab of rank 0 in cycle ts_point. It takes the power
+  // states two cycles earlier, from the commands up to ts_point - 3, and a rank asleep then gets
+  // no slot in the window. An SRX may be decided only in ts_point - 4 and ts_point - 3, so it is
+  // granted in ts_point - 2 or ts_point - 1, after the cadence has taken the states.
+  int          ts_point;
+  bit          ts_asleep     [NUM_SC] [MAX_RANKS];
+  int          srx_in_window;
   bit          cad_want      [NUM_SC] [MAX_RANKS];
   bit          cad_ref       [NUM_SC] [MAX_RANKS];
   int          ts_windows;
@@ -697,6 +708,10 @@ module tb_init_seq;
 
   function automatic bit ts_free_slots();
     return ts_rise != NEVER && cycle >= ts_rise + TS_SEQ_AHEAD && cycle <= ts_last;
+  endfunction
+
+  function automatic bit ts_srx_slot();
+    return ts_point != NEVER && (cycle == ts_point - 2 || cycle == ts_point - 1);
   endfunction
 
   function automatic bit ts_no_entry();
@@ -784,8 +799,8 @@ module tb_init_seq;
         if (first_done && pre_count != all) error($sformatf("cold restart: %0d PREab", pre_count));
       end
       SEQ_SPEED: begin
-        if (pre_count != targets() || ref_count != targets() - floor_targets
-            || sre_count != targets()) begin
+        if (pre_count != targets() || ref_count != refresh_targets() || sre_count != targets())
+        begin
           error($sformatf("speed change: %0d PREab, %0d REFab, %0d SRE for %0d ranks", pre_count,
                           ref_count, sre_count, awake_targets));
         end
@@ -891,8 +906,10 @@ module tb_init_seq;
       all_sr = 1'b1;
       for (int r = 0; r < num_ranks; r++) if (pwr_m[sc][r] != PWR_SR) all_sr = 1'b0;
       in_reset = !prev_reset_hold[sc] || !dram_reset_n_hold[sc];
-      if (ts_free_slots() && (seq_own_r[sc] && !all_sr && !in_reset || seq_maint_r[sc].valid
-                              && seq_maint_r[sc].cmd != CMD_PDX)) begin
+      if (ts_free_slots() && !(ts_srx_slot() && seq_maint_r[sc].valid
+                               && seq_maint_r[sc].cmd == CMD_SRX)
+          && (seq_own_r[sc] && !all_sr && !in_reset || seq_maint_r[sc].valid
+              && seq_maint_r[sc].cmd != CMD_PDX)) begin
         error($sformatf("subchannel %0d held inside a timing-safe window: own %b, %s request",
                         sc, seq_own_r[sc], seq_maint_r[sc].valid ? seq_maint_r[sc].cmd.name()
                         : "no"));
@@ -1111,6 +1128,12 @@ module tb_init_seq;
     return (awake_targets < 0) ? 0 : awake_targets;
   endfunction
 
+  // The refresh step of a speed change leaves out ranks at the pull-in limit, and every rank in
+  // timing-safe mode.
+  function automatic int refresh_targets();
+    return ts_en ? 0 : targets() - floor_targets;
+  endfunction
+
   // a quiesce command from the sequencer; while the queues drain only needed ranks are woken
   function automatic void check_quiesce_cmd(int sc, tmc_phy_cmd_t c);
     int r;
@@ -1145,11 +1168,12 @@ module tb_init_seq;
       end
       CMD_REFAB: begin
         if (seq_kind != SEQ_SPEED || pre_count != targets()) error("REFab out of order");
+        if (ts_en) error("quiesce REFab in timing-safe mode, where the cadence refreshes");
         if (floor_m[sc][r]) error($sformatf("REFab to %0d.%0d at the pull-in limit", sc, r));
         ref_count++;
       end
       CMD_SRE: begin
-        if (seq_kind != SEQ_SPEED || ref_count != targets() - floor_targets) begin
+        if (seq_kind != SEQ_SPEED || ref_count != refresh_targets()) begin
           error("SRE out of order");
         end
         if (sc_obligation(sc) || !rank_quiet(sc, int'(c.rank))) error("SRE under an obligation");
@@ -1190,7 +1214,9 @@ module tb_init_seq;
       end
       CMD_SRX: begin
         if (sr_req_prev[1][r]) error("SRX while self-refresh is requested");
-        if (window_prev[1][sc]) error($sformatf("SRX to %0d.%0d decided inside a window", sc, r));
+        if (!ts_en && window_prev[1][sc]) begin
+          error($sformatf("SRX to %0d.%0d decided inside a window", sc, r));
+        end
       end
       CMD_PDX: if (cycle - wake_last_at[sc][r] > 3) error("PDX with no need to wake");
       default: error($sformatf("%s from the sequencer in normal operation", c.cmd.name()));
@@ -1333,14 +1359,22 @@ module tb_init_seq;
         ts_windows++;
       end
       for (int sc = 0; sc < NUM_SC; sc++) ts_window[sc] = high;
+      if (high && (cycle - TS_START) % ts_period == 0) ts_point = cycle + TS_SEQ_AHEAD + CAD_RFM_AT;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        srx_allowed[sc] = cycle == ts_point - 4 || cycle == ts_point - 3;
+        if (cycle == ts_point - 2) begin
+          for (int r = 0; r < MAX_RANKS; r++) ts_asleep[sc][r] = pwr_m[sc][r] == PWR_SR;
+        end
+      end
       for (int sc = 0; sc < NUM_SC; sc++) begin
         for (int r = 0; r < num_ranks; r++) begin
-          if (cycle == ts_rise + TS_SEQ_AHEAD + CAD_RFM_AT + r && pwr_m[sc][r] == PWR_AWAKE) begin
+          if (cycle == ts_rise + TS_SEQ_AHEAD + CAD_RFM_AT + r && pwr_m[sc][r] == PWR_AWAKE
+              && !ts_asleep[sc][r]) begin
             cad_want[sc][r] = 1'b1;
             cad_ref[sc][r]  = 1'b0;
           end
           if (cycle == ts_rise + TS_SEQ_AHEAD + CAD_REF_AT + r && pwr_m[sc][r] == PWR_AWAKE
-              && !cad_want[sc][r]) begin
+              && !ts_asleep[sc][r] && !cad_want[sc][r]) begin
             cad_want[sc][r] = 1'b1;
             cad_ref[sc][r]  = 1'b1;
           end
@@ -1506,7 +1540,17 @@ module tb_init_seq;
           error($sformatf("%s %0d cycles after the timing set copy", c.cmd.name(),
                           cycle - copy_cycle));
         end
-        if (s == 1 && slot_seq[sc] && ts_no_entry() && c.cmd != CMD_PDX) begin
+        // In timing-safe mode every SRX goes in the two cycles before the cadence's first slot.
+        if (s == 1 && slot_seq[sc] && ts_en && c.cmd == CMD_SRX) begin
+          if (!ts_srx_slot()) begin
+            error($sformatf("SRX to %0d.%0d in timing-safe mode outside its two cycles", sc,
+                            c.rank));
+          end
+          srx_in_window++;
+        end
+        if (s == 1 && slot_seq[sc] && ts_no_entry() && !(c.cmd == CMD_PDX
+                                                          || c.cmd == CMD_SRX && ts_srx_slot()))
+        begin
           error($sformatf("sequencer %s to %0d.%0d inside a timing-safe window", c.cmd.name(), sc,
                           c.rank));
         end
@@ -1540,7 +1584,7 @@ module tb_init_seq;
     sleep_limit = t_ras + t_rp + t_quiet + t_rfc + t_pden + 24;
     pd_limit    = pd_idle + t_rfc + t_pden + t_rp + t_ras + t_quiet + 16;
     if (ts_period > 0) begin
-      sleep_limit += ts_len + t_rfc + t_rfm;
+      sleep_limit += ts_period + ts_len + t_rfc + t_rfm;
       pd_limit    += ts_len + t_rfc + t_rfm;
     end
     window_prev[1]     = window_prev[0];
@@ -1831,6 +1875,10 @@ module tb_init_seq;
     if ($value$plusargs("t_rfc=%d", field)) t_rfc = field;
     ts_rise      = NEVER;
     ts_last      = NEVER;
+    ts_point     = NEVER;
+    ts_asleep    = '{default: 1'b0};
+    srx_in_window = 0;
+    ts_en        = ts_period > 0;
     ts_windows   = 0;
     cad_issued   = 0;
     ts_paused    = 0;
@@ -1970,9 +2018,10 @@ module tb_init_seq;
     if (ts_period > 0) begin
       $display("%0d timing-safe windows, %0d cadence commands, %0d window cycles in a sequence",
                ts_windows, cad_issued, ts_paused);
-      if (ts_windows < 5 || cad_issued == 0 || ts_paused == 0) begin
-        error("too few windows, cadence commands or windows inside a sequence");
+      if (ts_windows < 5 || cad_issued == 0 || ts_paused == 0 || srx_in_window == 0) begin
+        error("too few windows, cadence commands, windows inside a sequence or SRX");
       end
+      $display("%0d SRX in timing-safe mode", srx_in_window);
     end
     if (debt_permil > 0 && (debt_blocked == 0 || !counts.exists(CMD_PDE))) begin
       error("no power-down held back by debt, or no power-down at all");

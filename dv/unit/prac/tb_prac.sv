@@ -69,6 +69,7 @@ module tb_prac;
   logic throttle_on;
   logic raa_rfm;
   logic ts_window;
+  logic srx_allowed;
 
   tmc_prac u_dut (
     .clk          (clk),
@@ -88,6 +89,7 @@ module tb_prac;
     .o_abo_start  (abo_start),
     .o_wake       (wake),
     .o_ts_window  (ts_window),
+    .o_srx_allowed(srx_allowed),
     .o_alert_count(alert_count),
     .o_alert_event(alert_event),
     .o_throttled  (throttled),
@@ -1428,6 +1430,7 @@ module tb_prac;
   int     ts_n_old;
   int     ts_n_new;
   bit     ts_flag[longint];
+  bit     ts_srx[longint];
   bit     ts_traffic[longint];
   bit     ts_gate_open[longint];
 
@@ -1435,6 +1438,7 @@ module tb_prac;
     #2;
     if (ts_probe && rst_n) begin
       ts_flag[cycle] = ts_window;
+      ts_srx[cycle]  = srx_allowed;
       ts_gate_open[cycle] = gate.act_block == '0 && gate.rd_block == '0 && gate.wr_block == '0 &&
         gate.pre_block == '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -1591,6 +1595,13 @@ module tb_prac;
           end
         end
         if (!ts_flag[ts_write_at]) fail("o_ts_window low in the cycle ts_en was cleared");
+        for (longint c = ts_write_at + 1; c < last; c++) begin
+          if (!ts_srx[c]) begin
+            fail($sformatf("o_srx_allowed low in cycle %0d, ts_en cleared in %0d", c - ts_e,
+                           ts_write_at - ts_e));
+            break;
+          end
+        end
         off_seen = 1;
         checked++;
         break;
@@ -1630,6 +1641,14 @@ module tb_prac;
         if (!ts_flag[c]) begin
           fail($sformatf("point %0d: o_ts_window low in cycle %0d, window %0d to %0d", k, c - p,
                          -ts_lead, w - p));
+          break;
+        end
+      end
+      // An SRX decided in P - 6 or P - 5 is on the pins in P - 2 or P - 1, after the point has
+      // found its rank in self-refresh, and no other SRX may be decided in timing-safe mode.
+      for (longint c = p - ts_lead - TS_SEQ_AHEAD - 2; c <= next_lead - TS_SEQ_AHEAD - 3; c++) begin
+        if (ts_srx.exists(c) && ts_srx[c] != (c == p - 6 || c == p - 5)) begin
+          fail($sformatf("point %0d: o_srx_allowed is %b in cycle %0d", k, ts_srx[c], c - p));
           break;
         end
       end
