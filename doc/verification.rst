@@ -300,8 +300,9 @@ in the read queue) and no write can be past the age cap. A read that may have be
 from a write to its line does not count. A WR in a run after the accepted lines less the WR
 have fallen to ``WQ_WM.low`` fails, for a run that started with more answered lines than
 ``WQ_WM.low`` queued and with a row-hit read ready within two cycles (as the rank timings show)
-in every cycle from ``ceil(tRCD / 8) + 6`` cycles before its first WR, which rules out a batch
-that a give-way started. The check is off with the scrubber on and after a write met a queued
+in every one of the ``ceil(tRCD / 8) + 7`` cycles before its first WR, which rules out a batch
+that a give-way started. A read counts in a cycle only if its line gets no RD in that cycle or
+the next, because a read picked for the next cycle may already have left the queue. The check is off with the scrubber on and after a write met a queued
 one to its line.
 
 A speed-change program and a cold restart are followed in the same way from the test's pulse

@@ -195,6 +195,8 @@ class tmc_tb_phy_model;
   longint            batch_low_ends;
   longint            batch_checked;
   longint            read_unready_last;
+  dram_key_t         ready_reads             [longint][$];
+  dram_key_t         reads_issued_at         [longint][$];
 
   // statistics
   longint            bus_starts             [        $];
@@ -273,6 +275,8 @@ class tmc_tb_phy_model;
     batch_low_armed        = 0;
     batch_low_reached      = 0;
     read_unready_last      = NEVER;
+    ready_reads.delete();
+    reads_issued_at.delete();
     cadence_regs           = '0;
     cadence_write_at       = NEVER;
     cadence_open           = NEVER;
@@ -740,7 +744,10 @@ class tmc_tb_phy_model;
                      show(cmd, t), cmd.rank, device.debt, device.debt + (device.tick_now ? 1 : 0),
                      device.last_tick));
     if (kind inside {CMD_WR, CMD_WRA}) batch_write(cmd, t, cycle);
-    if (kind inside {CMD_RD, CMD_RDA}) batch_writes = 0;
+    if (kind inside {CMD_RD, CMD_RDA}) begin
+      batch_writes = 0;
+      reads_issued_at[cycle].push_back(device.key_of(cmd));
+    end
     cadence_command(cmd, t, cycle);
     if (kind == CMD_SRE && obligation[cmd.rank].open)
       fail($sformatf("%s with an Alert obligation open", show(cmd, t)));
@@ -1403,14 +1410,34 @@ class tmc_tb_phy_model;
     return 0;
   endfunction
 
-  // A waiting row-hit read whose column command every timing allows within two cycles, from
+  // Waiting row-hit reads whose column command every timing allows within two cycles, from
   // the commands of the cycles before. A batch cannot give way to writes, or start again after
-  // giving way, while such a read waits.
+  // giving way, while such a read waits. A read whose RD is on the slots in the next cycle may
+  // already have left the queue, so a cycle counts as ready only through a read whose line
+  // gets no RD in that cycle or the next.
   function void batch_observe(longint cycle);
-    if (!read_ready(cycle)) read_unready_last = cycle;
+    dram_key_t keys[$];
+    ready_keys(cycle, keys);
+    ready_reads[cycle] = keys;
+    ready_settle(cycle - 2);
+    foreach (ready_reads[c]) if (c < cycle - 2) ready_reads.delete(c);
+    foreach (reads_issued_at[c]) if (c < cycle - 2) reads_issued_at.delete(c);
   endfunction
 
-  function bit read_ready(longint cycle);
+  // Once the RD of cycles c and c + 1 are known
+  function void ready_settle(longint c);
+    if (!ready_reads.exists(c)) return;
+    foreach (ready_reads[c][i]) begin
+      bit issued = 0;
+      for (longint k = c; k <= c + 1; k++)
+      if (reads_issued_at.exists(k)) foreach (reads_issued_at[k][j])
+        if (reads_issued_at[k][j] == ready_reads[c][i]) issued = 1;
+      if (!issued) return;
+    end
+    if (read_unready_last == NEVER || read_unready_last < c) read_unready_last = c;
+  endfunction
+
+  function void ready_keys(longint cycle, ref dram_key_t keys[$]);
     longint    limit = 8 * cycle + 16;
     longint    rcd = longint'(cfg.tim.t_rcd);
     longint    ccd_l = longint'(cfg.tim.t_ccd_l);
@@ -1418,7 +1445,7 @@ class tmc_tb_phy_model;
     longint    wtr_l = longint'(cfg.tim.cwl) + 8 + longint'(cfg.tim.t_wtr_l);
     longint    wtr_s = longint'(cfg.tim.cwl) + 8 + longint'(cfg.tim.t_wtr_s);
     dram_key_t key;
-    if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return 0;
+    if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return;
     do begin
       tmc_daddr_t        addr;
       tmc_tb_ddr5_device device;
@@ -1433,9 +1460,8 @@ class tmc_tb_phy_model;
           device.group_rd[g] + ccd_l <= limit && device.last_rd + ccd_s <= limit &&
           device.group_wr[g] + wtr_l <= limit && device.last_wr + wtr_s <= limit &&
           read_queued(key, cycle - BATCH_READ_MARGIN))
-        return 1;
+        keys.push_back(key);
     end while (scoreboard.host_reads[sc].next(key));
-    return 0;
   endfunction
 
   // Called before the device model takes the WR, so that its timings still show the reads.
@@ -1448,11 +1474,13 @@ class tmc_tb_phy_model;
     held = batch_writes > 0 && !cfg.ras_cfg.scrub_en && !write_past_age_cap(cycle) &&
         read_waiting(batch_last_write - BATCH_READ_MARGIN);
     if (batch_writes == 0) begin
+      ready_settle(cycle - 2);
+      ready_settle(cycle - 1);
       queued_least      = scoreboard.host_writes_answered[sc] - writes_issued;
       batch_low_reached = 0;
       batch_low_armed   = !cfg.ras_cfg.scrub_en && !scoreboard.host_merge_seen[sc] &&
           !write_past_age_cap(cycle) && queued_least > cfg.wq_lwm &&
-          read_unready_last < cycle - window;
+          read_unready_last < cycle - window - 1;
     end else if (held && batch_low_reached)
       fail($sformatf("%s in a write batch after the write queue fell to the low watermark %0d",
                      show(cmd, t), cfg.wq_lwm));
