@@ -77,6 +77,9 @@ endif
 # density of 6,144 pin slots on an 86 um square with pins on M4 to M7. The issue stage's 6,641
 # pins get a 120 um square with 8,624 slots, which its 4,271 um2 of cells fill to 32%.
 ifeq ($(DESIGN_NAME),tmc_sched_issue)
+# Yosys's SAT-based resource sharing ran for over 50 minutes on the per-bank tRAS points of the
+# column pick without finishing, and the issue stage has no shared arithmetic to gain from it.
+export SYNTH_ARGS          = -noabc -noshare
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 120 120
 export CORE_AREA           = 2 2 118 118

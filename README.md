@@ -34,10 +34,12 @@ Built and tested at the top level:
 - Per subchannel a 64-entry read queue and a 32-entry write queue with a three-stage FR-FCFS
   pick pipeline, two command slots per cycle on chosen CK phases, and two candidates per slot
   (the oldest of each half of the bank groups), of which the issue stage takes the first that
-  passes its re-check. Write batching by watermark
-  with a batch that gives way as soon as none of its entries is ready soon while the other
-  queue has one, caps on the rows opened ahead for each queue, open, closed and adaptive page
-  policies, read-after-write forwarding, write merging, and
+  passes its re-check. Write batching by watermark, with batches that end exactly at
+  `BATCH.max` WR or at the low watermark and give way as soon as none of their entries is
+  ready soon while the other queue has one, caps on the rows opened ahead for each queue, open,
+  closed and adaptive page policies (auto-precharge only where the internal precharge meets
+  tRAS and write recovery, otherwise RD or WR and an idle precharge once no queued request hits
+  the row), read-after-write forwarding, write merging, and
   read-modify-write of partial lines with poisoning of uncorrectable fills. A row opened for a
   queued entry stays open until that entry's column command, and every ACT of the random mix
   is followed by its column command. The command slots reach the PHY through the PHY
@@ -49,22 +51,28 @@ Built and tested at the top level:
   tXS), and the mode-register timings.
 - PRAC manager per subchannel: ABO window per rank and per Alert with the ACT limit 0 to 3
   exact at the ACT gate, drain with cut-offs from the active timing set, 1, 2 or 4 RFMab per
-  Alert, reload on a second Alert, power-down ranks woken and self-refresh ranks excluded, and
-  no PREpb to a rank being drained, so its PREab and RFMab are never held back. A
+  Alert, and a reload on every further Alert in which the earliest waiting Alert's ACT count
+  and deadline stay in force and a rank already inside its RFM sequence takes no ACT until
+  the reloaded count is served. Power-down ranks are woken, self-refresh ranks excluded, and
+  a rank being drained gets no PREpb, so its PREab and RFMab are never held back. A
   rank inside tRFC, tRFM or tXS when its Alert is sampled has its window opened when that time
   ends.
-  Timing-safe cadence with fixed RFMab and REFab points, RAA counters for devices without PRAC,
-  Alert-rate throttling with a per-port ACT budget, Alert counters and interrupts.
+  Timing-safe cadence with fixed RFMab and REFab points, settings taken per point and a window
+  that stays closed until every command the point owes has issued, RAA counters for devices
+  without PRAC, Alert-rate throttling with a per-port ACT budget that holds from the first
+  cycle of a throttled interval, Alert counters and interrupts.
 - Refresh engine per subchannel: REFab or REFsb, postponement and pull-in limits, doubled rate
   on the temperature flag, opportunistic, normal and urgent refresh, same-bank fallback when the
   ABO window is too short, and the maintenance arbitration of the subchannel. The tick and the
   debt follow an exact rule of the specification, and no REF from any unit passes either limit.
 - Init and power sequencer: a 64-instruction program (MRW, MRR, MPC, wait, DRAM reset, end)
-  with cold-start and speed-change entry points, precharge power-down on idle ranks,
-  self-refresh on request, speed-bin change through self-refresh with the shadow timing set,
+  with cold-start and speed-change entry points, precharge power-down on idle ranks whose
+  refresh debt is at or below zero, self-refresh on request, speed-bin change through self-refresh with the shadow timing set,
   and shadow apply under traffic. An open Alert obligation or a REF at the postponement limit
   pre-empts a program or quiesce step at its next boundary, and quiet waits restart after the
-  RFMab. A DRAM reset clears the obligations, windows and RAA counts of its ranks, and a
+  RFMab. MRW, MRR and MPC instructions start on each subchannel as soon as that subchannel is
+  settled, so staggered refresh cannot hold a program back, and in timing-safe mode the
+  sequencer pauses for every cadence window. A DRAM reset clears the obligations, windows and RAA counts of its ranks, and a
   sequencer command written while a sequence runs sets a status bit. A write that clears
   `DRAM_RESET` under traffic quiesces the subchannels as a cold restart does before the pin
   falls. Refresh is held while the pin is low and while the sequencer is parked, so it starts
@@ -104,8 +112,8 @@ Built and tested at the top level:
 | `make formal-bmc` | bounded SymbiYosys runs of both proofs (ABO to depth 32, refresh debt to depth 80) with their cover runs |
 | `make formal` | unbounded SymbiYosys proofs of the ABO window and the refresh debt, with their cover runs (outside CI) |
 | `make model` | runs the two Murphi models with rumur (outside CI) |
-| `make synth` | synthesizes the design unit by unit with the flow and times the linked netlists at the slow corner; `TOP=<unit>` times one unit alone (outside CI) |
-| `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup at the slow and hold at the fast corner (outside CI) |
+| `make synth` | synthesizes the design unit by unit with the flow, times the linked netlists and writes the port budgets of every layout target; fails on a negative endpoint, an overfull boundary or a stale section in `syn/ports`; `TOP=<unit>` times one unit alone (outside CI) |
+| `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup and hold at the slow and at the fast corner (outside CI) |
 | `make coverage` | builds every bench with coverage in `BUILD/coverage`, runs the suite, merges the data and reports line, branch, expression and toggle figures per unit and file, the toggles of the `tmc_top` ports and the covergroup bins (outside CI) |
 | `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones, `FILTER=<regex>` for the tests whose names match), prints each failure with the command that reruns it and the spread of every `METRIC` figure over the passed runs, with the figures of failed runs apart (outside CI) |
 | `make gls UNIT=<module>` | links the netlists of a synthesized unit and every run below it, runs them from an unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator; `UNIT=all` checks every unit and part below tmc_top, `UNIT=tmc_top` the whole design, `GLS_STEPS=reset` the reset check alone (outside CI) |
@@ -230,20 +238,26 @@ speed-change and cold-restart programs, around the drain, the SRE, the clock cha
 the hand-back and a shadow apply under traffic, at ACT limits 0 and 3: all 83 pass.
 
 `make formal` proves, for every reachable state and not only to a depth, that the ABO window
-and the ACT limit hold at two ranks of two banks with a 100 CK window and ACT limits 0 to 3,
-and that the refresh debt stays within its limits and loses no tick at every `postpone_max` and
-`pullin_max` of the register fields and every tREFI from 320 CK up (Verification document,
-Formal). The ABO proof uses property-directed reachability (PDR), and the refresh proof uses
-k-induction with Yices at depth 48, which closes once the environment's own counters are
-asserted to stay in range. The harnesses model the issue stage as it is now: the units see the
-slots a cycle late, the ACT gate uses the manager's gate after one more ACT, a maintenance grant
-is held for two cycles, and other units' REFab is gated at the pull-in limit. On the previous
-version's RTL one run of `make formal` (JOBS=2, shared machine) passed all four tasks in 1 hour
-13 minutes of wall time, the ABO proof in 29 minutes 48 seconds of processor time and the
-refresh proof in 2 minutes 53 seconds. `make formal` has not been run on this version, whose
-refresh engine gained the DRAM reset input (tied low in the harness) and whose RAA counters
-compare their thresholds ahead. The seven planted bugs of `dv/formal/broken.sh` (four ABO, three
-refresh) each fail the bounded run on this version's RTL.
+and the ACT limit hold at two ranks of two banks with a 100 CK window, ACT limits 0 to 3 and
+PRAC-1, -2 and -4, and that the refresh debt stays within its limits and loses no tick at every
+`postpone_max` and `pullin_max` of the register fields and every tREFI from 320 CK up
+(Verification document, Formal). The ABO reference is written from the per-Alert rule of the
+specification: until the first RFMab the earliest waiting Alert's ACT count and deadline bind,
+and a reload inside a sequence keeps ACTs off until the reloaded count is served. The refresh
+environment takes power-down entry from the sequencer's power unit (`tmc_init_seq_power`) with
+the subchannel's debt flag, rather than assuming it. The ABO proof uses property-directed
+reachability (PDR), and the refresh proof uses k-induction with Yices at depth 48. The
+harnesses model the issue stage as it is now: the units see the slots a cycle late, the ACT
+gate uses the manager's gate after one more ACT, a maintenance grant is held for two cycles,
+and other units' REFab is gated at the pull-in limit.
+
+FORMAL_RESULTS
+
+The ABO proof cannot reach a third Alert that drops the hold of a reload, because its issue
+stage sends the RFMab before a third Alert can come, so that case is covered by the PRAC unit
+tests `third_alert_*` and the top-level `third_alert_hold` only. The six ABO rows of
+`dv/formal/broken.sh` (two of them second-Alert faults) fail both the bounded and the unbounded
+run, and the three refresh rows fail the bounded run.
 
 ### Synthesis
 
