@@ -279,11 +279,17 @@ class tmc_tb_window_test extends tmc_tb_rules_test;
     tmc_timing_t second = env.cfg.shadow_tim;
     if (first == second) tmc_tb_log::fail("ts_speed_window needs +shadow_timing with another bin");
     prac_settings(0, 2, 0);
-    cadence_settings(400, 40, 3);
+    // The lead and period meet the specification's bounds at both bins: at DDR5-7600 the drain
+    // needs a lead of 44 and a REFab of tRFC 1121 CK needs a period of 474.
+    cadence_settings(500, 48, 3);
     env.cfg.seq_cfg.speed_entry = 6'd16;
     wait_reset_release();
     program_registers();
     load_speed_program();
+    // Cadence commands restart a quiet wait, so one longer than the gap between two windows
+    // would never end. The program waits without targets instead.
+    speed_program[2] = tmc_tb_config::instruction(SEQ_WAIT, 8'd0, 8'd0, 480, '0, '0);
+    load_program(speed_program, 16);
     for (int n = 0; n < 4; n++) begin
       random_traffic(10, 66, 0, 0);
       wait_cycles($urandom_range(200, 599));
