@@ -250,6 +250,7 @@ module refresh_debt_env
     .i_quiet       (i_quiet),
     .i_debt_due    (debt_due),
     .i_ts_window   (1'b0),
+    .i_srx_allowed (1'b1),
     .o_pwr         (seq_pwr),
     .o_req         (seq_req)
   );
