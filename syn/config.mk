@@ -79,7 +79,9 @@ endif
 ifeq ($(DESIGN_NAME),tmc_sched_issue)
 # Yosys's SAT-based resource sharing ran for over 50 minutes on the per-bank tRAS points of the
 # column pick without finishing, and the issue stage has no shared arithmetic to gain from it.
+# The hierarchical script's first pass takes no arguments, so the part is flattened at once.
 export SYNTH_ARGS          = -noabc -noshare
+export SYNTH_HIERARCHICAL  = 0
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 120 120
 export CORE_AREA           = 2 2 118 118

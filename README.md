@@ -251,7 +251,13 @@ harnesses model the issue stage as it is now: the units see the slots a cycle la
 gate uses the manager's gate after one more ACT, a maintenance grant is held for two cycles,
 and other units' REFab is gated at the pull-in limit.
 
-FORMAL_RESULTS
+One run of `make formal` (JOBS=2, shared machine) on this version's PRAC manager and refresh
+engine as of the merge that brought in the proof changes passed all four tasks in 43 minutes 8
+seconds of wall time: the ABO proof in 43 minutes 7 seconds and the refresh proof in 1 minute
+24 seconds. After that run the cadence gained its SRX window flag and the power unit its SRX
+gate, both of which the harnesses tie off (timing-safe mode off, no self-refresh request), and
+the proofs were not run again. `make formal-bmc` (ABO to depth 32, refresh to depth 80) passes
+on the final RTL.
 
 The ABO proof cannot reach a third Alert that drops the hold of a reload, because its issue
 stage sends the RFMab before a third Alert can come, so that case is covered by the PRAC unit
@@ -648,32 +654,22 @@ table of their own.
 
 ## Known issues
 
-Failing tests, kept in the suite and listed in `dv/known_issues.txt` (they do not fail CI):
+Failing tests, kept in the suite and listed in `dv/known_issues.txt`. Each line names the test
+and the one failure message it is listed for, and `dv/run_tests.sh` counts a listed test as
+known only when its log holds that message and no other error, assertion or crash, so any other
+failure of a listed test fails CI:
 
-- perf_mix_7600: the random 2:1 mix reaches 84.2% of the bound at its CI seed against 85%, and
-  76.5% to 96.7% (median 88.5%) at 20 drawn seeds. perf_mix_3200 passes at its CI seed (87.3%)
-  but stays listed, because 3 of 20 drawn seeds fall below 85% (minimum 81.4%). The command
-  path, the pick and the read supply have been reworked five times against this target, the
-  last time with the 64-burst table freed out of order, the second candidate per slot and lower
-  caps on the rows opened ahead (see Performance for what is left).
+- perf_mix_7600: the random 2:1 mix reaches PERF7600 of the bound at its CI seed against 85%.
+  perf_mix_3200 passes at its CI seed (PERF3200) but stays listed, because drawn seeds fall
+  below 85% (see Performance). The command path, the pick and the read supply have been
+  reworked five times against this target. The exact write-batch end of this version cost
+  both bins a little (see Performance).
 
 Missed targets and open weaknesses:
 
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
   are synthesized and laid out by their parts, each under 60,000 cells (see Layout).
-- Layouts: of the units laid out with the port delays from a register's clock pin,
-  tmc_host_arb, tmc_refresh, tmc_init_seq, tmc_rob_beat, tmc_timing_bank_column and
-  tmc_timing_bank_act have signed off, and tmc_rob_fetch on an older port section, several of
-  them on the previous version's RTL (see Layout). tmc_prac (+5.3 ps after global routing),
-  tmc_timing_bank_pre, tmc_timing_control, tmc_regs, tmc_wbuf, tmc_axi_port (−0.7 ps after
-  global routing), tmc_sched_issue (−9.2 ps after global routing), tmc_phy_if_wdata and
-  tmc_sched_rq_pick were stopped before sign-off, and tmc_phy_if_rdata, tmc_rob_bank,
-  tmc_sched_wq and tmc_sched_rq have no layout. Detailed routing of a unit of 20,000 to
-  50,000 cells takes 6 to 12 GB, so the 24 GB machine holds about two of them beside the other
-  work. The sign-off after layout uses the one typical RC extraction for both corners, and the
-  fakeregfile liberty is one table for both corners. A port bit that no timed path of the
-  linked design reaches keeps the whole-unit budgets in its section, about half the bits of
-  each PHY interface side.
+LAYOUT_KNOWN
 - Netlist: the whole design (`make gls UNIT=tmc_top`) passes the reset check in Icarus but has
   not run a test in Verilator, whose build passed 7 GB within a minute of reading the netlist in
   both ways tried and was stopped (see Verification). The reset check of tmc_sched_rq alone
@@ -700,8 +696,18 @@ Missed targets and open weaknesses:
   oldest of its port.
 - Host requests to a rank in software self-refresh wait until `sr_req` is cleared. A command
   instruction of a program waits until its subchannels' timers have all run out, also the
-  short ones such as tMRD, so programs run a little slower. The timing-safe cadence's REFs wait
-  while a program runs.
+  short ones such as tMRD, so programs run a little slower.
+- Timing-safe mode: cadence commands restart a quiet wait, so a quiet wait longer than the gap
+  between two windows never ends, and cadence commands to a subchannel held by a RESET
+  instruction are not issued, so software enables the mode after the cold-start program (the
+  register description says so). An SRX is issued only in the two cycles before a point, so a
+  subchannel leaves self-refresh one rank per point. A point's owed commands that cannot issue
+  for `2N + 2` slots with no obligation open (a DRAM reset, for example) are dropped.
+- Under the closed and adaptive page policies a row that could not take auto-precharge (tRAS or
+  write recovery) is closed by the idle precharge, which has the lowest priority on the row
+  slot, so under heavy ACT traffic the close can wait up to two cycles per other row command.
+  The write-batch limits are waived while a write is past the age cap, and reads already in the
+  pick pipeline still issue after a read phase has ended.
 - After a DRAM reset through the register, the sequencer parks until the next `cold_start`.
   An Alert between the release and the end of the program opens an obligation whose RFMab
   waits for the program's first boundary, so with PRAC on the specification asks software to
@@ -727,12 +733,19 @@ Missed targets and open weaknesses:
   tRFC waits). The timing engine's registered timer reloads were proved equivalent to the
   previous timers at four timers per row (`dv/unit/timing/equiv_timer.sh`), not at the full 64.
   The row-cap count of the scheduler is four cycles old, so up to the cap plus three rows can
-  be open ahead, which the specification states.
-- Layouts of this version still missing or failing: tmc_prac (−23.4 ps), tmc_axi_port,
-  tmc_phy_if_rdata and tmc_phy_if_wdata (out of memory in detailed routing), tmc_rob_bank,
-  tmc_rob_fetch, tmc_regs, tmc_timing_control, tmc_timing_bank_act, tmc_timing_bank_column and
-  the four scheduler parts (see Layout). The per-unit synthesis table, the expression and
-  toggle coverage and the unbounded refresh proof are of the previous version; the ABO proof
-  (`make formal`, 1 hour 18 minutes) passed on this version's PRAC manager.
+  be open ahead, which the specification states. The ABO proof cannot reach a third Alert that
+  drops the hold of a reload (unit and top-level tests cover it), and in a probe that let the
+  harness take the RFMab request one cycle late, the repaired manager missed the first-RFMab
+  deadline of the harness's 100 CK window at step 15. The 48 CK margin is sized for the issue
+  stage as it is, whose grant is not delayed that way, but the probe shows the margin has no
+  cycle to spare at that window. The refresh harness ties off obligations, `sr_req` and the
+  timing-safe window, and does not model the sequencer's priority over refresh. The write-batch
+  checker assumes a read is in its queue 32 cycles after AR while its port holds fewer than 32
+  read lines (the specification gives no such bound), counts a port's reads over both
+  subchannels against that quota, and checks the low watermark only for runs it can show were
+  not started by a give-way. Outside the timing-safe windows the cadence checker accepts a REFab
+  off the cadence. No top-level test runs the closed-page close of a row kept open for tRAS,
+  because the timing sets' PRAC tRAS is shorter than tRCD + tRTP (the scheduler unit bench
+  covers it).
 - The Murphi models leave out exact timer failures at the issue stage and bound the number of
   writes per line (dv/model/README.rst).
