@@ -714,3 +714,100 @@ here.
        to its previous version with Yosys at full size. Mutant M69, which now reaches both
        queues, is killed by a new directed test.
      - ``dv/unit/sched/equiv_dedupe.sh``, scheduler unit col_avoid_first, the scheduler bench
+   * - 57
+     - A second Alert before the rank's first RFMab restarted the ACT count and moved the
+       deadline to the later window, so the first Alert's limits no longer held.
+     - High
+     - Until the first RFMab the earliest waiting Alert's ACT count and deadline stay in
+       force, and every cut-off compares both deadlines.
+     - PRAC unit second_alert_*, top-level second_alert_window, ABO proof (reference per
+       Alert)
+   * - 58
+     - A third Alert recomputed the hold of a started sequence from a flag that the second one
+       had cleared, so ACTs reached the rank between the RFMab of the reloaded count.
+     - High
+     - The hold stays set through every further reload until the count is served.
+     - PRAC unit third_alert_*, top-level third_alert_hold
+   * - 59
+     - With a device whose tRAS exceeds tRCD + tRTP, an RDA put its internal precharge before
+       ACT + tRAS, and a WRA could do the same.
+     - High
+     - Stage 3 keeps per bank the CK from which the internal precharge of an RDA and of a WRA
+       meets tRAS, and sends RD or WR before it. Under the closed and adaptive policies such a
+       row is then closed by the idle precharge once no queued request hits it.
+     - Scheduler unit ap_tras_rd, ap_tras_wr, close_left_rd, close_left_wr,
+       close_left_adaptive, top-level rda_tras_3200 and wra_tras
+   * - 60
+     - An obligation served at a timing-safe point ended the point's sequence before its
+       REFab, the window closed, and one REFab at the next point served both. The settings
+       of a point were read live, so a PRAC_CTRL write inside a sequence gave a REFab per slot.
+     - High
+     - The cadence counts the commands each rank still owes, keeps the window closed until
+       they have issued and takes its settings per point at ``P_k - 3``.
+     - PRAC unit ts_point_*, top-level ts_ref_after_obligation, ts_ctrl_rewrite_off and
+       ts_ctrl_rewrite_count
+   * - 61
+     - With staggered dense refresh on the two subchannels, some tRFC ran in every cycle, and an
+       MRW that needed both settled in one cycle never started.
+     - High (hang)
+     - An MRW, MRR or MPC starts on each subchannel once that subchannel is settled and has no
+       urgent REF, and a subchannel whose part waits is yielded as at a boundary.
+     - Init sequencer unit stagger_r1 and stagger_r2, top-level program_refresh_dense
+   * - 62
+     - With ``THR_BUDGET`` 0 an ACT picked in the last cycle of an interval reached the slots in
+       the first cycle of the throttled one.
+     - Medium
+     - The throttle decision is registered two cycles before the interval, and the gates seen in
+       a cycle are those of the next slot cycle.
+     - PRAC unit throttle_edge_b0, throttle_edge_b1, throttle_edge_b1_i1, top-level
+       throttle_budget_zero
+   * - 63
+     - The PREab that the issue stage put in front of a draining request did not load the
+       maintenance repeat guard, so the step's own PREab followed two cycles later.
+     - Medium
+     - Every maintenance command that stage 3 emits loads the guard.
+     - Scheduler unit maint_repeat, top-level maint_repeat_shadow, checker rule
+   * - 64
+     - The power sequencer entered power-down on a rank that had just ticked to a debt of 1.
+     - Medium
+     - The refresh engine raises a registered flag from before each tick, and no PDE is decided
+       while the debt is above zero or the flag is set.
+     - Init sequencer unit power_debt, refresh unit tick_near_hot, top-level pde_debt, refresh
+       proof with the power unit
+   * - 65
+     - Write batches ran two WR past ``BATCH.max`` and past the low watermark, because picks
+       already in the pipeline issued after the counts said the batch had ended.
+     - Medium
+     - A WR at stage 3 issues only while its batch has room under both limits.
+     - Scheduler unit batch_max_exact and batch_lwm_exact, top-level batch_max_exact and
+       batch_low_watermark
+   * - 66
+     - In timing-safe mode the power sequencer entered power-down or self-refresh inside a
+       window, the init sequencer issued program commands there, and a quiesce REFab or an SRX
+       just before a window kept the rank busy at its cadence slot.
+     - High
+     - The PRAC manager gives the sequencer its windows ahead of the lead. Programs and quiesce
+       steps pause for them and yield the subchannel to the cadence, the quiesce issues no REFab
+       in this mode, and an SRX goes out only in the two cycles before a point.
+     - Init sequencer unit ts_r1, ts_r2, ts_alerts and ts_srx, top-level ts_power_window,
+       ts_power_window_s11, ts_program_window and ts_speed_window
+   * - 67
+     - The ABO proof's reference and the top-level checker restarted a window on a second
+       Alert as the design did, the refresh proof assumed a power-down rule the design did not
+       have, a coverage waiver called a reachable clamp unreachable, and the known-issue list
+       forgave any failure of a listed test.
+     - Medium (verification)
+     - The reference and the checker keep each Alert's own window, the refresh proof takes
+       power-down entry from the power unit, the clamp is reached in timing-safe mode, and a
+       listed test is known only with its listed message.
+     - ``dv/formal/broken.sh`` (second-Alert rows), checker_selftest, refresh unit
+       ts_mode_lost, ``dv/run_tests.sh``
+   * - 68
+     - The port budgets of the layouts let a path between two whole units take 120% of the
+       period and gave both sides of a part boundary the same slack, and sign-off judged two of
+       the four corner checks.
+     - Medium
+     - Every layout target gets a section from the linked design that splits each path's
+       period in proportion to its linked delays with a wire allowance, and sign-off judges
+       setup and hold at both corners.
+     - ``make synth`` (boundary check), ``make pnr``
