@@ -135,12 +135,19 @@ is the reference model's, from the programmed timings, with refresh on.
 |---|---|---|---|---|
 | sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.920 of the data bus, bound 0.924 (99.6%) | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (97.7%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.432, bound 0.513 (84.2% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.743, bound 0.851 (87.3% of the bound) | at least 85% of the bound | met at the CI seed, missed at 3 of 20 drawn seeds |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.430, bound 0.513 (83.8% of the bound) | at least 85% of the bound | missed |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.736, bound 0.851 (86.5% of the bound) | at least 85% of the bound | met at the CI seed, missed at 3 of 20 drawn seeds of the previous version |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
-At 20 drawn seeds (`make regress SEEDS=20 FILTER='^perf_mix'`, seeds 2173616, 612913784,
+The write batches of this version end exactly at `BATCH.max` and at the low watermark, where
+WR already in the pick pipeline used to issue after the end. That took the random mix from
+84.2% to 83.8% of the bound at DDR5-7600 and from 87.3% to 86.5% at DDR5-3200 at the CI seeds.
+The probe puts the loss on cycles without a column candidate (21,233 idle CK at DDR5-7600
+against 20,149, and 6,016 against 5,584 at DDR5-3200), while turnaround, refresh and the
+insert limit stayed within 700 CK of before. The tables below are of the previous version.
+
+At 20 drawn seeds of the previous version (`make regress SEEDS=20 FILTER='^perf_mix'`, seeds 2173616, 612913784,
 574037115, 865310603, 491898002, 842823736, 228089742, 837873773, 786279789, 781740109,
 378189511, 1015887527, 161872520, 445868965, 606399539, 1037051478, 105618024, 3435942,
 1005812651 and 484676934) the random mix reached, as a share of the bound:
@@ -220,20 +227,21 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 607 (684) | 2 (4) |
-| prac_random_7600_l1 | 1 | 1 | 569 (684) | 2 (4) |
-| prac_random_7600_l2 | 2 | 2 | 608 (684) | 1 (4) |
-| prac_random_7600_l3 | 3 | 3 | 623 (684) | 1 (4) |
-| prac_random_3200_l0 | 0 | 0 | 202 (288) | 1 (4) |
-| prac_random_3200_l1 | 1 | 1 | 240 (288) | 1 (4) |
+| prac_random_7600_l0 | 0 | 0 | 569 (684) | 2 (4) |
+| prac_random_7600_l1 | 1 | 1 | 623 (684) | 2 (4) |
+| prac_random_7600_l2 | 2 | 2 | 640 (684) | 2 (4) |
+| prac_random_7600_l3 | 3 | 3 | 603 (684) | 1 (4) |
+| prac_random_3200_l0 | 0 | 0 | 218 (288) | 1 (4) |
+| prac_random_3200_l1 | 1 | 1 | 248 (288) | 1 (4) |
 | prac_random_3200_l2 | 2 | 2 | 226 (288) | 1 (4) |
 | prac_random_3200_l3 | 3 | 3 | 226 (288) | 1 (4) |
 
 No run exceeded its ACT limit, its window or its postponement limit (target met at both bins
 and every limit). The window starts at the reference cycle unless a REFab, RFMab or the tXS of
 an SRX was in progress there, as the specification states. Counted from the reference cycle
-itself, the first RFMab came at most 1,119 CK (DDR5-7600) and 456 CK (DDR5-3200) later. Each
-run saw 11 to 47 Alerts. The `alert_sweep_*` tests place an Alert at every instruction of the
+itself, the first RFMab came at most 1,576 CK (DDR5-7600, a window postponed by a tRFC of
+1,121 CK) and 442 CK (DDR5-3200) later. Each run saw 15 to 84 Alerts, and the checker holds
+every Alert to its own window, also when a later Alert reloads the count. The `alert_sweep_*` tests place an Alert at every instruction of the
 speed-change and cold-restart programs, around the drain, the SRE, the clock change, each SRX,
 the hand-back and a shadow apply under traffic, at ACT limits 0 and 3: all 83 pass.
 
@@ -326,8 +334,8 @@ RAM through the bank-read arbitration to another port's ring read enable.
 ### Layout
 
 `make pnr UNIT=<unit>` lays out one unit with the stock flow from the same config and SDC, then
-times the routed design with its extracted parasitics, setup at the slow corner (WC) and hold at
-the fast corner (BC), counts nets without wires and reads the router's DRC count. It fails when
+times the routed design with its extracted parasitics, setup and hold at the slow corner (WC)
+and at the fast corner (BC), counts nets without wires and reads the router's DRC count. It fails when
 a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative. Units
 with many pins get a lower utilization in `syn/config.mk`, so that the pin placer has room.
 
@@ -401,18 +409,32 @@ previous SDC with 4,828 hold failures from its input ports, held +47.0 ps after 
 one with no hold buffer. tmc_sched_issue's repair left −9.2 ps on 23 paths from
 `i_maint` into `idle_due_r`, which run from the pin edge of its pin-sized die.
 
-Every port delay is now given from the clock pin of one of the target's own registers, so after
-clock-tree synthesis it includes the insertion delay that the registers on the far side of the
-port will have in the chip. A part of a unit takes its port delays from its section in
-`syn/ports/`, which `make synth` writes from the linked timing of the part's instances in the
-whole design (maximum at WC, minimum at BC), so a path from an input to an output of a part
-gets the time that the rest of the chip leaves it. An output that leaves the part's unit takes
-its delay from its loads outside the unit (before, such outputs kept the budget of 40%, which
-left the issue stage's path from `i_maint` to `o_issue` 269 ps short when timed alone).
-tmc_rob_fetch's path from `i_hint_first` to `o_fetch_valid`, for example, gets 1,307 ps. A port
-bit that no timed path reaches keeps the budgets of 40% and 5% of the period, and the first
-lines of each section give their count (about half the bits of the PHY interface's sides). A
-whole unit keeps the budgets of 40% and 5% on every port.
+Every layout target, whole unit or part, takes its port delays from its section in
+`syn/ports/`. `make synth` (TOP=tmc_top) writes the sections from the linked timing of the
+target's instances in the whole design, and fails while one of them differs from what the run
+wrote. The sections split every boundary between two targets so that both layouts, a wire
+allowance of 104 ps (5% of the period) at each boundary and the glue of the wiring levels
+between them fit in one period. At each port the linked delays of the worst path through it
+are stretched until they fill the period, so each piece of the path (the two targets, the glue
+such as the maintenance pick of tmc_subch, and a target that the path only passes through)
+gets its own delay and a share of the slack in proportion to it. Each side of the port then
+gives up half of the allowance, except a side on a path that only passes through its target,
+which gives up none, so that a short path through a target keeps at least its own delay. Where
+an output drives several loads, or a target has several instances, the worst figure is taken.
+For example, `o_bank_act_reload[30]` of tmc_timing_control and `i_reload[30]` of
+tmc_timing_bank_act now leave the two layouts 1,975.9 ps of the 2,080 ps period together,
+where before each was given the whole linked slack (2,893.7 ps together), and tmc_refresh must
+deliver `o_maint[0]` by 363.8 ps where the issue stage assumes it at 549.8 ps. Minimum delays
+are the earliest linked arrivals at the fast corner: an input assumes its driver's arrival
+(45.9 ps for the registered command slots, for example), and the driving target must keep it.
+A bit that no timed path reaches (a constant, or a bit without loads) gets no maximum delay,
+an input keeps 5% as its minimum, and the reset keeps 40% and 5%. `make synth` checks every
+wired boundary against the period less the allowance (less half of it where one side passes
+through). Port delays are given from the clock pin of one of the target's own registers, so
+after clock-tree synthesis they include the insertion delay of the registers on the far side.
+`make synth TOP=<unit>` times one unit alone, with 40% of the period on each side of a port.
+The glue of tmc_subch, tmc_sched, tmc_phy_if, tmc_rob and tmc_top lies in no layout target. Its
+delay is inside the linked paths that the budgets split, but it is not laid out.
 
 Units with many pins get a die sized by their pins in `syn/config.mk`. The host arbiter's 5,004
 pins take an 86 µm square with pins on M4 to M7, which holds 6,144 pin slots at the pin
