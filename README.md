@@ -461,8 +461,9 @@ equivalence proof, and the top-level tests were run on both versions with their 
 
 ### Verification
 
-`make test` runs 492 tests and checks in 13 testbenches (the top level and the units with
-benches of their own), of which perf_mix_7600, listed under Known issues, fails. `checker_selftest`
+`make test` runs 542 tests and checks in 13 testbenches (the top level and the units with
+benches of their own), of which perf_mix_7600, listed under Known issues, fails with its listed
+message. `checker_selftest`
 breaks every rule of the device model and checker once, the ABO window with its busy times,
 the quiet rule, the init program's command stream and each refresh rule at its boundary and
 one CK or one REF beyond it among them, and requires each to fire. The refresh checks follow
@@ -471,9 +472,16 @@ entry, the temperature flag or a timing set change. Expected ECC values come fro
 built with galois and cross-checked with reedsolo, and the errors that the ECC and scrub tests
 inject are placed on a clean encoding of the line, so their decode is known by construction.
 
+The ABO checker keeps every Alert's own window, start, deadline and ACT count until the
+rank's first RFMab, and a hold on ACTs through every reload of a started sequence. The cadence
+checker requires every timing-safe point's RFMab and REFab at their CK unless an obligation
+moves them, and no ACT, RD, WR, power entry or program command inside a window. Further rules
+cover the internal precharge of RDA and WRA against tRAS, the three-cycle repeat of a
+maintenance command, power-down only at a debt at or below zero, and the write batch's
+`BATCH.max` and low watermark as far as the ports show them (Verification document).
 The checker fails any command to a subchannel while its DRAM reset pin is low, and after the
 pin rises any command to a rank before the first command of its program, except an RFMab that
-an obligation asks for and an urgent REFab. The device models lose their bank state, timing
+an obligation asks for and an urgent REFab, which may also come between program commands. The device models lose their bank state, timing
 history, mode registers and row counts while the pin is low. The scheduler's unit bench checks
 every command against its own timing model and fails any cycle with a row and a column command
 to one bank.
@@ -544,22 +552,9 @@ netlist within a minute, both with the cells beside the netlist and with every u
 its own (`GLS_HIER=1`), and both attempts were stopped there. `gls_bringup`, the test named for
 it (reads and writes on all four ports over both subchannels), passes on the RTL.
 
-CI time on two cores: `.ci/run` with `JOBS=2` on a fresh clone of this version with an empty
-HOME, pinned to two cores of the shared machine (`taskset -c 6,7`), took 25 minutes 15
-seconds and ended with 497 passed, 0 failed (492 tests, with perf_mix_7600 failing as
-listed). Shorter watchdogs on the two hung mutant tests, cheaper equivalence proofs of M32 and
-M44 and grouped compiles of the top-level bench's small files brought its processor time
-down from 84 minutes. The paragraph below is of the previous version.
+CI time: CITIME_PLACEHOLDER
 
-CI time: `.ci/run` on a fresh clone of this version with an empty HOME, on all eight cores of
-the shared machine with the netlist checks beside it, took 14 minutes 29 seconds of wall time
-and ended with 485 passed, 0 failed: the tests 6.5 minutes (480 passed, with perf_mix_7600
-failing as listed and perf_mix_3200 passing at its seed), then the mutants 8 minutes (70 of 72
-killed or proved equivalent, 2 waived) with the coverage verdict beside them, and lint (0.8
-minutes), elab (3.5 minutes) and the bounded proofs (6 minutes) beside the tests. It used 78
-minutes of user and 6 of system time, so two cores need at least 42 minutes. The previous
-version's run on two cores took 55 minutes for 72 minutes of processor time, and the two-core
-run was not repeated on this version. Every bench is built
+Every bench is built
 by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
 is compiled at -O0, and the benches whose tests take less than a tenth of their build
 (prac, sched, wbuf, axi_port, ras, phy_if, init_seq and ecc) compile their model at -O0,
@@ -681,8 +676,8 @@ and the one failure message it is listed for, and `dv/run_tests.sh` counts a lis
 known only when its log holds that message and no other error, assertion or crash, so any other
 failure of a listed test fails CI:
 
-- perf_mix_7600: the random 2:1 mix reaches PERF7600 of the bound at its CI seed against 85%.
-  perf_mix_3200 passes at its CI seed (PERF3200) but stays listed, because drawn seeds fall
+- perf_mix_7600: the random 2:1 mix reaches 83.8% of the bound at its CI seed against 85%.
+  perf_mix_3200 passes at its CI seed (86.5%) but stays listed, because drawn seeds fall
   below 85% (see Performance). The command path, the pick and the read supply have been
   reworked five times against this target. The exact write-batch end of this version cost
   both bins a little (see Performance).
