@@ -240,7 +240,9 @@ proc outside_loads {hier_pin} {
 # Ports of a target on a path that only passes through it. Both ends of such a path would give
 # up half of the allowance, which leaves a short path less than its own delay, so we mark them
 # from the target's worst paths from an input to an output. The first and last leaf pins of a
-# path inside the target sit on the nets named after its ports.
+# path inside the target sit on the nets named after its ports. Asking for every such path held
+# over 20 GB on the whole design, so we take the worst few thousand per instance.
+set through_paths 2000
 proc through_ports {inst} {
   set ins {}
   set outs {}
@@ -260,7 +262,7 @@ proc through_ports {inst} {
   }
   set name [get_full_name $inst]
   foreach path_end [find_timing_paths -path_delay max -through $ins -through $outs \
-                      -group_path_count 1000000 -endpoint_path_count 4 -unique_paths_to_endpoint] {
+                      -group_path_count $::through_paths -endpoint_path_count 1] {
     set inside {}
     foreach point [get_property $path_end points] {
       set pin [get_property $point pin]
