@@ -205,7 +205,7 @@ and 24), because with fuller read queues rows opened for the next batch took the
 running one. Measured one change at a time at the CI seeds, the larger burst table took
 DDR5-7600 from 72.7% to 84.8% of the bound and left DDR5-3200 at 82.1%. The second candidate
 then gave 81.1% and 85.0%, and the lower caps 78.4% and 87.0% before the burst table freed its
-entries early, which gave this version's 84.2% and 87.3%. The caps were chosen on the version
+entries early, which gave the previous version's 84.2% and 87.3%. The caps were chosen on the version
 before that last change, at 12 drawn seeds per bin: 10 and 4 gave a mean of 83.5% (DDR5-7600)
 and 84.7% (DDR5-3200) against 76.7% and 83.7% for 32 and 24, and at 6 of those seeds 8 and 2
 had a median of 81.4% and 85.0%, and 16 and 8 of 80.0% and 84.9%.
@@ -270,8 +270,9 @@ on the final RTL.
 The ABO proof cannot reach a third Alert that drops the hold of a reload, because its issue
 stage sends the RFMab before a third Alert can come, so that case is covered by the PRAC unit
 tests `third_alert_*` and the top-level `third_alert_hold` only. The six ABO rows of
-`dv/formal/broken.sh` (two of them second-Alert faults) fail both the bounded and the unbounded
-run, and the three refresh rows fail the bounded run.
+`dv/formal/broken.sh` (two of them second-Alert faults) fail the bounded run on this version,
+and failed the unbounded run on the proof's own branch. The three refresh rows fail the bounded
+run.
 
 ### Synthesis
 
@@ -291,11 +292,16 @@ instances see in the linked netlist. The sections in `syn/ports/` are those of `
 (TOP=tmc_top), which fails when one of them differs from what the run wrote.
 
 The linked `make synth` of this version, at the slow corner and 2,080 ps, has no negative
-endpoint: the worst slack is +104.2 ps, from the read queue's address fields into the issue
-stage's column bank select, over 1,213,117 cells. The run took 37 minutes of wall time with
-JOBS=3 on the shared machine and at most 6.0 GB, most of it in the linked timing. The per-unit
-table below is of the previous version, except that the scheduler's read queue now has 58,112
-cells and its write queue 46,755, after their shared bank compares moved into one module. Per unit,
+endpoint: the worst slack is +18.7 ps, from the read queue's address fields into the issue
+stage's column bank select, over 1,232,036 cells. The issue stage grew from 38,271 to 46,859
+cells with the per-bank tRAS points of auto-precharge and the idle close of the closed and
+adaptive policies, which took its worst linked slack from +104.2 ps. Its synthesis runs flat
+and without Yosys's SAT-based resource sharing, which did not finish in 50 minutes on the new
+logic. The linked timing with the section writer took 22 minutes 44 seconds of wall time and
+about 6.4 GB on the shared machine, with the unit netlists already built. The per-unit table
+below is of the previous version, except for the issue stage (46,859 cells, +18.7 ps), the
+PRAC manager (27,606 cells, +825.1 ps, +41.8 ps entering) and the refresh engine (1,868 cells,
++1,050.8 ps). Per unit,
 linked (worst slack of any path ending in the unit, and of the paths that enter it through its
 inputs):
 
@@ -339,6 +345,17 @@ and at the fast corner (BC), counts nets without wires and reads the router's DR
 a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative. Units
 with many pins get a lower utilization in `syn/config.mk`, so that the pin placer has room.
 
+Layouts of this version, on the port sections of this version's linked `make synth`, judged
+at both corners (setup and hold at WC and BC):
+
+| unit | cells | utilization | unrouted nets | DRC | setup WNS WC / BC | hold WNS WC / BC | run time, peak memory | result |
+|---|---|---|---|---|---|---|---|---|
+| tmc_refresh | 2,182 | 44.6% | 0 | 0 | −120.8 / −79.1 ps | +46.3 / +9.6 ps | 8 min, 2.3 GB | fails setup on `i_prac_req[29]` to `o_maint[26]`, a path through the unit |
+LAYOUT_ROWS
+
+The rows below are of earlier versions, on the previous budgets (whole units at 40% and 5% on
+every port), with setup judged at WC and hold at BC only.
+
 | unit | cells | area | utilization | unrouted nets | DRC | setup WNS (WC) | hold WNS (BC) | run time, peak memory | result |
 |---|---|---|---|---|---|---|---|---|---|
 | tmc_ecc_enc | 6,156 | 858 µm² | 45.8% | 0 | 0 | +666.4 ps | +48.6 ps | 50 min, 2.4 GB | pass (previous SDC) |
@@ -351,12 +368,12 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_rob_beat | 11,150 | 1,480 µm² | 34.6% | 0 | 0 | +359.1 ps | +51.5 ps | 72 min, 3.8 GB | pass |
 | tmc_timing_bank_column | 11,287 | 1,357 µm² | 40.8% | 0 | 0 | +303.8 ps | +59.8 ps | 42 min, 3.6 GB | pass |
 | tmc_timing_bank_act | 19,510 | 2,324 µm² | 40.9% | 0 | 0 | +58.2 ps | +70.1 ps | 139 min, 6.4 GB | pass (previous port section) |
-| tmc_refresh (this version) | 1,920 | 227 µm² | 44.7% | 0 | 0 | +56.0 ps | +49.4 ps | 6 min, 1.4 GB | pass |
-| tmc_init_seq (this version) | 11,138 | - | 18.1% | 0 | 0 | +62.8 ps | +46.3 ps | 26 min, 4.2 GB | pass |
-| tmc_rob_beat (this version) | 11,008 | 1,480 µm² | 34.0% | 0 | 0 | +392.0 ps | +50.0 ps | 48 min, 4.7 GB | pass |
-| tmc_wbuf (this version) | 27,819 | 5,490 µm² | 42.1% | 0 | 0 | +41.1 ps | +49.9 ps | 80 min, 11.1 GB | pass |
+| tmc_refresh (previous version) | 1,920 | 227 µm² | 44.7% | 0 | 0 | +56.0 ps | +49.4 ps | 6 min, 1.4 GB | pass |
+| tmc_init_seq (previous version) | 11,138 | - | 18.1% | 0 | 0 | +62.8 ps | +46.3 ps | 26 min, 4.2 GB | pass |
+| tmc_rob_beat (previous version) | 11,008 | 1,480 µm² | 34.0% | 0 | 0 | +392.0 ps | +50.0 ps | 48 min, 4.7 GB | pass |
+| tmc_wbuf (previous version) | 27,819 | 5,490 µm² | 42.1% | 0 | 0 | +41.1 ps | +49.9 ps | 80 min, 11.1 GB | pass |
 | tmc_timing_bank_pre | 19,633 | 2,331 µm² | 41.0% | 0 | 0 | +24.6 ps | +69.6 ps | 86 min, 6.4 GB | pass (previous port section) |
-| tmc_prac (this version) | 26,670 | 3,186 µm² | 40.1% | 0 | 0 | −23.4 ps | +49.3 ps | 92 min, 8.8 GB | fails setup |
+| tmc_prac (previous version) | 26,670 | 3,186 µm² | 40.1% | 0 | 0 | −23.4 ps | +49.3 ps | 92 min, 8.8 GB | fails setup |
 | tmc_prac (earlier run) | 26,670 | 3,186 µm² | 40.1% | - | 1,486 (second pass) | +5.3 ps (global routing) | +50.8 ps (global routing) | 60 min, 8.8 GB | stopped in detailed routing |
 | tmc_timing_bank_pre | 19,633 | 2,331 µm² | 41.0% | - | 455 (half of fourth pass) | +5.2 ps (global routing) | +72.1 ps (global routing) | 55 min, 6.4 GB | stopped in detailed routing (previous port section) |
 | tmc_wbuf | 27,819 | 5,490 µm² | 42.1% | - | 10,670 (second pass) | +25.5 ps (global routing) | +51.3 ps (global routing) | over 200 min, 9.6 GB | stopped in detailed routing |
@@ -367,7 +384,7 @@ with many pins get a lower utilization in `syn/config.mk`, so that the pin place
 | tmc_timing_control | 38,678 | 5,007 µm² | 27.1% | - | 1,877 (40% of first pass) | +80.5 ps (global routing) | +21.6 ps (global routing) | 136 min, 11.6 GB | stopped in detailed routing (previous port section) |
 | tmc_sched_issue | 35,156 | 4,744 µm² | 35.3% | - | - | −9.2 ps (global routing) | +49.6 ps (CTS) | 70 min | stopped in global routing |
 
-The rows marked this version ran on the RTL and port sections of this version. In the latest
+The rows marked previous version ran on the RTL and port sections of the previous version. In the latest
 round, tmc_axi_port, tmc_phy_if_rdata and tmc_phy_if_wdata were stopped by the machine running
 out of memory in detailed routing (13.5, 11.9 and 12.3 GB), and a tmc_rob_bank run collided
 with a second run in the same folder, so its figures are not counted. tmc_prac's third layout
@@ -377,10 +394,8 @@ The figures come from `make pnr UNIT=<unit>` and `syn/report.py layout`, or for 
 not finish, from the flow's metrics of its last finished step (named in brackets). The runs
 shared an 8-core machine with up to seven other layouts and ran out of memory more than once,
 so their run times are long, and several were stopped in detailed routing to let others finish.
-The RTL of tmc_rob_fetch, tmc_rob_beat, tmc_init_seq, tmc_refresh, tmc_regs (the reset value
-of `AHEAD`), tmc_sched_rq_pick and tmc_sched_issue changed in this version, and their rows are
-of the previous version. tmc_prac's row is of this version's RTL. The timing rows ran on the
-port sections of the previous version, which the linked timing of this version changed.
+ The timing rows ran on the
+port sections of the previous version, which later linked timings changed.
 tmc_phy_if_rdata, tmc_rob_bank, tmc_sched_wq and tmc_sched_rq have no layout. The ECC and RAS
 rows are from the previous SDC,
 whose port delays were given against the ideal clock edge, and tmc_rob_fetch's from the port
@@ -454,7 +469,7 @@ The units over 60,000 cells are laid out by parts:
 | tmc_timing | by timer row: bank ACT (tmc_timing_bank_act, 18,785 cells), bank PRE (tmc_timing_bank_pre, 18,786), bank column (tmc_timing_bank_column, 10,946) and the rest (tmc_timing_control, 30,881), each synthesized as a unit of its own in `make synth` |
 | tmc_phy_if | by its read side (tmc_phy_if_rdata, 38,290) and write side (tmc_phy_if_wdata, 43,931), each synthesized as a unit of its own in `make synth` |
 
-The part figures are from the linked `make synth` of this version. The split of tmc_timing was
+The part figures are from the linked `make synth` of the previous version. The split of tmc_timing was
 proved equivalent to the previous engine at full size (`dv/unit/timing/equiv_engine.sh`, 35,431
 pairs). The read queue's pick moved to tmc_sched_rq_pick in an earlier version without an
 equivalence proof, and the top-level tests were run on both versions with their logs compared.
@@ -499,7 +514,7 @@ freeing, each with the script's operators on the lines that the change added
 The killing tests were found with `make mutants WHOLE=1` (the first failing test of the bench
 in list order). M72, which leaves the close of an aged row unregistered in a cycle in which
 the other row candidate issues, survived the existing tests and is killed by `aged_close`,
-written for it. `make mutants` (JOBS=4) on this version killed or proved equivalent 70 of 72
+written for it. `make mutants` in the CI run of this version killed or proved equivalent 70 of 72
 rows, with the two waived.
 
 `make formal-bmc`, which CI runs beside the other stages, checks both proofs to a bounded
@@ -508,9 +523,9 @@ the Alert, the 100 CK window with the harness's longest busy time and drain (18 
 other three RFMab of PRAC-4, and the refresh harness to 80 cycles, three ticks at the doubled
 rate with the longest tREFI of the harness (Verification document, Formal). `make formal-bmc`
 passed on this version (see CI time). The refresh bounded run keeps tREFI at 320 to 400 CK,
-`postpone_max` up to 2 and `pullin_max` up to 1. The seven planted bugs of
-`dv/formal/broken.sh --bounded` fail it on this version, the four ABO rows at steps 5, 15, 8
-and 5 and the three refresh rows at steps 41, 3 and 41, in 45 seconds in all.
+`postpone_max` up to 2 and `pullin_max` up to 1. The nine planted bugs of
+`dv/formal/broken.sh --bounded` fail it on this version, the six ABO rows at steps 5, 15, 8,
+5, 7 and 15 and the three refresh rows at steps 41, 3 and 41.
 
 Netlist checks (`make gls UNIT=<unit>`, after `make synth` into the same BUILD folder with TOP
 set to the unit or to tmc_top): the netlists of the unit and of every run below it are linked
@@ -520,7 +535,7 @@ bit to be known on each of the next 200 cycles. Data outputs listed in `dv/gls/p
 stay unknown while their valid is low. Verilator then runs one test of the unit's bench on the
 netlist, with the cells as their Liberty functions (`dv/gls/tests.txt`, `TEST=all` for every
 test). `make gls UNIT=all` checks every unit and part below tmc_top, and a part without a bench
-of its own gets the reset check only. On the netlists of this version's linked `make synth`:
+of its own gets the reset check only. On the netlists of the previous version's linked `make synth`:
 
 | unit | reset check | test on the netlist |
 |---|---|---|
@@ -552,7 +567,14 @@ netlist within a minute, both with the cells beside the netlist and with every u
 its own (`GLS_HIER=1`), and both attempts were stopped there. `gls_bringup`, the test named for
 it (reads and writes on all four ports over both subchannels), passes on the RTL.
 
-CI time: CITIME_PLACEHOLDER
+CI time on two cores: `.ci/run` with `JOBS=2` on a fresh clone of this version's RTL and
+testbench with an empty HOME, pinned to two cores of the shared machine (`taskset -c 6,7`) while
+synthesis and layouts ran on the other cores, took 36 minutes 51 seconds and ended with 546
+passed, 0 failed: the tests 19.5 minutes (541 passed, perf_mix_7600 failing with its listed
+message), then the mutants (70 of 72 killed or proved equivalent, 2 waived) with the coverage
+verdict beside them, and lint, elab and the bounded proofs (8 minutes) beside the tests. The
+commits after that clone change only `syn/`, the README and the documents, which CI does not
+read.
 
 Every bench is built
 by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
@@ -566,7 +588,7 @@ processor seconds of every build, test and proof to `times.txt` in their build f
 ### Coverage
 
 CI judges line and branch coverage and the covergroup bins on the data of its own `make test`
-run, whose benches carry those points. On this version, from the whole suite (`.ci/run` on
+run, whose benches carry those points. On the previous version, from the whole suite (`.ci/run` on
 eight cores, `make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`):
 
 | unit | line | branch |
@@ -636,7 +658,7 @@ the same report and verdict on an existing data folder.
 
 ### Regression at drawn seeds
 
-`make regress SEEDS=10` was started on this version's RTL and stopped after eight whole seeds,
+`make regress SEEDS=10` was started on the previous version's RTL and stopped after eight whole seeds,
 126047324, 916461245, 920974709, 822251869, 579109041, 360734326, 521451266 and 206907386:
 1,304 runs of the 163 random top-level tests, of which 1,284 passed and 20 failed. No failure
 broke a timing, ABO window, RFM count, refresh limit, data or ordering rule.
@@ -686,7 +708,20 @@ Missed targets and open weaknesses:
 
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
   are synthesized and laid out by their parts, each under 60,000 cells (see Layout).
-LAYOUT_KNOWN
+- Layouts: no layout target has signed off on this version's budgets. tmc_refresh routed
+  cleanly but misses setup by 120.8 ps at WC on `i_prac_req[29]` to `o_maint[26]`, a path that
+  only passes through the unit: the section writer takes each port's figure from the worst
+  path through that port, so an input and an output of a through path can get figures from two
+  different paths whose budgets together exceed the period. Only direct wires between targets
+  are checked against the period (29,260 boundaries, all within it), and through ports are
+  marked from the 2,000 worst input-to-output paths of each instance, because asking for all of
+  them held over 20 GB. A per-path split, or a timing run of the assembled layouts, is still
+  needed. The glue of the wiring levels (the maintenance pick of tmc_subch among it) is inside
+  the budgets but in no layout target. LAYOUT_STATE The earlier layouts in the Layout section
+  ran on the previous budgets and, for several units, on earlier RTL. Detailed routing of a
+  unit of 20,000 to 50,000 cells takes 6 to 12 GB, so the 24 GB machine holds about two of them
+  beside the other work. The sign-off after layout uses the one typical RC extraction for both
+  corners, and the fakeregfile liberty is one table for both corners.
 - Netlist: the whole design (`make gls UNIT=tmc_top`) passes the reset check in Icarus but has
   not run a test in Verilator, whose build passed 7 GB within a minute of reading the netlist in
   both ways tried and was stopped (see Verification). The reset check of tmc_sched_rq alone
