@@ -351,7 +351,8 @@ at both corners (setup and hold at WC and BC):
 | unit | cells | utilization | unrouted nets | DRC | setup WNS WC / BC | hold WNS WC / BC | run time, peak memory | result |
 |---|---|---|---|---|---|---|---|---|
 | tmc_refresh | 2,182 | 44.6% | 0 | 0 | −120.8 / −79.1 ps | +46.3 / +9.6 ps | 8 min, 2.3 GB | fails setup on `i_prac_req[29]` to `o_maint[26]`, a path through the unit |
-LAYOUT_ROWS
+| tmc_init_seq | 11,198 | - | - | - | −71.0 ps at WC after global routing | +3.2 ps after global routing | stopped in detailed routing after 20 min | setup misses on `state_r` to `o_host_hold`, a registered output under its new output budget |
+| tmc_prac | 27,236 | - | - | - | −77.3 ps at WC after global routing | +1.3 ps after global routing | stopped in detailed routing after 20 min | setup misses on `o_rd_block` of the ABO window to `o_gate[75]`, a registered output under its new output budget |
 
 The rows below are of earlier versions, on the previous budgets (whole units at 40% and 5% on
 every port), with setup judged at WC and hold at BC only.
@@ -717,7 +718,7 @@ Missed targets and open weaknesses:
   marked from the 2,000 worst input-to-output paths of each instance, because asking for all of
   them held over 20 GB. A per-path split, or a timing run of the assembled layouts, is still
   needed. The glue of the wiring levels (the maintenance pick of tmc_subch among it) is inside
-  the budgets but in no layout target. LAYOUT_STATE The earlier layouts in the Layout section
+  the budgets but in no layout target. tmc_init_seq and tmc_prac, laid out on the same sections, missed setup after global routing by 71.0 ps and 77.3 ps on registered outputs whose new output budgets leave less than their own output paths, and were stopped in detailed routing to land this version. No other target was laid out on these budgets. The earlier layouts in the Layout section
   ran on the previous budgets and, for several units, on earlier RTL. Detailed routing of a
   unit of 20,000 to 50,000 cells takes 6 to 12 GB, so the 24 GB machine holds about two of them
   beside the other work. The sign-off after layout uses the one typical RC extraction for both
