@@ -747,7 +747,7 @@ class tmc_tb_phy_model;
     // The fill read of a partial write serves the write queue, so it keeps a write run going
     // rather than ending it.
     if (kind inside {CMD_RD, CMD_RDA}) begin
-      if (!fill_read(device.key_of(cmd))) batch_writes = 0;
+      if (!scoreboard.fill_read(sc, device.key_of(cmd))) batch_writes = 0;
       else if (batch_writes > 0) batch_last_write = cycle;
       reads_issued_at[cycle].push_back(device.key_of(cmd));
     end
@@ -1501,12 +1501,6 @@ class tmc_tb_phy_model;
       batch_low_ends++;
     end
     batch_last_write = cycle;
-  endfunction
-
-  // a read of a line with a partial write pending and no host read waiting for it
-  function bit fill_read(dram_key_t key);
-    return !(scoreboard.host_reads[sc].exists(key) && scoreboard.host_reads[sc][key].size() > 0)
-        && scoreboard.partial_pending[sc].exists(key);
   endfunction
 
   function bit obligations_open();

@@ -309,12 +309,19 @@ class tmc_tb_scoreboard;
   endfunction
 
   // DRAM commands seen by the PHY models, for the forward, merge and RMW events
+  // a read of a line with a partial write pending and no host read waiting for it
+  function bit fill_read(int sc, dram_key_t key);
+    return !(host_reads[sc].exists(key) && host_reads[sc][key].size() > 0)
+        && partial_pending[sc].exists(key);
+  endfunction
+
   function void dram_read(int sc, dram_key_t key, longint t);
     trace_dram(sc, key, $sformatf("DRAM RD at CK %0d", t));
-    if (host_reads[sc].exists(key) && host_reads[sc][key].size() > 0) begin
+    if (fill_read(sc, key)) note_event(EVENT_RMW);
+    else if (host_reads[sc].exists(key) && host_reads[sc][key].size() > 0) begin
       void'(host_reads[sc][key].pop_front());
       if (host_reads[sc][key].size() == 0) host_reads[sc].delete(key);
-    end else if (partial_pending[sc].exists(key)) note_event(EVENT_RMW);
+    end
   endfunction
 
   function void dram_write(int sc, dram_key_t key, longint t);
