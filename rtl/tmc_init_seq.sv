@@ -165,6 +165,7 @@ module tmc_init_seq
   logic           [   NUM_SC-1:0]                part_r;
   logic           [   NUM_SC-1:0]                part_nxt;
   logic           [   NUM_SC-1:0]                part_ready;
+  logic           [   NUM_SC-1:0]                sc_free;
   target_t                                       part_load;
   logic                                          any_window;
   logic           [   NUM_SC-1:0]                pause_r;
@@ -216,10 +217,10 @@ module tmc_init_seq
     any_urgent = |urgent;
     // A paused subchannel resumes under the same conditions as a part starts.
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      pause[sc] = i_ts_window[sc] || pause_r[sc];
-      pause_nxt[sc]  = i_ts_window[sc]
-        || (pause_r[sc] && (any_obligation || |urgent[sc] || !i_settled[sc]));
-      part_ready[sc] = !any_obligation && !(|urgent[sc]) && i_settled[sc] && !pause[sc];
+      sc_free[sc]    = !any_obligation && !(|urgent[sc]) && i_settled[sc];
+      pause[sc]      = i_ts_window[sc] || pause_r[sc];
+      pause_nxt[sc]  = i_ts_window[sc] || (pause_r[sc] && !sc_free[sc]);
+      part_ready[sc] = sc_free[sc] && !pause[sc];
     end
     for (int sc = 0; sc < NUM_SC; sc++) begin
       auto_busy |= auto_req[sc].valid;
