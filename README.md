@@ -573,9 +573,12 @@ testbench with an empty HOME, pinned to two cores of the shared machine (`taskse
 synthesis and layouts ran on the other cores, took 36 minutes 51 seconds and ended with 546
 passed, 0 failed: the tests 19.5 minutes (541 passed, perf_mix_7600 failing with its listed
 message), then the mutants (70 of 72 killed or proved equivalent, 2 waived) with the coverage
-verdict beside them, and lint, elab and the bounded proofs (8 minutes) beside the tests. The
-commits after that clone change only `syn/`, the README and the documents, which CI does not
-read.
+verdict beside them, and lint, elab and the bounded proofs (8 minutes) beside the tests. After
+that clone, besides `syn/`, the README and the documents, one testbench change moved the
+fill-read test into the scoreboard and one change of `tmc_init_seq` gave a repeated readiness
+condition a name, without a change of behaviour. After them `make lint`, the sequencer's unit
+tests and eight top-level sequencer and timing-safe tests were run and pass, and neither the
+whole suite nor `make synth` was run again.
 
 Every bench is built
 by `dv/build_bench.sh` with one object file per generated file and ccache, code that runs once
