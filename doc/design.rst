@@ -1169,8 +1169,9 @@ event so that it stays up when that margin reaches back past the previous point.
 The point also latches which ranks are in self-refresh, and a latched rank gets no owed command
 in that point, even once an SRX has woken it. ``o_srx_allowed`` is a flop set while the counter
 is 3 or 4 (and whenever the mode is off), so it is high in ``P_k - 6`` and ``P_k - 5``. An SRX
-decided in those two cycles is on the pins in ``P_k - 2`` or ``P_k - 1``, after the point has
-latched the rank as asleep and before the first RFMab of another rank at phase 0 of ``P_k``.
+decided in those two cycles is on the pins in ``P_k - 3`` or ``P_k - 2``. The point latches the
+rank as asleep in ``P_k - 3``, before the SRX has changed its power state, and the SRX comes
+before the first RFMab of another rank at phase 0 of ``P_k``.
 
 The schedule is exact because nothing else can reach a rank inside the window. ACT and
 column commands are gated, PREpb has no open bank left after the PREab, the refresh engine

@@ -788,7 +788,7 @@ here.
      - High
      - The PRAC manager gives the sequencer its windows ahead of the lead. Programs and quiesce
        steps pause for them and yield the subchannel to the cadence, the quiesce issues no REFab
-       in this mode, and an SRX goes out only in the two cycles before a point.
+       in this mode, and an SRX goes out only in cycles ``P_k - 3`` and ``P_k - 2`` of a point.
      - Init sequencer unit ts_r1, ts_r2, ts_alerts and ts_srx, top-level ts_power_window,
        ts_power_window_s11, ts_program_window and ts_speed_window
    * - 67

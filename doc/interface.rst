@@ -1064,10 +1064,10 @@ instruction holds its DRAM reset (see `Pre-emption by an obligation or an urgent
 
 The one exception is SRX, because tXS runs longer than any gap that the minimum period leaves
 between two windows. In this mode every SRX, whether the power sequencer or a sequence asks for
-it, is on the slots in cycle ``P_k - 2`` or ``P_k - 1`` of some point, and never elsewhere. The
-point has then found the rank in self-refresh, so the rank has no slot in it, and the tXS has run
-out before the next point's lead as long as ``ceil(tXS / 8) <= ceil(tRFC / 8) + N*G + 3``, which
-holds for DDR5, where tXS is tRFC plus 10 ns. An SRX that misses these two cycles waits for the
+it, is on the slots in cycle ``P_k - 3`` or ``P_k - 2`` of some point, and never elsewhere. The
+rank is still in self-refresh in cycle ``P_k - 3``, so it has no slot in the point, and the tXS
+has run out before the next point's lead as long as ``ceil(tXS / 8) <= ceil(tRFC / 8) + N*G +
+3``, which holds for DDR5, where tXS is tRFC plus 10 ns. An SRX that misses these two cycles waits for the
 next point, so each subchannel takes at most one SRX per point. For example, with sr_req
 cleared for both ranks, rank 0 of each subchannel leaves self-refresh before one point and
 rank 1 before the next. The quiesce of a speed change issues no REFab in this mode, because
@@ -1479,8 +1479,8 @@ it.
 
 Setting ``sr_req[r]`` puts rank r of both subchannels into self-refresh. SRE is requested while
 no Alert obligation and no timing-safe window is open on the subchannel. In timing-safe mode an
-SRX, also the one that wakes a rank with queued requests in a drain, is issued only in the two
-cycles before a point that `Timing-safe mode`_ gives it. A PDE or SRE is decided three cycles
+SRX, also the one that wakes a rank with queued requests in a drain, is issued only in cycles
+``P_k - 3`` and ``P_k - 2`` of a point, as `Timing-safe mode`_ gives it. A PDE or SRE is decided three cycles
 before it is on the slots, so none is on the slots from cycle ``P_k - TS_LEAD - 2`` to the end
 of the point's sequence, and the PDX that the window asks for and those SRX are the only
 commands of the power sequencer there. It drains the rank first and waits for the alert

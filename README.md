@@ -756,7 +756,7 @@ Missed targets and open weaknesses:
 - Timing-safe mode: cadence commands restart a quiet wait, so a quiet wait longer than the gap
   between two windows never ends, and cadence commands to a subchannel held by a RESET
   instruction are not issued, so software enables the mode after the cold-start program (the
-  register description says so). An SRX is issued only in the two cycles before a point, so a
+  register description says so). An SRX is issued only in cycles P_k - 3 and P_k - 2 of a point, so a
   subchannel leaves self-refresh one rank per point. A point's owed commands that cannot issue
   for `2N + 2` slots with no obligation open (a DRAM reset, for example) are dropped.
 - Under the closed and adaptive page policies a row that could not take auto-precharge (tRAS or
