@@ -157,6 +157,11 @@ report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -
 # Minimum delays are the earliest linked arrivals at the fast corner, which the driving target
 # must keep.
 set wire_allowance [expr {$clk_period * 0.05}]
+# A registered output needs its flop's clock-to-output and the flow's output buffer after
+# layout, which the unplaced netlist underestimates: 131.6 ps at WC in a tmc_prac layout
+# (DFFHQx4 into BUFx3). No boundary is therefore crossed earlier than this floor plus the
+# driver's half of the allowance, and the receiving side gives up the difference.
+set launch_floor 140.0
 
 proc worse {old new larger} {
   if {$old == ""} {
@@ -359,6 +364,7 @@ foreach module $sections {
       if {$latest != "" && $need != ""} {
         set length [expr {$latest + $clk_period - $need}]
         set point [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
+        set point [expr {max($point, $launch_floor + $wire_allowance / 2.0)}]
         set share [expr {[dict exists $through_of $module $port] ? 0.0 : $wire_allowance / 2.0}]
         set max [expr {$kind == "input" ? $point + $share : $clk_period - $point + $share}]
       }
