@@ -1076,15 +1076,24 @@ against 684 at DDR5-7600, 488 against 288 at DDR5-3200), so an Alert just after 
 be answered otherwise. The countdown is 13 bits, which holds the largest programmable tXS
 (4095 CK) plus phase 7.
 
+Each Alert takes the ACT limit ``L`` and the RFM count ``N`` of ``PRAC_CTRL`` as read in cycle
+A + 1, where ``prac_en`` is read as well, and its window keeps them (``limit_r`` and the
+loaded count), so a write applies to later Alerts only. It is A + 1 and not R because the ACT
+gate of A + 1 already decides an ACT that is on the pins in R. ``tmc_prac`` registers both
+fields for R, where the window takes them with the start pulse.
+
 Every gate and the request are computed from next-state values and registered. The gate of
 cycle t therefore covers the ACTs of cycle t - 1, and an ACT count of ``L`` closes the gate
 for the very next cycle. The issue stage sends at most one ACT per cycle, so the count never
 passes the limit. The start cycle is the exception. At ``L = 0`` its ACT gate is the edge
 itself, ANDed with the limit, and the same edge is ORed into ``o_obligation`` so that the
-sequencer sends no SRE or PDE in it. A rank whose SRX is on the pins in that cycle counts as
-awake there already, because ``i_pwr`` shows the exit only a cycle later and the rank is
-awake at ``8R``. A REFab in the start cycle would reach the pins in
-cycle R, where it does not postpone the window but still keeps the rank busy for tRFC, past
+sequencer sends no SRE or PDE in it. In R the window's registers do not hold the new Alert
+yet, so the ACT gates of R are two more registers of ``tmc_prac_abo`` (``open_block_r`` and
+``open_next_r``), formed in A + 1 from the limit read there and, if an earlier Alert will
+still be waiting in R, from that Alert's count, and ANDed with the start of R. A rank whose
+SRX is on the pins in that cycle counts as awake there already, because ``i_pwr`` shows the
+exit only a cycle later and the rank is awake at ``8R``. A REFab in the start cycle would
+reach the pins in cycle R, where it does not postpone the window but still keeps the rank busy for tRFC, past
 the deadline. ``tmc_subch`` holds any REFab to the rank back for that one cycle.
 
 The cut-off thresholds are sums of the active timing fields plus the phase and the margin,
@@ -1117,7 +1126,10 @@ because we cannot see which of them the timing engine would let through first. R
 do not drain issue an RFMab only when every bank of the rank is already closed, so a quiet
 rank is served early at no cost. A second Alert reloads the remaining count. While an earlier
 Alert still waits for its first RFMab, the window keeps that Alert's ACT count, because it has
-counted every ACT the new one has, and the earlier of the two deadlines (``left_r``). Each
+counted every ACT the new one has, and the earlier of the two deadlines (``left_r``). The
+kept count then stands for both Alerts, so ``limit_r`` takes the smaller of their limits and
+no window gets more than its own ``L``. A window is held tighter than its own limit only
+while it shares the count with another, and the reload takes the new Alert's ``N``. Each
 cut-off compares both deadlines and ORs the results, so the pick of the earlier one stays off
 the gate paths. A rank that was already inside its RFM sequence sets ``hold_r``, which keeps
 its ACTs closed until the reloaded count is served, whatever further Alerts reload it.

@@ -85,6 +85,8 @@ module tmc_prac
   logic           [MAX_RANKS-1:0]              rank_open;
   logic           [MAX_RANKS-1:0]              start_block;
   logic           [          2:0]              count;
+  logic           [          2:0]              start_count_r;
+  logic           [          1:0]              start_limit_r;
   logic           [MAX_RANKS-1:0]              abo_need;
   logic           [MAX_RANKS-1:0]              abo_first;
   logic           [MAX_RANKS-1:0]              abo_need_nxt;
@@ -92,6 +94,8 @@ module tmc_prac
   logic           [MAX_RANKS-1:0]              abo_drain_nxt;
   logic           [MAX_RANKS-1:0]              abo_act_block;
   logic           [MAX_RANKS-1:0]              abo_act_block_next;
+  logic           [MAX_RANKS-1:0]              abo_open_block;
+  logic           [MAX_RANKS-1:0]              abo_open_next;
   logic           [NUM_PORTS-1:0]              port_block_next;
   logic           [MAX_RANKS-1:0]              abo_rd_block;
   logic           [MAX_RANKS-1:0]              abo_wr_block;
@@ -125,7 +129,9 @@ module tmc_prac
   // Alert edge. The pin was registered once in the PHY interface and every command we issue
   // is registered once more on its way out, so the commands issued in the cycle that sees the
   // edge (A + 1) are on the pins in cycle R = A + 2. We see them in R as well, so the window
-  // opens a cycle after the edge, and the gates cover A + 1 and R until then.
+  // opens a cycle after the edge, and the gates cover A + 1 and R until then. Each Alert keeps
+  // the RFM count and ACT limit read in A + 1, like prac_en, so a write whose access phase is
+  // in A + 1 or later applies to later Alerts only. They are registered for R.
   assign rise  = i_alert && !alert_r;
   assign start = rise && i_prac_cfg.prac_en && !i_dram_reset;
 
@@ -144,9 +150,13 @@ module tmc_prac
       alert_count_r <= '0;
       alert_event_r <= 1'b0;
       start_r       <= '0;
+      start_count_r <= '0;
+      start_limit_r <= '0;
     end else begin
       alert_r       <= i_alert;
       start_r       <= {MAX_RANKS{start}} & ranks;
+      start_count_r <= count;
+      start_limit_r <= i_prac_cfg.act_limit;
       alert_count_r <= alert_count_r + 32'(rise);
       alert_event_r <= rise;
     end
@@ -234,8 +244,9 @@ module tmc_prac
       .clk             (clk),
       .rst_n           (rst_n),
       .i_start         (start_r[r]),
-      .i_count         (count),
-      .i_limit         (i_prac_cfg.act_limit),
+      .i_count         (start_count_r),
+      .i_limit         (start_limit_r),
+      .i_limit_now     (i_prac_cfg.act_limit),
       .i_t_abo         (i_tim.t_abo),
       .i_t_rfc         (i_tim.t_rfc),
       .i_t_rfm         (i_tim.t_rfm),
@@ -257,6 +268,8 @@ module tmc_prac
       .o_drain_nxt     (abo_drain_nxt[r]),
       .o_act_block     (abo_act_block[r]),
       .o_act_block_next(abo_act_block_next[r]),
+      .o_open_block    (abo_open_block[r]),
+      .o_open_next     (abo_open_next[r]),
       .o_rd_block      (abo_rd_block[r]),
       .o_wr_block      (abo_wr_block[r])
     );
@@ -387,6 +400,8 @@ module tmc_prac
 
   // Gates. In A + 1 the window counts no ACT yet, and the one issued before is on the pins
   // ahead of it. In R it holds the ACT issued in A + 1, which is the one we have not seen.
+  // Both use the limit read in A + 1: the live field in A + 1, and in R the window's gates
+  // registered from it, which also hold the count of an earlier Alert still waiting.
   assign start_block  = rank_start & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}};
 
   // Clearing ts_en opens the window at once.
@@ -397,9 +412,9 @@ module tmc_prac
     // no PREpb to a drained rank
     o_gate.pre_block = drain_r | {MAX_RANKS{window_on}};
     o_gate.act_block           = abo_act_block | start_block |
-      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit == 2'd0}}) | {MAX_RANKS{window_on}};
+      (rank_open & abo_open_block) | {MAX_RANKS{window_on}};
     o_gate.act_block_next      = abo_act_block_next | start_block |
-      (rank_open & {MAX_RANKS{i_prac_cfg.act_limit <= 2'd1}}) | {MAX_RANKS{window_on}};
+      (rank_open & abo_open_next) | {MAX_RANKS{window_on}};
     o_gate.rd_block = abo_rd_block | {MAX_RANKS{window_on}};
     o_gate.wr_block = abo_wr_block | {MAX_RANKS{window_on}};
     o_gate.bank_act_block = raa_block;

@@ -7,7 +7,11 @@
 // cycle on the pins, and the gates are registered from next-state values, the ACT gate also
 // for one more ACT than we have seen. Until the first RFMab the earliest Alert's window binds,
 // because it has counted every ACT that a later one has, so we keep its count and the earliest
-// deadline.
+// deadline. The RFM count and the ACT limit come with the start pulse, as read in the cycle
+// that saw the edge, and each window keeps them: a later write applies to later Alerts only.
+// The kept count is checked against the smallest limit of the Alerts it stands for. A window
+// opens in the cycle of the start pulse (R), so the gates of R come from the limit read in the
+// cycle before, and from the kept count when an earlier Alert still waits.
 module tmc_prac_abo
   import tmc_pkg::*;
 #(
@@ -16,8 +20,11 @@ module tmc_prac_abo
   input  logic                      clk,
   input  logic                      rst_n,
   input  logic                      i_start,
+  // the new Alert's RFM count and ACT limit, read with i_start
   input  logic        [        2:0] i_count,
   input  logic        [        1:0] i_limit,
+  // the ACT limit read now, which a start pulse in the next cycle brings as i_limit
+  input  logic        [        1:0] i_limit_now,
   input  logic        [  TIM_W-1:0] i_t_abo,
   input  logic        [  TIM_W-1:0] i_t_rfc,
   input  logic        [  TIM_W-1:0] i_t_rfm,
@@ -40,6 +47,9 @@ module tmc_prac_abo
   output logic                      o_drain_nxt,
   output logic                      o_act_block,
   output logic                      o_act_block_next,
+  // ACT gates for the cycle of a start pulse, for an Alert seen now
+  output logic                      o_open_block,
+  output logic                      o_open_next,
   output logic                      o_rd_block,
   output logic                      o_wr_block
 );
@@ -55,6 +65,8 @@ module tmc_prac_abo
   logic                     first_nxt;
   logic                     hold_r;
   logic                     hold_nxt;
+  logic        [       1:0] limit_r;
+  logic        [       1:0] limit_nxt;
   logic signed [LEFT_W-1:0] left_r;
   logic signed [LEFT_W-1:0] left_nxt;
   logic signed [LEFT_W-1:0] kept_left;
@@ -77,6 +89,11 @@ module tmc_prac_abo
   logic                     rd_block_r;
   logic                     wr_block_r;
   logic                     drain_nxt;
+  logic                     waiting_nxt;
+  logic        [       1:0] open_limit;
+  logic        [       1:0] open_acts;
+  logic                     open_block_r;
+  logic                     open_next_r;
 
   // REFab, RFMab and SRX busy time, CK left from phase 0 of the next cycle
   always_comb begin
@@ -117,6 +134,7 @@ module tmc_prac_abo
     acts_nxt  = acts_r;
     first_nxt = first_r;
     hold_nxt  = hold_r;
+    limit_nxt = limit_r;
     kept_left = left_r;
 
     if (need_r != '0) begin
@@ -134,13 +152,17 @@ module tmc_prac_abo
 
     // A new Alert reloads the count. While an earlier Alert still waits for its first RFMab,
     // that Alert's ACT count and deadline stay in force, and a rank already inside its RFM
-    // sequence stays closed to ACTs until the reloaded count is served.
+    // sequence stays closed to ACTs until the reloaded count is served. The kept count then
+    // stands for the new Alert as well, so the smaller of the two limits applies to it.
     if (restart) begin
       need_nxt  = start_need;
       first_nxt = i_rfm;
       hold_nxt  = hold_r || first_r;
       if (!waiting) begin
-        acts_nxt = {1'b0, i_act};
+        acts_nxt  = {1'b0, i_act};
+        limit_nxt = i_limit;
+      end else if (i_limit < limit_r) begin
+        limit_nxt = i_limit;
       end
     end
 
@@ -170,16 +192,27 @@ module tmc_prac_abo
   assign open_nxt  = need_nxt != '0;
   assign drain_nxt = open_nxt && (first_nxt || hold_nxt || drain_cut_nxt);
 
+  // A window opening in the next cycle takes i_limit_now. If an earlier Alert will still be
+  // waiting then, its kept count stands for the new Alert too.
+  always_comb begin
+    waiting_nxt = open_nxt && !first_nxt;
+    open_limit  = waiting_nxt && limit_nxt < i_limit_now ? limit_nxt : i_limit_now;
+    open_acts   = waiting_nxt ? acts_nxt : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       need_r           <= '0;
       acts_r           <= '0;
       first_r          <= 1'b0;
       hold_r           <= 1'b0;
+      limit_r          <= '0;
       left_r           <= '0;
       busy_r           <= '0;
       act_block_r      <= 1'b0;
       act_block_next_r <= 1'b0;
+      open_block_r     <= 1'b0;
+      open_next_r      <= 1'b0;
       rd_block_r       <= 1'b0;
       wr_block_r       <= 1'b0;
     end else begin
@@ -187,11 +220,14 @@ module tmc_prac_abo
       acts_r <= acts_nxt;
       first_r <= first_nxt;
       hold_r <= hold_nxt;
+      limit_r <= limit_nxt;
       left_r <= left_nxt;
       busy_r <= busy_nxt;
-      act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= i_limit || act_cut_nxt);
+      act_block_r <= open_nxt && (first_nxt || hold_nxt || acts_nxt >= limit_nxt || act_cut_nxt);
       act_block_next_r <= open_nxt && (first_nxt || hold_nxt || {1'b0, acts_nxt} + 3'd1 >=
-        {1'b0, i_limit} || act_cut_nxt);
+        {1'b0, limit_nxt} || act_cut_nxt);
+      open_block_r <= open_acts >= open_limit;
+      open_next_r <= {1'b0, open_acts} + 3'd1 >= {1'b0, open_limit};
       rd_block_r <= open_nxt && (first_nxt || hold_nxt || rd_cut_nxt);
       wr_block_r <= open_nxt && (first_nxt || hold_nxt || wr_cut_nxt);
     end
@@ -204,13 +240,15 @@ module tmc_prac_abo
   assign o_drain_nxt      = drain_nxt;
   assign o_act_block      = act_block_r;
   assign o_act_block_next = act_block_next_r;
+  assign o_open_block     = open_block_r;
+  assign o_open_next      = open_next_r;
   assign o_rd_block       = rd_block_r;
   assign o_wr_block       = wr_block_r;
 
 `ifndef SYNTHESIS
   a_act_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(need_r != '0 && !first_r && i_act && acts_r >= i_limit))
+    !(need_r != '0 && !first_r && i_act && acts_r >= limit_r))
   else $error("ACT beyond the limit of the ABO window");
 
   a_act_in_sequence :
@@ -225,12 +263,12 @@ module tmc_prac_abo
 
   a_gate_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(need_r != '0 && !first_r && acts_r >= i_limit && !act_block_r))
+    !(need_r != '0 && !first_r && acts_r >= limit_r && !act_block_r))
   else $error("ACT gate open at the ACT limit");
 
   a_gate_next_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(need_r != '0 && !first_r && {1'b0, acts_r} + 3'd1 >= {1'b0, i_limit} && !act_block_next_r))
+    !(need_r != '0 && !first_r && {1'b0, acts_r} + 3'd1 >= {1'b0, limit_r} && !act_block_next_r))
   else $error("ACT gate for one more ACT open at the ACT limit");
 `endif
 
