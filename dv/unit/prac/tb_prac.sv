@@ -515,22 +515,28 @@ module tb_prac;
   // window reference, written from the rules of the ABO window
   int     ref_need[MAX_RANKS];
   int     ref_acts[MAX_RANKS];
+  int     ref_limit[MAX_RANKS];
   bit     ref_first[MAX_RANKS];
   bit     ref_hold[MAX_RANKS];
   longint ref_deadline[MAX_RANKS];
   longint busy_end[MAX_RANKS];
-  // Every Alert keeps its own window start, deadline and ACT count until the rank's first RFMab
-  // after it. ref_acts and ref_deadline are the largest count and the earliest deadline of them.
+  // Every Alert keeps its own window start, deadline, ACT count and ACT limit until the rank's
+  // first RFMab after it. ref_acts and ref_deadline are the largest count and the earliest
+  // deadline of them, ref_limit the smallest limit. The ACT limit and the RFM count of an Alert
+  // are those of PRAC_CTRL in the cycle that sees its edge, as is prac_en, so a later write
+  // applies to later Alerts only.
   typedef struct {
     longint start;
     longint deadline;
     int acts;
+    int limit;
   } wait_rec_t;
   wait_rec_t ref_wait[MAX_RANKS][$];
   int     waiting_reloads;
   int     hold_reloads;
   int     reload_acts;
   bit     alert_prev;
+  bit     ts_en_prev;
   longint pending_r[$];
   int     rises;
   int     events;
@@ -574,9 +580,11 @@ module tb_prac;
 
   function automatic void wait_summary(int r);
     ref_acts[r] = 0;
+    ref_limit[r] = 3;
     ref_deadline[r] = NEVER;
     foreach (ref_wait[r][i]) begin
       if (ref_wait[r][i].acts > ref_acts[r]) ref_acts[r] = ref_wait[r][i].acts;
+      if (ref_wait[r][i].limit < ref_limit[r]) ref_limit[r] = ref_wait[r][i].limit;
       if (ref_wait[r][i].deadline < ref_deadline[r]) ref_deadline[r] = ref_wait[r][i].deadline;
     end
   endfunction
@@ -611,7 +619,7 @@ module tb_prac;
           // a rank inside its RFM sequence stays closed to ACTs until the reloaded count is served
           ref_hold[r] = ref_hold[r] || (ref_need[r] > 0 && ref_first[r]);
           if (ref_need[r] == 0 || ref_first[r]) ref_wait[r].delete();
-          ref_wait[r].push_back('{s, s + tim.t_abo, 0});
+          ref_wait[r].push_back('{s, s + tim.t_abo, 0, int'(pcfg.act_limit)});
           ref_need[r] = n;
           ref_first[r] = 0;
           wait_summary(r);
@@ -634,12 +642,12 @@ module tb_prac;
         if (ref_need[r] > 0 && edge_clean[r] && !ref_first[r] && !ref_hold[r] &&
             ref_deadline[r] - 8 * cycle > far) begin
           bit gated = gate.act_block[r] || (prev_act_to(r) && gate.act_block_next[r]);
-          bit want = ref_acts[r] >= int'(pcfg.act_limit);
+          bit want = ref_acts[r] >= ref_limit[r];
           edge_checks++;
           if (ref_acts[r] == 0 && pending_since[r] == cycle) edge_first++;
           if (gated != want) begin
             fail($sformatf("rank %0d ACT gate %0b with %0d ACTs in the window, limit %0d", r,
-                           gated, ref_acts[r], pcfg.act_limit));
+                           gated, ref_acts[r], ref_limit[r]));
           end
         end
       end
@@ -657,13 +665,17 @@ module tb_prac;
         foreach (ref_wait[r][i]) begin
           if (t < ref_wait[r][i].start) continue;
           ref_wait[r][i].acts++;
-          if (ref_wait[r][i].acts > int'(pcfg.act_limit))
+          if (ref_wait[r][i].acts > ref_wait[r][i].limit)
             fail($sformatf("ACT %0d to rank %0d from CK %0d before the first RFMab, limit %0d",
-                           ref_wait[r][i].acts, r, ref_wait[r][i].start, pcfg.act_limit));
+                           ref_wait[r][i].acts, r, ref_wait[r][i].start, ref_wait[r][i].limit));
         end
         wait_summary(r);
         if (ref_acts[r] > max_acts) max_acts = ref_acts[r];
       end
+      // With neither RAA nor timing-safe mode every RFMab answers an Alert, so no window gets
+      // more than its own N. A cadence request may still issue in the cycle that clears ts_en.
+      if (c.cmd == CMD_RFMAB && ref_need[r] == 0 && !pcfg.raa_en && !pcfg.ts_en && !ts_en_prev)
+        fail($sformatf("RFMab to rank %0d with no open obligation", r));
       if (c.cmd == CMD_RFMAB && ref_need[r] > 0) begin
         if (!ref_first[r]) begin
           first_rfms++;
@@ -726,6 +738,7 @@ module tb_prac;
     end
 
     if (alert_event) events++;
+    ts_en_prev = pcfg.ts_en;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -937,7 +950,138 @@ module tb_prac;
     endcase
   endfunction
 
+  // PRAC_CTRL written inside Alert windows (+ctrl=lower, raise, count or ts_off). Each episode
+  // starts on an idle subchannel with its base settings, raises one Alert and writes PRAC_CTRL
+  // either a chosen number of cycles after the cycle that sees the edge or once a window holds
+  // a chosen number of ACTs. With lower and raise a second Alert sometimes follows the write
+  // while the first still waits for its RFMab, so that one kept count stands for two limits.
+  //   lower:  limit 3, then a limit of at most the ACTs taken, or earlier a smaller one
+  //   raise:  limit 0, then 1 to 3
+  //   count:  any limit and RFM count, then another RFM count
+  //   ts_off: timing-safe mode with limit 3, then PRAC_CTRL 0x100 (timing-safe mode and PRAC
+  //           off, limit 0, count 1) after one or two ACTs
+  string  ctrl_mode;
+  int     ctrl_state;
+  longint ctrl_at;
+  longint ctrl_edge = -10;
+  int     ctrl_offset;
+  int     ctrl_acts;
+  int     ctrl_new;
+  bit     ctrl_second;
+  int     ctrl_episodes;
+  int     ctrl_writes_waiting;
+  int     ctrl_writes_next;
+  int     ctrl_seconds;
+
+  function automatic bit ctrl_idle();
+    for (int r = 0; r < ranks; r++) if (ref_need[r] > 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit ctrl_waiting();
+    for (int r = 0; r < ranks; r++) if (ref_need[r] > 0 && !ref_first[r]) return 1;
+    return 0;
+  endfunction
+
+  function automatic int ctrl_most_acts();
+    int most = 0;
+    for (int r = 0; r < ranks; r++)
+      if (ref_need[r] > 0 && !ref_first[r] && ref_acts[r] > most) most = ref_acts[r];
+    return most;
+  endfunction
+
+  function automatic void ctrl_write();
+    if (ctrl_waiting()) ctrl_writes_waiting++;
+    if (cycle == ctrl_edge + 1) ctrl_writes_next++;
+    if (ctrl_mode == "lower" || ctrl_mode == "raise") begin
+      pcfg.act_limit = 2'(ctrl_new);
+    end else if (ctrl_mode == "count") begin
+      pcfg.rfm_count = 3'(ctrl_new);
+    end else begin
+      pcfg.prac_en = 0;
+      pcfg.ts_en = 0;
+      pcfg.rfm_count = 3'd1;
+      pcfg.act_limit = 2'd0;
+    end
+  endfunction
+
+  // the write of the episode, once its cycle or its ACT count is reached
+  function automatic void ctrl_try_write();
+    if (ctrl_offset >= 0 ? cycle < ctrl_edge + ctrl_offset :
+        cycle == ctrl_edge || (ctrl_waiting() && ctrl_most_acts() < ctrl_acts))
+      return;
+    ctrl_write();
+    ctrl_at = cycle + $urandom_range(2, 6);
+    if (ctrl_at < ctrl_edge + 3) ctrl_at = ctrl_edge + 3;
+    ctrl_state = ctrl_second ? 3 : 0;
+  endfunction
+
+  function automatic void ctrl_step(bit enable);
+    // every Alert is high for two cycles
+    alert = cycle == ctrl_edge + 1;
+    unique case (ctrl_state)
+      0: begin
+        if (!enable || !ctrl_idle()) return;
+        pcfg.rfm_count = 3'($urandom_range(2) == 0 ? 1 : $urandom_range(1) ? 2 : 4);
+        pcfg.act_limit = ctrl_mode == "raise" ? 2'd0 : ctrl_mode == "count" ?
+          2'($urandom_range(3)) : 2'd3;
+        if (ctrl_mode == "ts_off") begin
+          pcfg.prac_en = 1;
+          pcfg.ts_en = 1;
+        end
+        // past the tRFM of the last RFMab, so that the rank has rows open again
+        ctrl_at = cycle + longint'((tim.t_rfm + 7) / 8) + $urandom_range(10, 60);
+        ctrl_state = 1;
+      end
+      1: begin
+        if (cycle < ctrl_at) return;
+        alert = 1;
+        ctrl_edge = cycle;
+        ctrl_episodes++;
+        ctrl_acts = -1;
+        ctrl_offset = -1;
+        ctrl_second = (ctrl_mode == "lower" || ctrl_mode == "raise") && $urandom_range(1) == 1;
+        if (ctrl_mode == "lower") begin
+          if ($urandom_range(3) == 0) begin
+            ctrl_offset = $urandom_range(2);
+            ctrl_new = $urandom_range(2);
+          end else begin
+            ctrl_acts = $urandom_range(1, 2);
+            ctrl_new = $urandom_range(ctrl_acts);
+          end
+        end else if (ctrl_mode == "raise") begin
+          ctrl_offset = $urandom_range(3) == 0 ? $urandom_range(2) : $urandom_range(1, 8);
+          ctrl_new = $urandom_range(1, 3);
+        end else if (ctrl_mode == "count") begin
+          // 3 behaves as 4
+          int old_n = pcfg.rfm_count inside {3'd1, 3'd2} ? int'(pcfg.rfm_count) : 4;
+          int choice[3] = old_n == 1 ? '{2, 4, 3} : old_n == 2 ? '{1, 4, 3} : '{1, 2, 1};
+          ctrl_offset = $urandom_range(2) == 0 ? $urandom_range(3) : 1;
+          ctrl_new = choice[$urandom_range(2)];
+        end else begin
+          ctrl_acts = $urandom_range(1, 2);
+        end
+        ctrl_state = 2;
+        // a write in the cycle that sees the edge applies to this Alert
+        ctrl_try_write();
+      end
+      2: ctrl_try_write();
+      3: begin
+        if (cycle < ctrl_at) return;
+        if (ctrl_waiting()) ctrl_seconds++;
+        alert = 1;
+        ctrl_edge = cycle;
+        ctrl_state = 4;
+      end
+      default: ctrl_state = 0;
+    endcase
+  endfunction
+
   task automatic drive_alert(bit enable);
+    if (ctrl_mode != "") begin
+      ctrl_step(enable);
+      return;
+    end
     if (xs_test) begin
       alert = cycle >= xs_alert_at && cycle < xs_alert_at + 2;
       return;
@@ -1006,6 +1150,7 @@ module tb_prac;
     pending_r.delete();
     maint_log.delete();
     alert_prev = 0;
+    ts_en_prev = pcfg.ts_en;
     alert_hold = 0;
     alert_gap = 0;
     spill = 0;
@@ -1151,6 +1296,24 @@ module tb_prac;
         $display("windows %0d, postponed %0d, inside tRFCsb %0d, reloads %0d, most ACTs %0d, RFMab %0d, REFab %0d, REFsb %0d",
                  windows, postponed, refsb_alerts, reloads, max_acts, refs[0], refs[1], refs[2]);
       end
+    end else if (test_name == "ctrl") begin
+      if (!$value$plusargs("ctrl=%s", ctrl_mode)) ctrl_mode = "lower";
+      // timing-safe mode with its first point beyond the run
+      pcfg.ts_period = 16'd60000;
+      pcfg.ts_lead = 12'd100;
+      pcfg.ts_ref_every = 4'd1;
+      ctrl_state = 0;
+      run(cycles, 1, 2000, start);
+      $display("ctrl %s: episodes %0d, writes while a window waited %0d, writes in the cycle after the edge %0d, second Alerts %0d, most ACTs %0d, %0d ACT gate checks",
+               ctrl_mode, ctrl_episodes, ctrl_writes_waiting, ctrl_writes_next, ctrl_seconds, max_acts,
+               edge_checks);
+      if (ctrl_episodes < 20 || ctrl_writes_waiting < 10 || first_rfms == 0)
+        fail("too few PRAC_CTRL writes inside windows");
+      if (ctrl_mode == "count" && ctrl_writes_next == 0) fail("no RFM count written in the cycle after an edge");
+      if ((ctrl_mode == "lower" || ctrl_mode == "raise") && ctrl_seconds == 0)
+        fail("no second Alert after a write");
+      if (ctrl_mode != "raise" && max_acts < 2) fail("no window took two ACTs");
+      if (act_check && edge_checks == 0) fail("no ACT gate checked");
     end else if (test_name == "reset") begin
       // reset in the middle of open obligations, then a clean run from the first cycle
       pcfg.thr_en = 1;
