@@ -1212,7 +1212,9 @@ ACT of the previous cycle against the gates for one more ACT. Like the real issu
 model sends a maintenance command only when the previous cycle had no command to its rank,
 sends nothing to a rank in the cycle after a maintenance command to it, and sends no PREpb to
 a rank whose ``pre_block`` is set or that a presented drain request names. An independent copy
-of the window rule checks every ACT and RFMab. The bench
+of the window rule checks every ACT and RFMab, each Alert against the ACT limit and RFM count
+of the cycle that sees its edge. With neither RAA nor timing-safe mode on, an RFMab to a rank
+without an open obligation fails, so no Alert gets more than its ``N``. The bench
 also carries references for the RAA counters and the throttle, and it checks the cadence
 against the schedule formula and across two runs with different traffic.
 
@@ -1255,6 +1257,13 @@ against the schedule formula and across two runs with different traffic.
        request names the other rank. The first RFMab must still meet its deadline, a drain
        request of the ABO class must come with the rank's ``pre_block``, and ``pre_block``
        must drop within two cycles of the last RFMab
+   * - ctrl_<kind>_<speed>
+     - ``PRAC_CTRL`` written inside Alert windows: the limit lowered from 3 after one or two
+       ACTs (lower), raised inside a window opened at L = 0 (raise), the RFM count changed in
+       cycle R or near it (count), and timing-safe mode ended with 0x100 after one or two ACTs
+       (ts_off). Every window must keep its own L and N, and except in count the ACT gate is
+       checked as in act_edge. In half of the lower and raise episodes a second Alert follows
+       the write before the first RFMab
 
 The window rule is also proved formally, unbounded, at two ranks and small timings (see
 `Formal`_). The same
@@ -1371,9 +1380,12 @@ ABO window
 stage. It keeps the bank and rank timers in CK, issues only legal commands that the gates
 allow, and keeps a reference of each rank's window, written from the rule for every Alert in
 the Interface document (Alert and the ABO window). Every Alert still waiting for its first
-RFMab is answered by the same next RFMab, so the earliest of them binds. The reference
-therefore counts ACTs from the earliest such Alert and keeps the earliest deadline, and a later
-Alert changes neither. An Alert that finds a sequence under way sets a hold that only the
+RFMab is answered by the same next RFMab, so the earliest deadline of them binds, and a later
+Alert does not change it. Each Alert takes the ACT limit and the RFM count of the cycle with
+its edge. Every ACT from the window start on counts for every waiting Alert, so the reference
+keeps one number for the ACTs they may still take together: the smallest of their limits less
+their counts. A new Alert adds its own limit to that minimum, or sets it when none waits. An
+Alert that finds a sequence under way sets a hold that only the
 served count clears: no ACT reaches the rank until N RFMab have followed the latest reload,
 whatever further Alerts come. The environment is:
 
@@ -1381,7 +1393,8 @@ whatever further Alerts come. The environment is:
   throttling are not part of this proof.
 * tRCD 3, tRP 5, tRAS 6, tRC 11, tRTP 3, CWL 2, tWR 4, tRFM 12 and tRFC 20 CK, and a window
   of 100 CK, which is above the longest drain (19 CK) plus 48 CK.
-* The ACT limit (0 to 3) and the RFM count (1, 2 or 4) are free at reset and then held.
+* The ACT limit (0 to 3) and the RFM count (1, 2 or 4) are free in every cycle, so a write
+  of ``PRAC_CTRL`` can land in any cycle of a window.
 * The Alert bit is free in every cycle, so Alerts can arrive inside an RFM sequence, inside
   tRFC of a REFab and inside tRFM of an RFMab.
 * The manager takes the slots from a register, so it sees each command a cycle after it
@@ -1409,7 +1422,8 @@ whatever further Alerts come. The environment is:
    * - Assertion
      - Property
    * - a_act_limit
-     - No ACT beyond the limit before the first RFMab of the window
+     - No ACT beyond the limit before the first RFMab of the window, for each waiting Alert
+       with the limit of the cycle with its edge
    * - a_no_act_in_sequence
      - No ACT between the first and the last RFMab of a sequence, including after a reload
    * - a_first_rfm_deadline
@@ -1420,10 +1434,12 @@ whatever further Alerts come. The environment is:
    * - a_gate_at_limit
      - The ACT gate that the issue stage uses (``act_block_next`` after its own ACT to the rank
        in the previous cycle) is closed while the count is at the limit
-   * - a_same_need, a_same_acts, a_same_first, a_same_hold
+   * - a_same_need, a_same_acts, a_same_limit, a_same_first, a_same_hold, a_slack_bound
      - Strengthening invariants of the unbounded proof: the remaining count, the ACT count
-       before the first RFMab and the sequence flags of ``tmc_prac_abo`` equal the reference
-       of the previous cycle, because the manager sees the slots a cycle late
+       before the first RFMab, the smallest limit of the waiting Alerts and the sequence flags
+       of ``tmc_prac_abo`` equal the reference of the previous cycle, because the manager sees
+       the slots a cycle late, and the ACTs the reference still allows are at least that limit
+       less that count
 
 The harness issues a maintenance request at its first legal phase, so after a reload inside a
 sequence the next RFMab goes out before a third Alert can find the rank without it. A copy of
@@ -1570,13 +1586,23 @@ cycle.
      - step 7 and 6
    * - c_reload_served
      - The last RFMab of a reloaded sequence issues (each rank)
-     - step 10 and 9
+     - step 8 and 7
    * - c_three_acts
      - Three ACTs counted in one window at limit 3 (each rank)
      - step 8 and 7
    * - c_limit_zero
      - A first RFMab at limit 0 (each rank)
      - step 6 and 5
+   * - c_act_over_field
+     - An ACT in a window while the ACT limit field is below the window's count (each rank)
+     - step 4 and 4
+   * - c_raised_field
+     - A first RFMab of a window opened at limit 0 while the field holds 3 (each rank)
+     - step 6 and 5
+   * - c_reload_at_limit
+     - A second Alert, with a limit above 0 that the kept count already reaches, arrives
+       before the first RFMab (each rank)
+     - step 5 and 5
    * - c_alert_before_first
      - A second Alert arrives after an ACT of the window and before its first RFMab (each rank)
      - step 5 and 5
@@ -1622,23 +1648,24 @@ rows were not run against the unbounded proof on this version.
      - Failing assertion
      - Counterexample
    * - prac_abo
-     - tmc_prac_abo.sv 192
-     - ``acts_nxt >= i_limit`` made ``acts_nxt > i_limit``, so the ACT gate closes one ACT late
+     - tmc_prac_abo.sv 226
+     - ``acts_nxt >= limit_nxt`` made ``acts_nxt > limit_nxt``, so the ACT gate closes one ACT
+       late
      - a_act_limit
      - step 5
    * - prac_abo
-     - tmc_prac_abo.sv 171
+     - tmc_prac_abo.sv 193
      - ``drain_cut_nxt`` taken out of ``drain_nxt``, so the request drains only after the first
        RFMab
      - a_first_rfm_deadline
      - step 15
    * - prac_abo
-     - tmc_prac_abo.sv 141
+     - tmc_prac_abo.sv 160
      - ``hold_nxt`` set to 0, so a reload inside a sequence opens the ACT gate
      - a_no_act_in_sequence
      - step 8
    * - prac_abo
-     - tmc_prac.sv 201
+     - tmc_prac.sv 213
      - every ACT counted on rank 0 (``act[0]`` for ``act[r]``)
      - a_gate_at_limit
      - step 5
@@ -1658,13 +1685,13 @@ rows were not run against the unbounded proof on this version.
      - a_no_lost_tick
      - step 41
    * - prac_abo
-     - tmc_prac_abo.sv 142
+     - tmc_prac_abo.sv 161
      - a reload always restarts the ACT count (``if (1'b1)`` for ``if (!waiting)``), so a
        second Alert before the first RFMab allows L more ACTs
      - a_act_limit
      - step 7
    * - prac_abo
-     - tmc_prac_abo.sv 159
+     - tmc_prac_abo.sv 181
      - a reload always takes the new deadline, so the first Alert's deadline is lost
      - a_first_rfm_deadline
      - step 15

@@ -14,7 +14,7 @@ mkdir -p "$out"
 
 # proof @ file @ old text (found exactly once) @ new text
 bugs=(
-  "prac_abo@rtl/tmc_prac_abo.sv@acts_nxt >= i_limit@acts_nxt > i_limit"
+  "prac_abo@rtl/tmc_prac_abo.sv@acts_nxt >= limit_nxt@acts_nxt > limit_nxt"
   "prac_abo@rtl/tmc_prac_abo.sv@(first_nxt || hold_nxt || drain_cut_nxt)@(first_nxt || hold_nxt)"
   "prac_abo@rtl/tmc_prac_abo.sv@hold_nxt  = hold_r || first_r;@hold_nxt  = 1'b0;"
   "prac_abo@rtl/tmc_prac.sv@CMD_ACT:   act[r] = 1'b1;@CMD_ACT:   act[0] = 1'b1;"

@@ -1,6 +1,8 @@
 # Reachability of the ABO proof's cases in its own harness: a window opened inside tRFC of a
 # REFab and served, an Alert inside an RFM sequence and the reloaded sequence served, three
-# ACTs at limit 3, and a first RFMab at limit 0. Bounded cover, depth 30.
+# ACTs at limit 3, a first RFMab at limit 0, and PRAC_CTRL written inside a window (an ACT
+# with the field below the window's count, a window opened at limit 0 served with the field
+# at 3, a second Alert whose limit the kept count already reaches). Bounded cover, depth 30.
 [options]
 mode cover
 depth 30

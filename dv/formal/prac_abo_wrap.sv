@@ -47,15 +47,11 @@ module prac_abo_wrap
   always_ff @(posedge clk) if (reset_count != 2'd2) reset_count <= reset_count + 2'd1;
   assign rst_n = reset_count == 2'd2;
 
-  // settings, fixed from reset on
+  // settings, free in every cycle: PRAC_CTRL may be written at any time
   logic [1:0] limit;
   logic [2:0] count;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      limit <= i_limit;
-      count <= i_count_sel == 2'd0 ? 3'd1 : i_count_sel == 2'd1 ? 3'd2 : 3'd4;
-    end
-  end
+  assign limit = i_limit;
+  assign count = i_count_sel == 2'd0 ? 3'd1 : i_count_sel == 2'd1 ? 3'd2 : 3'd4;
 
   tmc_cfg_t      cfg;
   tmc_timing_t   tim;
@@ -366,10 +362,14 @@ module prac_abo_wrap
   // deadline by what is left of it.
   //
   // Every Alert that is still waiting for its first RFMab is answered by the same next RFMab,
-  // so the earliest of them sets the bounds: we count ACTs from its start and keep its
-  // deadline. A later Alert only adds a later deadline and fewer ACTs. An Alert that finds a
-  // sequence under way leaves that sequence unfinished, so the rank stays closed to ACTs
-  // until the reloaded count of N RFMab has been served.
+  // so the earliest of them sets the deadline: we keep its deadline, and a later Alert only
+  // adds a later one. Each Alert takes the ACT limit and the RFM count of the cycle with its
+  // edge, and a later write applies to later Alerts only. Every ACT from the window start on
+  // counts for every waiting Alert, so one number holds the ACTs that all of them together may
+  // still take: the smallest of their limits less their counts (slack). A new Alert opens its
+  // window with its own limit as slack. An Alert that finds a sequence under way leaves that
+  // sequence unfinished, so the rank stays closed to ACTs until the reloaded count of N RFMab
+  // (its own N) has been served.
   logic alert_q;
   logic rise;
 
@@ -383,11 +383,15 @@ module prac_abo_wrap
   for (genvar r = 0; r < RANKS; r++) begin : g_rank
     logic [   2:0] need_r;
     logic [   1:0] acts_r;
+    logic [   1:0] slack_r;
+    logic [   1:0] lim_r;
     logic          first_r;
     logic          hold_r;
     logic [DW-1:0] deadline_r;
     logic [   2:0] need;
     logic [   1:0] acts;
+    logic [   1:0] slack;
+    logic [   1:0] lim;
     logic          first;
     logic          hold;
     logic [DW-1:0] deadline;
@@ -409,6 +413,8 @@ module prac_abo_wrap
     always_comb begin
       need     = need_r;
       acts     = acts_r;
+      slack    = slack_r;
+      lim      = lim_r;
       first    = first_r;
       hold     = hold_r;
       deadline = deadline_r;
@@ -418,9 +424,13 @@ module prac_abo_wrap
         hold  = need_r != '0 && (first_r || hold_r);
         if (!waiting) begin
           acts     = '0;
+          slack    = limit;
+          lim      = limit;
           deadline = new_deadline;
-        end else if (new_deadline < deadline_r) begin
-          deadline = new_deadline;
+        end else begin
+          if (limit < slack_r) slack = limit;
+          if (limit < lim_r) lim = limit;
+          if (new_deadline < deadline_r) deadline = new_deadline;
         end
       end
     end
@@ -430,16 +440,21 @@ module prac_abo_wrap
       if (!rst_n) begin
         need_r     <= '0;
         acts_r     <= '0;
+        slack_r    <= '0;
+        lim_r      <= '0;
         first_r    <= 1'b0;
         hold_r     <= 1'b0;
         deadline_r <= '0;
       end else begin
         need_r  <= need;
         acts_r  <= acts;
+        slack_r <= slack;
+        lim_r   <= lim;
         first_r <= first;
         hold_r  <= hold;
         if (need != '0) begin
           if (act_now && !first && acts != 2'd3) acts_r <= acts + 2'd1;
+          if (act_now && !first && slack != 2'd0) slack_r <= slack - 2'd1;
           if (rfm_now) begin
             need_r  <= need - 3'd1;
             first_r <= 1'b1;
@@ -456,13 +471,13 @@ module prac_abo_wrap
     // the window as seen from the issued commands
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        a_act_limit : assert (!(need != '0 && !first && act_now && acts >= limit));
+        a_act_limit : assert (!(need != '0 && !first && act_now && slack == '0));
         a_no_act_in_sequence : assert (!(need != '0 && (first || hold) && act_now));
         a_first_rfm_deadline :
         assert (!(need != '0 && !first && (rfm_now ? DW'(rfm_phase) > deadline :
                                                      deadline < DW'(8))));
         a_obligation_shown : assert (!(need != '0 && !obligation[r]));
-        a_gate_at_limit : assert (!(need != '0 && !first && acts >= limit && !act_gate[r]));
+        a_gate_at_limit : assert (!(need != '0 && !first && slack == '0 && !act_gate[r]));
       end
     end
 
@@ -471,6 +486,7 @@ module prac_abo_wrap
     // cycle late, so its window state equals the reference of the previous cycle.
     logic [2:0] need_d;
     logic [1:0] acts_d;
+    logic [1:0] lim_d;
     logic       first_d;
     logic       hold_d;
 
@@ -478,11 +494,13 @@ module prac_abo_wrap
       if (!rst_n) begin
         need_d  <= '0;
         acts_d  <= '0;
+        lim_d   <= '0;
         first_d <= 1'b0;
         hold_d  <= 1'b0;
       end else begin
         need_d  <= need_r;
         acts_d  <= acts_r;
+        lim_d   <= lim_r;
         first_d <= first_r;
         hold_d  <= hold_r;
       end
@@ -492,6 +510,11 @@ module prac_abo_wrap
       if (rst_n) begin
         a_same_need : assert (need_d == u_prac.g_abo[r].u_abo.need_r);
         a_same_acts : assert (need_d == '0 || first_d || acts_d == u_prac.g_abo[r].u_abo.acts_r);
+        // the manager checks the earliest count against the smallest limit, which is never
+        // more than the reference allows
+        a_same_limit : assert (need_d == '0 || first_d || lim_d == u_prac.g_abo[r].u_abo.limit_r);
+        a_slack_bound :
+        assert (need_r == '0 || first_r || {1'b0, slack_r} + {1'b0, acts_r} >= {1'b0, lim_r});
         a_same_first : assert (first_d == u_prac.g_abo[r].u_abo.first_r);
         a_same_hold : assert (hold_d == u_prac.g_abo[r].u_abo.hold_r);
       end
@@ -523,7 +546,13 @@ module prac_abo_wrap
         c_alert_in_hold : cover (rise && waiting && hold_r);
         c_reload_served : cover (hold && rfm_now && need == 3'd1);
         c_three_acts : cover (need != '0 && !first && acts == 2'd3);
-        c_limit_zero : cover (limit == 2'd0 && need != '0 && !first && rfm_now);
+        c_limit_zero : cover (lim == 2'd0 && need != '0 && !first && rfm_now);
+        // PRAC_CTRL written inside a window: an ACT while the field is below the window's
+        // count, a first RFMab of a window opened at limit 0 with the field at 3, and a second
+        // Alert whose own limit the kept count already reaches
+        c_act_over_field : cover (need != '0 && !first && act_now && limit < acts);
+        c_raised_field : cover (lim == 2'd0 && limit == 2'd3 && need != '0 && !first && rfm_now);
+        c_reload_at_limit : cover (rise && waiting && limit != 2'd0 && limit <= acts_r);
       end
     end
 `endif
