@@ -179,6 +179,12 @@ first RFMab in cycle R or later. The checker requires:
   obligation, so an Alert never gets more than ``N``;
 * no SRE and no clock-change request while an obligation is open, and none open at the end.
 
+Each Alert takes ``prac_en``, ``act_limit`` and ``rfm_count`` from ``PRAC_CTRL`` as it stood
+in cycle A + 1, the cycle that sees the edge. The PHY model keeps the last few values written,
+each from the cycle after the access phase of its write, so a write inside an open window
+changes only the Alerts that come after it. For example, with ``act_limit`` 3 at the edge and
+0 written two cycles after R, the window may still take three ACTs, and the next Alert none.
+
 While ``o_dram_reset_n`` of the subchannel is low the checker keeps no obligation. The first
 cycle with the pin low drops every open one, and an Alert whose reference cycle R or the cycle
 before it has the pin low opens none, so an RFMab sent for such an Alert fails by the rule
@@ -193,7 +199,7 @@ must be at or above the initial threshold, or must have been within the last 40 
 request runs a few cycles behind the counts. An RFMab drawn by a count that the controller kept
 through a DRAM reset, or that a REFsb should have lowered, fails this rule.
 
-A second Alert reloads the count of every awake rank to ``N`` and adds its own window, so a
+A second Alert reloads the count of every awake rank to its own ``N`` and adds its own window, so a
 window that is still waiting for the first RFMab keeps its ACT count and its deadline. A rank
 that had already received the first RFMab of its sequence gets no ACT until the reloaded count
 is served, however many Alerts reload it in the meantime. An RFMab before cycle R still belongs
@@ -1072,7 +1078,11 @@ shorter than the design's or a postponement limit of 0.
        write data
    * - ABO window
      - ACT limit 3 and 0, no RFMab in the window, a window shorter than the design's, N of 2
-       with an ACT after the first RFMab, a second Alert reloading N, an RFM count of 3 taken
+       with an ACT after the first RFMab, a second Alert reloading N, ``act_limit`` lowered
+       from 3 to 0 two cycles after R with three ACTs (passes) and with four, a later Alert
+       under the lowered limit, ``act_limit`` raised from 0 to 3 with one ACT, ``rfm_count``
+       raised from 1 to 4 with an ACT after one RFMab (passes) and lowered from 4 to 1 with
+       the same, an RFM count of 3 taken
        as 4, tRFCsb not postponing the window, a late RFMab after a window postponed by tRFC
        and by tRFM, a late RFMab and one ACT over the limit after a window postponed by tXS,
        a REFab in the reference cycle, a second RFMab with PRAC-1, SRE with an obligation

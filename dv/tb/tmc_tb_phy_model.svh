@@ -36,6 +36,8 @@ class tmc_tb_phy_model;
     longint start;
     longint deadline;
     int     acts;
+    int     limit;
+    longint first_rfm;
   } abo_window_t;
 
   typedef struct {
@@ -81,10 +83,11 @@ class tmc_tb_phy_model;
   longint            pending_reference      [        $];
   obligation_t       obligation             [MAX_RANKS];
   abo_window_t       abo_windows            [MAX_RANKS][$];
+  abo_window_t       abo_closed             [        $];
   bit                random_alert_on;
-  bit                prac_armed;
-  bit                prac_before;
-  longint            prac_since;
+  tmc_prac_cfg_t     prac_applied           [        $];
+  longint            prac_from              [        $];
+  int                last_rfm_count;
   longint            random_alert_until;
 
   // Timing-safe cadence, from PRAC_CTRL and PRAC_TS as they apply. Each point owes its RFMab
@@ -245,9 +248,9 @@ class tmc_tb_phy_model;
     edge_armed             = 0;
     edge_cycle             = NEVER;
     edge_driven            = NEVER;
-    prac_armed             = 0;
-    prac_before            = 0;
-    prac_since             = 0;
+    prac_applied.delete();
+    prac_from.delete();
+    last_rfm_count         = 0;
     random_alert_on        = 0;
     random_alert_until     = 0;
     clk_req                = 0;
@@ -760,7 +763,7 @@ class tmc_tb_phy_model;
     if (kind == CMD_RFMAB && prac_on(cycle - 1) && !cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
         !obligation[cmd.rank].open)
       fail($sformatf("%s with no Alert obligation open, more than %0d for the last Alert",
-                     show(cmd, t), cfg.rfm_needed()));
+                     show(cmd, t), last_rfm_count));
     if (kind == CMD_RFMAB && cfg.prac_cfg.raa_en && !cfg.prac_cfg.ts_en &&
         !obligation[cmd.rank].open && !device.raa_rfm_due(t))
       fail($sformatf(
@@ -1053,23 +1056,45 @@ class tmc_tb_phy_model;
     end
   endfunction
 
-  // PRAC_CTRL.prac_en as the manager sees it: a write applies from the cycle after its access
-  // phase, and an Alert obliges only if prac_en is set in the cycle after its edge (R - 1).
-  function void set_prac(bit on, longint from);
-    prac_before = prac_armed;
-    prac_armed  = on;
-    prac_since  = from;
+  // PRAC_CTRL as the manager sees it: a write applies from the cycle after its access phase,
+  // and an Alert takes prac_en, act_limit and rfm_count as they stand in the cycle after its
+  // edge (R - 1). A later write replaces whatever an earlier one set from the same cycle on.
+  // Eight writes span more cycles than any lookup goes back.
+  function void set_prac(tmc_prac_cfg_t regs, longint from);
+    while (prac_from.size() > 0 && prac_from[prac_from.size()-1] >= from) begin
+      void'(prac_from.pop_back());
+      void'(prac_applied.pop_back());
+    end
+    prac_applied.push_back(regs);
+    prac_from.push_back(from);
+    while (prac_from.size() > 8) begin
+      void'(prac_from.pop_front());
+      void'(prac_applied.pop_front());
+    end
+  endfunction
+
+  // PRAC_CTRL at reset until the first write
+  function tmc_prac_cfg_t prac_at(longint cycle);
+    tmc_prac_cfg_t regs = '0;
+    regs.rfm_count = 3'd1;
+    foreach (prac_from[i]) if (prac_from[i] <= cycle) regs = prac_applied[i];
+    return regs;
   endfunction
 
   function bit prac_on(longint cycle);
-    return cycle >= prac_since ? prac_armed : prac_before;
+    return prac_at(cycle).prac_en;
+  endfunction
+
+  static function int rfm_count_of(tmc_prac_cfg_t regs);
+    return regs.rfm_count inside {3'd1, 3'd2, 3'd4} ? int'(regs.rfm_count) : 4;
   endfunction
 
   // ABO window per rank, with the busy-time rule. An Alert during an open obligation reloads
   // it in full.
   function void open_obligations(longint reference_cycle);
-    longint reference_ck = 8 * reference_cycle;
-    bit     asleep = 1;
+    longint        reference_ck = 8 * reference_cycle;
+    bit            asleep = 1;
+    tmc_prac_cfg_t regs = prac_at(reference_cycle - 1);
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
       if (device.power != tmc_tb_ddr5_device::POWER_SELF_REFRESH) asleep = 0;
@@ -1088,7 +1113,7 @@ class tmc_tb_phy_model;
                               reference_ck >= device.busy_start && reference_ck < device.busy_until
                               && device.busy_name == "tRFC", device.in_refsb(reference_ck),
                               device.refresh_urgent(), int'(device.power),
-                              int'(cfg.prac_cfg.act_limit), clk_req);
+                              int'(regs.act_limit), clk_req);
     end
     if (asleep) alerts_all_asleep++;
 
@@ -1106,12 +1131,14 @@ class tmc_tb_phy_model;
     for (int r = 0; r < cfg.ranks; r++) begin
       tmc_tb_ddr5_device device = devices[r];
       abo_window_t       window;
-      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !prac_on(reference_cycle - 1))
-        continue;
+      if (device.power == tmc_tb_ddr5_device::POWER_SELF_REFRESH || !regs.prac_en) continue;
       window.reference = 8 * reference_cycle;
       window.start     = device.window_start(8 * reference_cycle);
       window.deadline  = window.start + cfg.tim.t_abo;
       window.acts      = 0;
+      window.limit     = int'(regs.act_limit);
+      window.first_rfm = NEVER;
+      last_rfm_count   = rfm_count_of(regs);
       abo_windows[r].push_back(window);
       if (obligation[r].open && obligation[r].first_done) obligation[r].sequence_started = 1;
       if (!obligation[r].open) begin
@@ -1121,13 +1148,15 @@ class tmc_tb_phy_model;
       obligation[r].open      = 1;
       obligation[r].reference = window.reference;
       obligation[r].acts      = 0;
-      obligation[r].rfm_left  = cfg.rfm_needed();
+      obligation[r].rfm_left  = rfm_count_of(regs);
       tmc_tb_log::debug($sformatf(
-                        "subchannel %0d rank %0d: Alert window from CK %0d to %0d",
+                        "subchannel %0d rank %0d: Alert window from CK %0d to %0d, limit %0d, %0d RFMab",
                         sc,
                         r,
                         window.start,
-                        window.deadline
+                        window.deadline,
+                        window.limit,
+                        obligation[r].rfm_left
                         ));
     end
   endfunction
@@ -1153,14 +1182,14 @@ class tmc_tb_phy_model;
       if (t < abo_windows[rank][i].start) continue;
       abo_windows[rank][i].acts++;
       if (abo_windows[rank][i].acts > worst_acts) worst_acts = abo_windows[rank][i].acts;
-      if (abo_windows[rank][i].acts > cfg.prac_cfg.act_limit)
+      if (abo_windows[rank][i].acts > abo_windows[rank][i].limit)
         fail($sformatf(
              "rank %0d: ACT %0d after the Alert with reference CK %0d (window from CK %0d), limit %0d",
              rank,
              abo_windows[rank][i].acts,
              abo_windows[rank][i].reference,
              abo_windows[rank][i].start,
-             cfg.prac_cfg.act_limit
+             abo_windows[rank][i].limit
              ));
     end
     obligation[rank].acts = abo_windows[rank].size() > 0 ?
@@ -1179,6 +1208,8 @@ class tmc_tb_phy_model;
       if (t - window.start > worst_first_rfm) worst_first_rfm = t - window.start;
       if (t - window.reference > worst_from_reference)
         worst_from_reference = t - window.reference;
+      window.first_rfm = t;
+      if (act_log_on) abo_closed.push_back(window);
     end
     abo_windows[rank].delete();
     obligation[rank].first_done = 1;

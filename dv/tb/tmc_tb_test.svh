@@ -298,7 +298,7 @@ class tmc_tb_test;
       apb(op);
       if (op.slverr) tmc_tb_log::fail("APB write of PRAC_CTRL: PSLVERR");
       foreach (env.phys[sc]) begin
-        env.phys[sc].set_prac(prac.prac_en, op.t_done + 1);
+        env.phys[sc].set_prac(prac, op.t_done + 1);
         env.phys[sc].set_cadence(prac, op.t_done + 1);
       end
     end
@@ -1139,7 +1139,7 @@ class tmc_tb_test;
   function tmc_tb_phy_model fresh_phy(int sc = 0);
     tmc_tb_phy_model phy = new(sc, env.cfg, env.ecc, env.scoreboard, null);
     phy.init_armed = 0;
-    phy.prac_armed = env.cfg.prac_cfg.prac_en;
+    phy.set_prac(env.cfg.prac_cfg, LONG_AGO);
     foreach (phy.init_free_at[r]) phy.init_free_at[r] = LONG_AGO;
     phy.unpark(0);
     return phy;
@@ -1287,6 +1287,7 @@ class tmc_tb_test;
     phy_case("third Alert inside the sequence keeps the hold", "between RFMab",
              '{command(CMD_RFMAB, 0, 0, 0, 0, 0), command(CMD_ACT, 0, 0, 0, 0, 1)},
              '{2, 2 + rfm_cycles}, cases, '{0, 4, 10});
+    prac_write_selftest(cases);
     cfg.prac_cfg.act_limit = prac.act_limit;
     cadence_selftest(cases);
     cfg.prac_cfg.rfm_count = 3;
@@ -1560,6 +1561,70 @@ class tmc_tb_test;
 
     cfg.prac_cfg = prac;
     cfg.ref_cfg  = refresh;
+  endfunction
+
+  // PRAC_CTRL rewritten to next from script cycle from on, inside the window of an Alert
+  // whose R is script cycle 0. The self-test runs with two ranks, so a clean script serves
+  // rank 1 as well.
+  function void prac_write_case(string what, string part, tmc_prac_cfg_t next, int from,
+                                tmc_phy_cmd_t slots[$], int cycles[$], int alerts[$],
+                                ref int cases);
+    tmc_tb_phy_model phy = fresh_phy();
+    tmc_phy_cmd_t    other = command(CMD_RFMAB, 0, 1, 0, 0, 0);
+    if (part == "") begin
+      slots.push_back(other);
+      cycles.push_back(2);
+    end
+    phy.set_prac(next, 100 + from);
+    phy_script(phy, slots, cycles, alerts);
+    if (part == "") expect_clean(what, cases);
+    else expect_caught(what, part, cases);
+  endfunction
+
+  // Each Alert keeps the ACT limit and RFM count of the cycle after its edge, whatever is
+  // written to PRAC_CTRL while its window is open.
+  function void prac_write_selftest(ref int cases);
+    tmc_prac_cfg_t saved = env.cfg.prac_cfg;
+    tmc_prac_cfg_t next;
+    int            rfm_cycles = env.cfg.tim.t_rfm / 8 + 2;
+    tmc_phy_cmd_t  three[$];
+    tmc_phy_cmd_t  four[$];
+    tmc_phy_cmd_t  rfm = command(CMD_RFMAB, 0, 0, 0, 0, 0);
+    tmc_phy_cmd_t  act = command(CMD_ACT, 0, 0, 0, 0, 1);
+    for (int i = 0; i < 4; i++) four.push_back(command(CMD_ACT, 0, 0, i, 0, 1));
+    three = four[0:2];
+    three.push_back(command(CMD_PREAB, 0, 0, 0, 0, 0));
+    three.push_back(rfm);
+
+    // limit lowered from 3 to 0 two cycles after R
+    env.cfg.prac_cfg.rfm_count = 1;
+    env.cfg.prac_cfg.act_limit = 3;
+    next                       = env.cfg.prac_cfg;
+    next.act_limit             = 0;
+    prac_write_case("limit lowered inside a window, three ACTs", "", next, 3, three,
+                    '{0, 4, 8, 14, 23}, '{0}, cases);
+    prac_write_case("limit lowered inside a window, four ACTs", "limit 3", next, 3, four,
+                    '{0, 4, 8, 12}, '{0}, cases);
+    prac_write_case("Alert after the limit was lowered", "limit 0", next, 3,
+                    '{act, command(CMD_ACT, 0, 0, 1, 0, 1)}, '{4, 12}, '{0, 10}, cases);
+
+    // limit raised from 0 to 3 two cycles after R
+    env.cfg.prac_cfg.act_limit = 0;
+    next.act_limit             = 3;
+    prac_write_case("limit raised inside a window", "limit 0", next, 3, '{act}, '{4}, '{0},
+                    cases);
+
+    // RFM count changed inside a window
+    env.cfg.prac_cfg.act_limit = 0;
+    next                       = env.cfg.prac_cfg;
+    next.rfm_count             = 4;
+    prac_write_case("RFM count raised inside a window, ACT after its one RFMab", "", next, 3,
+                    '{rfm, act}, '{5, 5 + rfm_cycles}, '{0}, cases);
+    env.cfg.prac_cfg.rfm_count = 4;
+    next.rfm_count             = 1;
+    prac_write_case("RFM count lowered inside a window, ACT after one RFMab", "between RFMab",
+                    next, 3, '{rfm, act}, '{5, 5 + rfm_cycles}, '{0}, cases);
+    env.cfg.prac_cfg = saved;
   endfunction
 
   // Timing-safe mode from script cycle 0 with period 100, lead 10 and PRAC-1, so the first

@@ -512,6 +512,7 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     tmc_phy_cmd_t  rfm = command(CMD_RFMAB, 0, 0, 0, 0, 0);
     tmc_phy_cmd_t  mrw = mode_command(CMD_MRW, 8'h00, 8'h08);
     tmc_tb_phy_model phy;
+    tmc_prac_cfg_t   prac_off;
     tmc_tb_log::capture   = 1;
     env.cfg.maintenance   = 1;
 
@@ -526,28 +527,30 @@ class tmc_tb_reset_test extends tmc_tb_seq_test;
     env.cfg.prac_cfg.rfm_count = 1;
     reset_script(fresh_phy(), '{rfm}, '{18}, 5, 15, '{17});
     expect_clean("RFMab of an Alert after a DRAM reset, before the init program", cases);
+    prac_off         = env.cfg.prac_cfg;
+    prac_off.prac_en = 0;
 
     // prac_en written in script cycle 9, so it applies from cycle 10. An Alert obliges by
     // prac_en in the cycle after its edge (R - 1).
     phy = fresh_phy();
-    phy.set_prac(0, 110);
+    phy.set_prac(prac_off, 110);
     reset_script(phy, '{rfm}, '{10}, -1, -1);
     expect_caught("RFMab with no obligation in the first cycle of a prac_en clear",
                   "no Alert obligation open", cases);
     phy = fresh_phy();
-    phy.prac_armed = 0;
-    phy.set_prac(1, 110);
+    phy.set_prac(prac_off, LONG_AGO);
+    phy.set_prac(env.cfg.prac_cfg, 110);
     reset_script(phy, '{rfm}, '{12}, -1, -1, '{10});
     expect_caught("RFMab for an Alert whose edge came the cycle before the prac_en write",
                   "no Alert obligation open", cases);
     phy = fresh_phy();
-    phy.prac_armed = 0;
-    phy.set_prac(1, 110);
+    phy.set_prac(prac_off, LONG_AGO);
+    phy.set_prac(env.cfg.prac_cfg, 110);
     reset_script(phy, '{rfm}, '{12}, -1, -1, '{11});
     expect_clean("RFMab for an Alert whose edge is in the cycle of the prac_en write", cases);
     phy = fresh_phy();
-    phy.prac_armed = 0;
-    phy.set_prac(1, 110);
+    phy.set_prac(prac_off, LONG_AGO);
+    phy.set_prac(env.cfg.prac_cfg, 110);
     reset_script(phy, '{}, '{}, -1, -1, '{11});
     expect_caught("no RFMab for an Alert whose edge is in the cycle of the prac_en write",
                   "no RFMab", cases);
