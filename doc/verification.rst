@@ -680,6 +680,9 @@ The PRAC and refresh tests print their worst case over both subchannels, for exa
    * - ``throttle_scrub_intervals``
      - Intervals throttled for certain, with the scrub ACTs of the hammered subchannel in them
        and those after port 0 had spent its budget
+   * - ``abo_limit_lowered``, ``abo_limit_raised``, ``abo_limit_ts_end``
+     - Rounds whose window took ACTs before and after the ``PRAC_CTRL`` write, and the ACTs of
+       the windows opened after it
    * - ``timing_safe_commands_<bin>``
      - Cadence RFMab and REF compared between the two runs
    * - ``raa_worst_count_<bin>``
@@ -806,6 +809,28 @@ Test plan
        every even interval, so every odd interval is throttled. Each port sends to rows whose
        number modulo 4 is its own, so every ACT names its port. No ACT may fall in a throttled
        interval, its first cycle included
+   * - abo_limit_lowered
+     - One rank at DDR5-3200 with row misses on every port and ``PRAC_CTRL`` 0x30101
+       (PRAC-1, ``act_limit`` 3). In each of eight rounds an Alert edge on subchannel B is
+       followed by a write of 0x101 (``act_limit`` 0) whose access phase is two cycles after
+       R, and a second Alert after the first window has closed. The first window may take
+       three ACTs and the second none. Requires windows with ACTs both before and after the
+       write
+   * - abo_limit_raised
+     - The same with 0x101 at the edge and 0x30101 written two cycles after R. The first
+       window may take no ACT, and the windows after the write must take ACTs
+   * - abo_limit_ts_end
+     - Timing-safe mode (period 1500, lead 24) with ``PRAC_CTRL`` 0x30105. An Alert edge on
+       subchannel B between two cadence windows, and once its window has taken two ACTs,
+       0x100 is written, which ends the mode and clears ``prac_en`` and ``act_limit``. The
+       window keeps its limit of 3 and its obligation is served. Requires four windows with
+       exactly two ACTs when the write applies, and enters the mode again for each
+   * - abo_count_change
+     - ``PRAC_CTRL`` changed between PRAC-4 and PRAC-1 (``act_limit`` 2) inside the windows
+       of Alerts on subchannel B: written two cycles after R either way, after the rank's
+       first RFMab, and with a second Alert after or before the first RFMab that reloads the
+       count to its own ``N``. The last Alert of each round must receive exactly its own
+       ``N`` RFMab, counted on the slots from its R to the next ACT to the rank
    * - second_alert_window
      - One rank, PRAC-1 with ``act_limit`` 1, traffic that opens rows all the time and pairs
        of Alerts 5 to 40 cycles apart. Requires second Alerts that arrive before the first
