@@ -683,6 +683,9 @@ The PRAC and refresh tests print their worst case over both subchannels, for exa
    * - ``abo_limit_lowered``, ``abo_limit_raised``, ``abo_limit_ts_end``
      - Rounds whose window took ACTs before and after the ``PRAC_CTRL`` write, and the ACTs of
        the windows opened after it
+   * - ``scrub_throttle``, ``scrub_throttle_writeback``
+     - Scrub reads and write-backs of each subchannel over the throttled intervals, with the
+       least bound of any interval
    * - ``timing_safe_commands_<bin>``
      - Cadence RFMab and REF compared between the two runs
    * - ``raa_worst_count_<bin>``
@@ -831,6 +834,19 @@ Test plan
        first RFMab, and with a second Alert after or before the first RFMab that reloads the
        count to its own ``N``. The last Alert of each round must receive exactly its own
        ``N`` RFMab, counted on the slots from its R to the next ACT to the rank
+   * - scrub_throttle
+     - ``THR_INTERVAL`` 2000, ``THR_ALERTS`` 0 and ``THR_BUDGET`` 0, with an Alert edge on
+       both subchannels 100 cycles into each of the first five intervals, so intervals 1 to 5
+       are throttled. The scrubber walks lines 0x1800 to 0x183F (row 0 of bank 3 in every
+       bank group of both subchannels) with ``SCRUB_INTERVAL`` 20, while every port sends
+       full-line reads and writes to random rows of banks 0 to 2 and the age cap is 65535.
+       In throttled intervals 1 to 4 no host ACT may issue, and each subchannel must take at
+       least the bound of `Scrubber under throttling`_ of scrub reads and of scrub ACTs
+   * - scrub_throttle_writeback
+     - The same with a correctable error put on every scrubbed line before the scrubber reads
+       it and half of the host requests writes. The host writes answered and not yet issued
+       must reach 31 on each subchannel, so throttled writes fill the write queue, and each
+       subchannel must also take at least the bound less one of scrub write-backs
    * - second_alert_window
      - One rank, PRAC-1 with ``act_limit`` 1, traffic that opens rows all the time and pairs
        of Alerts 5 to 40 cycles apart. Requires second Alerts that arrive before the first
@@ -1079,6 +1095,34 @@ on an earlier version.
    * - All other points
      - 0 of 76
      - Window and quiet rules kept
+
+Scrubber under throttling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrubber's reads and write-backs belong to no port, so in a throttled interval they go on
+while every host request that needs an ACT waits. scrub_throttle counts, per subchannel and
+throttled interval, the RD and RDA to bank 3 (scrub reads), the WR and WRA to bank 3
+(write-backs) and the ACTs to bank 3, and compares each with a lower bound taken from the
+Interface document with margin. Lines alternate between the subchannels and are handled one
+at a time, so an interval of ``I`` cycles holds at least ``floor((I - 64 - B) / T) - 2`` lines
+of both subchannels, half of them on each. Here:
+
+* ``T = SCRUB_INTERVAL + ceil((tRP + tRCD) / 8) + ceil((CL + PHY_RD_LAT + 8) / 8) + 10 + 16``
+  is one line: the interval, an ACT after a precharge, the programmed latency, the 10 cycles
+  of the latency target and 16 cycles for a write batch that has issued nothing to give way.
+  A write-back adds ``ceil((tRP + tRCD) / 8) + 10 + 16``.
+* ``B`` adds ``ceil((tRP + tRFC) / 8) + 8`` for every REFab and ``ceil((tRP + tRFM) / 8) + 8``
+  for every RFMab of either subchannel in the interval.
+* 64 cycles cover host requests inserted ahead of a scrub request, and the two lines in
+  progress at the ends of the interval are not counted.
+
+At DDR5-3200 with ``SCRUB_INTERVAL`` 20, ``T`` is 63 cycles, or 100 with a write-back, and an
+interval with three REFab per subchannel gives at least 10 scrub reads per subchannel (6 with
+write-backs). A row of bank 3 is read at most once every 16 lines (320 cycles or more), far
+longer than the idle time of 64 cycles, and no host request uses bank 3, so every scrub read
+needs its own ACT and the scrub ACTs are held to the same bound. The age cap is raised to 65535 so that no host
+request passes it during the run, because the batch rules for aged requests do not bound the
+wait of a scrub request while every aged request is held by the throttle.
 
 Checker self-test
 ~~~~~~~~~~~~~~~~~

@@ -8,8 +8,8 @@ module tb_top;
   tb_dut_in_t  dut_in;
   tb_dut_out_t dut_out;
 
-  tmc_tb_env      env;
-  tmc_tb_abo_test test;
+  tmc_tb_env        env;
+  tmc_tb_scrub_test test;
 
   always #5 clk = ~clk;
 

@@ -34,4 +34,5 @@ package tmc_tb_pkg;
   `include "tmc_tb_test_rules.svh"
   `include "tmc_tb_test_window.svh"
   `include "tmc_tb_test_abo.svh"
+  `include "tmc_tb_test_scrub.svh"
 endpackage
