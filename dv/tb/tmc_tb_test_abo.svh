@@ -257,7 +257,7 @@ class tmc_tb_abo_test extends tmc_tb_window_test;
   endtask
 
   // PRAC_CTRL changes between PRAC-4 and PRAC-1 (act_limit 2) inside the windows of Alerts on
-  // subchannel B, in four kinds of round:
+  // subchannel B, in six kinds of round:
   //   0: PRAC-4 at the edge, PRAC-1 written two cycles after R
   //   1: PRAC-1 at the edge, PRAC-4 written two cycles after R
   //   2: PRAC-4 at the edge, PRAC-1 written after the rank's first RFMab
@@ -318,8 +318,9 @@ class tmc_tb_abo_test extends tmc_tb_window_test;
         end
         alert_now(sc, alert_cycle, reference_cycle);
         last_word = next_word;
-        tmc_tb_log::info($sformatf("round %0d: second Alert edge in cycle %0d, R %0d, %0d RFMab still owed",
-                                   n, alert_cycle, reference_cycle, phy.obligation[0].rfm_left));
+        tmc_tb_log::info($sformatf(
+                         "round %0d: second Alert edge in cycle %0d, R %0d, with %0d RFMab owed before it",
+                         n, alert_cycle, reference_cycle, phy.obligation[0].rfm_left));
       end
       alert_cycles.push_back(alert_cycle);
       references.push_back(reference_cycle);
