@@ -179,6 +179,12 @@ first RFMab in cycle R or later. The checker requires:
   obligation, so an Alert never gets more than ``N``;
 * no SRE and no clock-change request while an obligation is open, and none open at the end.
 
+Each Alert takes ``prac_en``, ``act_limit`` and ``rfm_count`` from ``PRAC_CTRL`` as it stood
+in cycle A + 1, the cycle that sees the edge. The PHY model keeps the last few values written,
+each from the cycle after the access phase of its write, so a write inside an open window
+changes only the Alerts that come after it. For example, with ``act_limit`` 3 at the edge and
+0 written two cycles after R, the window may still take three ACTs, and the next Alert none.
+
 While ``o_dram_reset_n`` of the subchannel is low the checker keeps no obligation. The first
 cycle with the pin low drops every open one, and an Alert whose reference cycle R or the cycle
 before it has the pin low opens none, so an RFMab sent for such an Alert fails by the rule
@@ -193,7 +199,7 @@ must be at or above the initial threshold, or must have been within the last 40 
 request runs a few cycles behind the counts. An RFMab drawn by a count that the controller kept
 through a DRAM reset, or that a REFsb should have lowered, fails this rule.
 
-A second Alert reloads the count of every awake rank to ``N`` and adds its own window, so a
+A second Alert reloads the count of every awake rank to its own ``N`` and adds its own window, so a
 window that is still waiting for the first RFMab keeps its ACT count and its deadline. A rank
 that had already received the first RFMab of its sequence gets no ACT until the reloaded count
 is served, however many Alerts reload it in the meantime. An RFMab before cycle R still belongs
@@ -674,6 +680,12 @@ The PRAC and refresh tests print their worst case over both subchannels, for exa
    * - ``throttle_scrub_intervals``
      - Intervals throttled for certain, with the scrub ACTs of the hammered subchannel in them
        and those after port 0 had spent its budget
+   * - ``abo_limit_lowered``, ``abo_limit_raised``, ``abo_limit_ts_end``
+     - Rounds whose window took ACTs before and after the ``PRAC_CTRL`` write, and the ACTs of
+       the windows opened after it
+   * - ``scrub_throttle``, ``scrub_throttle_writeback``
+     - Scrub reads and write-backs of each subchannel over the throttled intervals, with the
+       least bound of any interval
    * - ``timing_safe_commands_<bin>``
      - Cadence RFMab and REF compared between the two runs
    * - ``raa_worst_count_<bin>``
@@ -800,6 +812,41 @@ Test plan
        every even interval, so every odd interval is throttled. Each port sends to rows whose
        number modulo 4 is its own, so every ACT names its port. No ACT may fall in a throttled
        interval, its first cycle included
+   * - abo_limit_lowered
+     - One rank at DDR5-3200 with row misses on every port and ``PRAC_CTRL`` 0x30101
+       (PRAC-1, ``act_limit`` 3). In each of eight rounds an Alert edge on subchannel B is
+       followed by a write of 0x101 (``act_limit`` 0) whose access phase is two cycles after
+       R, and a second Alert after the first window has closed. The first window may take
+       three ACTs and the second none. Requires windows with ACTs both before and after the
+       write
+   * - abo_limit_raised
+     - The same with 0x101 at the edge and 0x30101 written two cycles after R. The first
+       window may take no ACT, and the windows after the write must take ACTs
+   * - abo_limit_ts_end
+     - Timing-safe mode (period 1500, lead 24) with ``PRAC_CTRL`` 0x30105. An Alert edge on
+       subchannel B between two cadence windows, and once its window has taken two ACTs,
+       0x100 is written, which ends the mode and clears ``prac_en`` and ``act_limit``. The
+       window keeps its limit of 3 and its obligation is served. Requires four windows with
+       exactly two ACTs when the write applies, and enters the mode again for each
+   * - abo_count_change
+     - ``PRAC_CTRL`` changed between PRAC-4 and PRAC-1 (``act_limit`` 2) inside the windows
+       of Alerts on subchannel B: written two cycles after R either way, after the rank's
+       first RFMab, and with a second Alert after or before the first RFMab that reloads the
+       count to its own ``N``. The last Alert of each round must receive exactly its own
+       ``N`` RFMab, counted on the slots from its R to the next ACT to the rank
+   * - scrub_throttle
+     - ``THR_INTERVAL`` 2000, ``THR_ALERTS`` 0 and ``THR_BUDGET`` 0, with an Alert edge on
+       both subchannels 100 cycles into each of the first five intervals, so intervals 1 to 5
+       are throttled. The scrubber walks lines 0x1800 to 0x183F (row 0 of bank 3 in every
+       bank group of both subchannels) with ``SCRUB_INTERVAL`` 20, while every port sends
+       full-line reads and writes to random rows of banks 0 to 2 and the age cap is 65535.
+       In throttled intervals 1 to 4 no host ACT may issue, and each subchannel must take at
+       least the bound of `Scrubber under throttling`_ of scrub reads and of scrub ACTs
+   * - scrub_throttle_writeback
+     - The same with a correctable error put on every scrubbed line before the scrubber reads
+       it and half of the host requests writes. The host writes answered and not yet issued
+       must reach 31 on each subchannel, so throttled writes fill the write queue, and each
+       subchannel must also take at least the bound less one of scrub write-backs
    * - second_alert_window
      - One rank, PRAC-1 with ``act_limit`` 1, traffic that opens rows all the time and pairs
        of Alerts 5 to 40 cycles apart. Requires second Alerts that arrive before the first
@@ -1049,6 +1096,34 @@ on an earlier version.
      - 0 of 76
      - Window and quiet rules kept
 
+Scrubber under throttling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrubber's reads and write-backs belong to no port, so in a throttled interval they go on
+while every host request that needs an ACT waits. scrub_throttle counts, per subchannel and
+throttled interval, the RD and RDA to bank 3 (scrub reads), the WR and WRA to bank 3
+(write-backs) and the ACTs to bank 3, and compares each with a lower bound taken from the
+Interface document with margin. Lines alternate between the subchannels and are handled one
+at a time, so an interval of ``I`` cycles holds at least ``floor((I - 64 - B) / T) - 2`` lines
+of both subchannels, half of them on each. Here:
+
+* ``T = SCRUB_INTERVAL + ceil((tRP + tRCD) / 8) + ceil((CL + PHY_RD_LAT + 8) / 8) + 10 + 16``
+  is one line: the interval, an ACT after a precharge, the programmed latency, the 10 cycles
+  of the latency target and 16 cycles for a write batch that has issued nothing to give way.
+  A write-back adds ``ceil((tRP + tRCD) / 8) + 10 + 16``.
+* ``B`` adds ``ceil((tRP + tRFC) / 8) + 8`` for every REFab and ``ceil((tRP + tRFM) / 8) + 8``
+  for every RFMab of either subchannel in the interval.
+* 64 cycles cover host requests inserted ahead of a scrub request, and the two lines in
+  progress at the ends of the interval are not counted.
+
+At DDR5-3200 with ``SCRUB_INTERVAL`` 20, ``T`` is 63 cycles, or 100 with a write-back, and an
+interval with three REFab per subchannel gives at least 10 scrub reads per subchannel (6 with
+write-backs). A row of bank 3 is read at most once every 16 lines (320 cycles or more), far
+longer than the idle time of 64 cycles, and no host request uses bank 3, so every scrub read
+needs its own ACT and the scrub ACTs are held to the same bound. The age cap is raised to 65535 so that no host
+request passes it during the run, because the batch rules for aged requests do not bound the
+wait of a scrub request while every aged request is held by the throttle.
+
 Checker self-test
 ~~~~~~~~~~~~~~~~~
 
@@ -1072,7 +1147,11 @@ shorter than the design's or a postponement limit of 0.
        write data
    * - ABO window
      - ACT limit 3 and 0, no RFMab in the window, a window shorter than the design's, N of 2
-       with an ACT after the first RFMab, a second Alert reloading N, an RFM count of 3 taken
+       with an ACT after the first RFMab, a second Alert reloading N, ``act_limit`` lowered
+       from 3 to 0 two cycles after R with three ACTs (passes) and with four, a later Alert
+       under the lowered limit, ``act_limit`` raised from 0 to 3 with one ACT, ``rfm_count``
+       raised from 1 to 4 with an ACT after one RFMab (passes) and lowered from 4 to 1 with
+       the same, an RFM count of 3 taken
        as 4, tRFCsb not postponing the window, a late RFMab after a window postponed by tRFC
        and by tRFM, a late RFMab and one ACT over the limit after a window postponed by tXS,
        a REFab in the reference cycle, a second RFMab with PRAC-1, SRE with an obligation
