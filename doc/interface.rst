@@ -296,7 +296,8 @@ inside tRFCsb of a same-bank refresh is not postponed: its window and ACT count 
 ``8R`` like any other rank.
 
 For every Alert and every rank that is awake at ``8R``, with ``L`` the programmed ACT limit
-(0 to 3), ``N`` the programmed RFM count (1, 2 or 4) and ``tABO`` the programmed window:
+(0 to 3) and ``N`` the programmed RFM count (1, 2 or 4), as programmed in cycle A + 1 of that
+Alert, and ``tABO`` the programmed window:
 
 * At most ``L`` ACTs to the rank are on the slots at CK ``S`` or later before its first RFMab.
 * Its first RFMab is on the slots at a CK no later than ``S + tABO``.
@@ -322,7 +323,10 @@ cycle c - 2, and ``o_phy_clk_chg_req`` of the subchannel does not rise in a cycl
 a cycle with ``i_phy_alert`` high. Once it has risen, it stays high until
 ``i_phy_clk_chg_ack``, whatever Alert does, because every rank is then in self-refresh.
 
-``PRAC_CTRL.prac_en`` is read in cycle A + 1, the cycle that sees the edge. A write in cycle w
+``PRAC_CTRL.prac_en``, ``act_limit`` and ``rfm_count`` are read in cycle A + 1, the cycle that
+sees the edge, because the ACT gate of that cycle already decides an ACT that is on the pins
+in cycle R. A write of ``act_limit`` or ``rfm_count`` applies to later Alerts, and an open
+window keeps the values of its own Alert. A write in cycle w
 (its access phase) applies from cycle w + 1, so with a write that sets ``prac_en`` an Alert opens
 obligations only if its edge is in cycle w or later. An edge in cycle w - 1 has R = w + 1 and
 still opens nothing. A write that clears ``prac_en`` stops new obligations from edges in cycle w
