@@ -105,4 +105,7 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif
 export PLACE_DENSITY      ?= 0.55
+# Hold is repaired before detailed routing on estimated wires, and a tmc_prac layout then missed
+# hold at BC by 1.2 ps on a registered output, so the repair leaves 15 ps to spare.
+export HOLD_SLACK_MARGIN   = 15
 export SKIP_LAST_GASP      = 1
