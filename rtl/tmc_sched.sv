@@ -102,6 +102,7 @@ module tmc_sched
   logic                                               late_tie;
   logic                                               bypass_cur_r;
   logic                                               rq_ready;
+  logic                                               rq_free;
   logic             [  MAX_RANKS-1:0]                 rq_rank_busy;
   logic             [  MAX_RANKS-1:0]                 wq_rank_busy;
   logic                                               wq_empty;
@@ -274,9 +275,10 @@ module tmc_sched
       o_bank_row[bank_index(i_scrub_wr.addr)] == i_scrub_wr.addr.row;
   end
 
-  // read insert: a host read goes first
+  // Read insert: a host read goes first. The host's ready keeps one entry back, so a scrub read
+  // still finds room behind host reads that the throttle holds.
   assign o_rq_ready       = rq_ready;
-  assign o_scrub_rd_ready = rq_ready && !i_rd_ins_valid;
+  assign o_scrub_rd_ready = rq_free && !rd_ins;
   assign scrub_rd_ins     = i_scrub_rd_valid && o_scrub_rd_ready;
   assign rq_ins_valid     = rd_ins || scrub_rd_ins;
 
@@ -299,6 +301,7 @@ module tmc_sched
     .i_ins                (rq_ins),
     .i_ins_scrub          (!rd_ins),
     .o_ready              (rq_ready),
+    .o_free               (rq_free),
     .i_wq_pending         (wq_pending),
     .i_wq_line            (o_wq_line),
     .i_wins_valid         (wins_valid),

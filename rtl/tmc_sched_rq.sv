@@ -20,6 +20,7 @@ module tmc_sched_rq
   input  tmc_rd_ins_t                                         i_ins,
   input  logic                                                i_ins_scrub,
   output logic                                                o_ready,
+  output logic                                                o_free,
   // write queue view for the tie
   input  logic             [   WQ_DEPTH-1:0]                  i_wq_pending,
   // only the insert assertion reads the lines
@@ -113,6 +114,7 @@ module tmc_sched_rq
   logic              [   RQ_DEPTH-1:0]               soon_r;
   logic              [   RQ_CNT_W-1:0]               count_r;
   logic                                              ready_r;
+  logic                                              free_r;
 
   // previous cycle's write insert and the read inserted beside it
   logic                                              wins_prev_valid_r;
@@ -179,6 +181,7 @@ module tmc_sched_rq
   assign alloc       = i_ins_valid ? alloc_oh : '0;
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
   assign o_ready     = ready_r && rst_n;
+  assign o_free      = free_r && rst_n;
 
   // The port looked the line up in the previous cycle's table, and an entry is never reused
   // while it stays valid, so a hit on an entry that is still pending holds the same line.
@@ -369,6 +372,7 @@ module tmc_sched_rq
       soon_r            <= '0;
       count_r           <= '0;
       ready_r           <= 1'b1;
+      free_r            <= 1'b1;
       wins_prev_valid_r <= 1'b0;
       new_valid_r       <= 1'b0;
     end else begin
@@ -381,7 +385,11 @@ module tmc_sched_rq
       // an error completion and a column command never meet, as the fence stops the column slot
       count_r <= count_r + RQ_CNT_W'(i_ins_valid) - RQ_CNT_W'(err_load) - RQ_CNT_W'(col_rd_done);
       scrub_r <= (scrub_r & ~done) | (i_ins_scrub ? alloc : '0);
-      ready_r <= |(~valid_r & ~alloc);
+      // The last free entry is kept for the scrubber, so a host read needs two. Entries freed
+      // in this cycle are not counted until the next one.
+      ready_r <= i_ins_valid ? count_r <= RQ_CNT_W'(RQ_DEPTH - 3) :
+        count_r <= RQ_CNT_W'(RQ_DEPTH - 2);
+      free_r <= |(~valid_r & ~alloc);
       wins_prev_valid_r <= i_wins_valid;
       new_valid_r <= i_ins_valid && !ins_tied && !i_ins_scrub;
     end
@@ -456,8 +464,19 @@ module tmc_sched_rq
 `ifndef SYNTHESIS
   a_insert_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    i_ins_valid |-> ready_r && !valid_r[alloc_idx])
+    i_ins_valid |-> free_r && !valid_r[alloc_idx])
   else $error("read insert without a free entry");
+
+  a_host_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    i_ins_valid && !i_ins_scrub |-> ready_r && count_r <= RQ_CNT_W'(RQ_DEPTH - 2))
+  else $error("host read inserted with fewer than two free entries");
+
+  a_host_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    valid_r & ~scrub_r
+  ) <= RQ_DEPTH - 1)
+  else $error("host reads hold every read queue entry");
 
   a_lookup_line :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -107,6 +107,7 @@ module tmc_sched_wq
   logic              [   WQ_DEPTH-1:0]               soon_r;
   logic              [   WQ_DEPTH-1:0]               full_kind_r;
   logic              [   WQ_CNT_W-1:0]               count_r;
+  logic                                              ready_r;
   logic                                              free_r;
 
   logic                                              wins_prev_valid_r;
@@ -122,6 +123,7 @@ module tmc_sched_wq
   logic              [   WQ_DEPTH-1:0]               mergeable;
   logic              [   WQ_DEPTH-1:0]               alloc_oh;
   logic              [   WQ_IDX_W-1:0]               alloc_idx;
+  logic              [   WQ_DEPTH-1:0]               spare_oh;
   logic              [   WQ_DEPTH-1:0]               alloc;
   logic                                              lookup_ok;
   logic                                              lookup_closed;
@@ -135,6 +137,7 @@ module tmc_sched_wq
   logic                                              do_merge;
   logic                                              do_alloc;
   logic                                              host_alloc;
+  logic                                              host_take;
   logic              [   WQ_DEPTH-1:0]               scrub_cmp;
   logic                                              scrub_match;
   logic                                              scrub_alloc;
@@ -190,6 +193,17 @@ module tmc_sched_wq
     end
   end
 
+  // second free entry, for the host's ready
+  always_comb begin
+    spare_oh = '0;
+    for (int e = WQ_DEPTH - 1; e >= 0; e--) begin
+      if (!valid_r[e] && !alloc_oh[e]) begin
+        spare_oh    = '0;
+        spare_oh[e] = 1'b1;
+      end
+    end
+  end
+
   // Insert checks. The port looked the line up in the previous cycle's table, and an entry is
   // never reused while it stays valid, so a hit still holds unless that entry's WR issued in
   // the previous cycle. The entry is closed while it is one of the two stage 3 candidates.
@@ -210,23 +224,26 @@ module tmc_sched_wq
 
   // An entry picked by stage 2 is closed until stage 3 decides, so the write waits.
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
-  // The write buffer's hold stops every insert that would use it.
-  assign o_ready = rst_n && (i_fence || (!i_wbuf_ins_hold && (merge_hit ? merge_open : free_r)));
+  // The write buffer's hold stops every insert that would use it. A new host entry needs two
+  // free entries, because the last one is kept for the scrub write-back.
+  assign o_ready = rst_n && (i_fence || (!i_wbuf_ins_hold && (merge_hit ? merge_open : ready_r)));
 
   assign do_merge = i_ins_valid && !i_fence && !i_wbuf_ins_hold && merge_hit && merge_open;
-  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !merge_hit && free_r;
+  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !merge_hit && ready_r;
+  assign host_take = i_ins_valid && o_ready;
 
-  // Scrub write-back: taken only in a cycle without a host write, never merged, and dropped
-  // when any entry (issued or not) still holds the line, because that write is newer than the
-  // scrub read. The 32 line compares are registered, so a write-back is answered in the cycle
-  // after it is first offered. An entry allocated in between shows up in the previous write.
+  // Scrub write-back: taken in any cycle in which the host write does not use the insert, never
+  // merged, and dropped when any entry (issued or not) still holds the line, because that write
+  // is newer than the scrub read. The 32 line compares are registered, so a write-back is
+  // answered in the cycle after it is first offered. An entry allocated in between shows up in
+  // the previous write.
   for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_scrub
     assign scrub_cmp[e] = line_r[e] == i_scrub.line;
   end
 
   assign scrub_match = |(scrub_seen_r & valid_r) ||
     (wins_prev_valid_r && wins_prev_line_r == i_scrub.line);
-  assign o_scrub_ready = rst_n && !i_ins_valid && scrub_checked_r &&
+  assign o_scrub_ready = rst_n && !host_take && scrub_checked_r &&
     scrub_line_r == i_scrub.line && (i_fence || scrub_match || (free_r && !i_wbuf_ins_hold));
   assign o_scrub_drop = i_scrub_valid && o_scrub_ready && (i_fence || scrub_match);
   assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
@@ -246,11 +263,11 @@ module tmc_sched_wq
 
   assign do_alloc         = host_alloc || scrub_alloc;
   assign alloc            = do_alloc ? alloc_oh : '0;
-  assign alloc_req        = scrub_alloc ? i_scrub : i_ins;
+  assign alloc_req        = host_take ? i_ins : i_scrub;
   assign merge_oh         = do_merge ? WQ_DEPTH'(1) << merge_idx : '0;
 
   assign o_wbuf_ins_valid = do_merge || do_alloc;
-  assign o_wbuf_ins_idx   = i_ins_valid && merge_hit ? merge_idx : alloc_idx;
+  assign o_wbuf_ins_idx   = do_merge ? merge_idx : alloc_idx;
   assign o_wbuf_ins_merge = do_merge;
   assign o_wbuf_ins_scrub = scrub_alloc;
   assign o_wins_valid     = do_merge || do_alloc;
@@ -396,6 +413,7 @@ module tmc_sched_wq
       full_kind_r       <= '0;
       merged_r          <= '0;
       count_r           <= '0;
+      ready_r           <= 1'b1;
       free_r            <= 1'b1;
       wins_prev_valid_r <= 1'b0;
     end else begin
@@ -404,6 +422,7 @@ module tmc_sched_wq
       pending_r         <= (pending_r & ~wr_done & ~discard) | alloc;
       issued_r          <= wr_done;
       count_r           <= i_fence ? '0 : count_r + WQ_CNT_W'(do_alloc) - WQ_CNT_W'(wr_issued);
+      ready_r           <= do_alloc ? |(~valid_r & ~alloc_oh & ~spare_oh) : |(~valid_r & ~alloc_oh);
       free_r            <= |(~valid_r & ~alloc);
 
       poison_r          <= (poison_r | (i_fill_ue ? fill_done : '0)) & ~alloc;
@@ -619,6 +638,16 @@ module tmc_sched_wq
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_alloc |-> free_r && !valid_r[alloc_idx])
   else $error("write insert without a free entry");
+
+  a_host_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) host_alloc |-> $countones(~valid_r) >= 2)
+  else $error("host write allocated with fewer than two free entries");
+
+  a_host_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    valid_r & ~scrub_r
+  ) <= WQ_DEPTH - 1)
+  else $error("host writes hold every write queue entry");
 
   a_scrub_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(scrub_alloc && (do_merge || host_alloc)))
