@@ -1341,9 +1341,9 @@ module tb_sched;
       prev_wr_acc  = wr_ins_valid && wr_ins_ready;
       prev_wr_line = wr_cur.line;
 
-      // scrub read insert, below a host read of the same cycle
+      // scrub read insert, in a cycle without a host read insert
       if (scrub_rd_valid && scrub_rd_ready) begin
-        if (rd_ins_valid) fail("scrub read taken beside a host read");
+        if (rd_ins_valid && rq_ready) fail("scrub read taken beside a host read");
         touch(scrub_rd.line);
         scrub_pend.push_back(scrub_rd.line);
         void'(scrub_rd_q.pop_front());
@@ -2657,10 +2657,10 @@ module tb_sched;
     if (fewest < 2) fail($sformatf("only %0d reads to the hot row queued at times", fewest));
   endtask
 
-  // Port 3 has spent its ACT budget and fills the write queue with writes to closed banks,
-  // and more of its writes wait at insert. The batch that the high watermark starts can issue
-  // nothing, so it gives way after the stall limit, and the reads of port 0 complete long
-  // before their age cap. Once the budget is back every write issues.
+  // Port 3 has spent its ACT budget and fills the host's share of the write queue with writes
+  // to closed banks, and more of its writes wait at insert. The batch that the high watermark
+  // starts can issue nothing, so it gives way after the stall limit, and the reads of port 0
+  // complete long before their age cap. Once the budget is back every write issues.
   task automatic test_batch_full_wq();
     longint first;
     longint held;
@@ -2669,7 +2669,7 @@ module tb_sched;
     gap_pct = 0;
     gate.port_act_block <= 4'b1000;
     for (int i = 0; i < 40; i++) push_write(compose(0, i % 8, i / 8 % 4, 60 + i / 32, i), '1, 0, 3);
-    while (writes_queued() < WQ_DEPTH) @(posedge clk);
+    while (writes_queued() < WQ_DEPTH - 1) @(posedge clk);
     first = rd_pushed;
     for (int i = 0; i < 24; i++) push_read(compose(1, i % 8, i / 8, 70, i), 0, 0);
     held = 0;
