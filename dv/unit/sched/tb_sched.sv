@@ -363,6 +363,20 @@ module tb_sched;
   longint                 n_scrub_drop;
   longint                 n_scrub_act_blocked;
   longint                 rd_pushed;
+  // cycle from which the current scrub request has been offered, -1 when none is
+  longint                 scrub_rd_since;
+  longint                 scrub_wr_since;
+  // cycles of the last scrub insert of each kind, its wait, and the last scrub commands
+  longint                 scrub_rd_taken_at;
+  longint                 scrub_rd_wait;
+  longint                 scrub_wr_taken_at;
+  longint                 scrub_wr_wait;
+  longint                 scrub_act_at;
+  longint                 scrub_rd_cmd_at;
+  longint                 scrub_wr_cmd_at;
+  // the host limit of each queue is reported once per run
+  bit                     host_rd_over;
+  bit                     host_wr_over;
 
   bit                     tb_open[NUM_BANKS];
   // banks opened by an ACT that no column command has reached yet
@@ -620,6 +634,7 @@ module tb_sched;
         fail($sformatf("ACT for throttled port %0d", act_port));
       end
       if (act_scrub && act_seen_block[0]) n_scrub_act_blocked++;
+      if (act_scrub) scrub_act_at = cycle - 1;
       if (!act_port_queued(act_seen_bank, act_seen_row, act_port, act_scrub)) begin
         fail($sformatf("ACT of bank %0d row %0d names port %0d scrub %0b, which has no request there",
                        act_seen_bank, act_seen_row, act_port, act_scrub));
@@ -741,6 +756,7 @@ module tb_sched;
             ret_q.push_back('{due: cycle + rd_lat, scrub: 1'b1, rmw: 1'b0, idx: 0,
                               data: dram[longint'(line)], poison: dram_poison[longint'(line)]});
             n_scrub_rd++;
+            scrub_rd_cmd_at = cycle;
           end else if (c.cmd inside {CMD_RD, CMD_RDA} && issue[s].tag.kind == RD_HOST) begin
             int slot;
             slot = int'(issue[s].tag.idx);
@@ -776,6 +792,7 @@ module tb_sched;
             sh_free_at[idx] = cycle + 2;
             wr_cmd_cycle[longint'(line)] = cycle;
             n_wr_cmd++;
+            if (sh_scrub[idx]) scrub_wr_cmd_at = cycle;
           end
           // write recovery: an RDA precharges at T + tRTP, which must not come before
           // WR + CWL + 8 + tWR of the bank's last write
@@ -1215,6 +1232,8 @@ module tb_sched;
       scrub_pend.delete();
       scrub_rd_valid <= 1'b0;
       scrub_wr_valid <= 1'b0;
+      scrub_rd_since = -1;
+      scrub_wr_since = -1;
 
       // The next read and write are offered from the first cycle after reset.
       if (!rd_cur_valid && rd_q.size() != 0) begin
@@ -1347,6 +1366,9 @@ module tb_sched;
         touch(scrub_rd.line);
         scrub_pend.push_back(scrub_rd.line);
         void'(scrub_rd_q.pop_front());
+        scrub_rd_taken_at = cycle;
+        scrub_rd_wait = cycle - scrub_rd_since;
+        scrub_rd_since = -1;
       end
 
       // scrub write-back: dropped exactly when a write entry holds the line
@@ -1386,6 +1408,30 @@ module tb_sched;
           n_scrub_wr++;
         end
         void'(scrub_wr_q.pop_front());
+        scrub_wr_taken_at = cycle;
+        scrub_wr_wait = cycle - scrub_wr_since;
+        scrub_wr_since = -1;
+      end
+
+      // One entry of each queue is kept for the scrubber, so host requests hold at most
+      // RQ_DEPTH - 1 read and WQ_DEPTH - 1 write entries.
+      if (!fence) begin
+        int host_rd;
+        int host_wr;
+        host_rd = 0;
+        host_wr = 0;
+        for (int k = 0; k < ROB_DEPTH; k++) host_rd += int'(slot_busy[k] && !slot_issued[k]);
+        for (int e = 0; e < WQ_DEPTH; e++) begin
+          host_wr += int'(sh_alloc[e] && !sh_scrub[e] && cycle < sh_free_at[e]);
+        end
+        if (host_rd > RQ_DEPTH - 1 && !host_rd_over) begin
+          fail($sformatf("host reads hold %0d read queue entries", host_rd));
+          host_rd_over = 1'b1;
+        end
+        if (host_wr > WQ_DEPTH - 1 && !host_wr_over) begin
+          fail($sformatf("host writes hold %0d write queue entries", host_wr));
+          host_wr_over = 1'b1;
+        end
       end
 
       // commands and write buffer reads of the cycle
@@ -1537,6 +1583,7 @@ module tb_sched;
       // Scrub requests carry no lookup. A write-back carries the line as DRAM holds it now, and
       // none is offered for a poisoned line, as the scrubber writes back only corrected data.
       scrub_rd_valid <= scrub_rd_q.size() != 0;
+      if (scrub_rd_q.size() != 0 && scrub_rd_since < 0) scrub_rd_since = cycle + 1;
       if (scrub_rd_q.size() != 0) begin
         tmc_req_t q;
         q      = '0;
@@ -1549,6 +1596,7 @@ module tb_sched;
         void'(scrub_wr_q.pop_front());
       end
       scrub_wr_valid <= scrub_wr_q.size() != 0;
+      if (scrub_wr_q.size() != 0 && scrub_wr_since < 0) scrub_wr_since = cycle + 1;
       if (scrub_wr_q.size() != 0) begin
         tmc_req_t q;
         q      = '0;
@@ -2167,6 +2215,150 @@ module tb_sched;
     if (reads_done(first, 1) != 0) fail("a miss of throttled port 0 completed");
     gate.port_act_block <= '0;
     wait_reads(first, 1, 2000, "the miss of port 0 after the throttle");
+    wait_idle();
+  endtask
+
+  // Scrub requests against full queues. The host requests of the tests below all miss on
+  // rank 0, and the scrub request goes to a closed bank of rank 1 (bank 42).
+  localparam int SCRUB_BANK_BG = 2;
+  localparam int SCRUB_BANK_BA = 2;
+  localparam int SCRUB_WAIT_LIMIT = 3000;
+
+  // The queue is full once the host has been refused for eight cycles, with every pushed
+  // request offered or, for a busy host, with one still offered.
+  task automatic wait_host_full(bit writes, bit busy);
+    int low;
+    low = 0;
+    for (int k = 0; k < SCRUB_WAIT_LIMIT && low < 8; k++) begin
+      @(posedge clk);
+      if (busy ? (writes ? wr_ins_valid && !wr_ins_ready : rd_ins_valid && !rq_ready) :
+          (writes ? wr_q.size() : rd_q.size()) == 0 && !(writes ? wr_ins_ready : rq_ready)) begin
+        low++;
+      end else begin
+        low = 0;
+      end
+    end
+    if (low < 8) fail($sformatf("the host never filled the %s queue", writes ? "write" : "read"));
+  endtask
+
+  // wait for the scrub command offered from cycle offer, or give up after the limit
+  task automatic wait_scrub_cmd(bit writes, longint offer);
+    for (int k = 0; k < SCRUB_WAIT_LIMIT; k++) begin
+      if ((writes ? scrub_wr_cmd_at : scrub_rd_cmd_at) >= offer) return;
+      @(posedge clk);
+    end
+  endtask
+
+  // Checks of one scrub request offered from cycle offer: the wait for its insert, and its ACT
+  // and column command at most act_limit and col_limit cycles after the insert.
+  function automatic void check_scrub(bit writes, longint offer, int wait_limit, int act_limit,
+                                      int col_limit);
+    string  what;
+    longint taken;
+    longint waited;
+    longint col;
+    what  = writes ? "scrub write-back" : "scrub read";
+    taken = writes ? scrub_wr_taken_at : scrub_rd_taken_at;
+    waited = writes ? scrub_wr_wait : scrub_rd_wait;
+    col   = writes ? scrub_wr_cmd_at : scrub_rd_cmd_at;
+    $display("%s offered at cycle %0d, inserted at %0d, ACT at %0d, %s at %0d", what, offer,
+             taken, scrub_act_at, writes ? "WR" : "RD", col);
+    if (taken < offer) begin
+      fail($sformatf("%s offered at cycle %0d never inserted", what, offer));
+      return;
+    end
+    if (waited > wait_limit) begin
+      fail($sformatf("%s waited %0d cycles for its insert, at most %0d allowed", what, waited,
+                     wait_limit));
+    end
+    if (scrub_act_at < taken || scrub_act_at > taken + act_limit) begin
+      fail($sformatf("%s ACT not within %0d cycles of its insert", what, act_limit));
+    end
+    if (col < taken || col > taken + col_limit) begin
+      fail($sformatf("%s %s not within %0d cycles of its insert", what, writes ? "WR" : "RD",
+                     col_limit));
+    end
+  endfunction
+
+  // The entry is in stage 1 in the cycle after its insert and in stage 2 in the one after, so
+  // its ACT is on the slots three cycles after the insert when nothing else wants the row
+  // slot. The broadcast of the ACT sets the row-hit bit two cycles later, and stages 1 and 2
+  // take two more. The bound adds tRCD from the ACT's phase, at most ceil((7 + tRCD) / 8)
+  // cycles, rather than taking the larger of the two. Each bank with host misses can take the
+  // row slot twice (PRE and ACT) and the column slot once ahead of the scrub request.
+  function automatic int scrub_act_cycles(int busy_banks);
+    return 3 + 2 * busy_banks;
+  endfunction
+
+  function automatic int scrub_col_cycles(int busy_banks);
+    return scrub_act_cycles(busy_banks) + 4 + (7 + int'(tim.t_rcd) + 7) / 8 + busy_banks;
+  endfunction
+
+  // Host reads held by the ACT throttle fill the read queue, and a scrub read is then
+  // inserted in the first cycle it is offered and opens its row at once.
+  task automatic test_scrub_full_rd();
+    longint first;
+    longint offer;
+    gap_pct = 0;
+    gate.port_act_block <= '1;
+    first = rd_pushed;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      push_read(compose(0, i % 8, i / 8 % 4, 20 + i, i), 0, i % NUM_PORTS);
+    end
+    wait_host_full(1'b0, 1'b0);
+    offer = cycle + 1;
+    scrub_rd_q.push_back(compose(1, SCRUB_BANK_BG, SCRUB_BANK_BA, 40, 5));
+    wait_scrub_cmd(1'b0, offer);
+    check_scrub(1'b0, offer, 0, scrub_act_cycles(0), scrub_col_cycles(0));
+    if (reads_done(first, RQ_DEPTH) != 0) fail("a host read completed through the throttle");
+    gate.port_act_block <= '0;
+    wait_idle();
+  endtask
+
+  // Host writes held by the ACT throttle fill the write queue, and a scrub write-back is then
+  // taken in the cycle after it is first offered, when the line compares come back.
+  task automatic test_scrub_full_wr();
+    longint wr_before;
+    longint offer;
+    gap_pct = 0;
+    gate.port_act_block <= '1;
+    wr_before = n_wr_cmd;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      push_write(compose(0, i % 8, i / 8 % 4, 20 + i, i), '1, 0, i % NUM_PORTS);
+    end
+    wait_host_full(1'b1, 1'b0);
+    offer = cycle + 1;
+    scrub_wr_q.push_back(compose(1, SCRUB_BANK_BG, SCRUB_BANK_BA, 40, 6));
+    wait_scrub_cmd(1'b1, offer);
+    check_scrub(1'b1, offer, 1, scrub_act_cycles(0), scrub_col_cycles(0));
+    if (n_scrub_drop != 0) fail("the scrub write-back of a line no write holds was dropped");
+    if (n_wr_cmd - wr_before > 1) fail("a host write issued through the throttle");
+    gate.port_act_block <= '0;
+    wait_idle();
+  endtask
+
+  // A host that offers a read or a write in every cycle keeps its queue at its limit, with the
+  // requests going to new rows of two banks, so that each bank frees at most one entry per
+  // tRC. The host then inserts at most two requests in a row before the kept entry is the only
+  // free one, and the scrub request goes in behind them (a write-back one cycle later, as in
+  // the test above).
+  task automatic test_scrub_busy(bit writes);
+    localparam int HOST_BANKS = 2;
+    longint offer;
+    gap_pct = 0;
+    for (int i = 0; i < (writes ? 6 : 8) * (writes ? WQ_DEPTH : RQ_DEPTH); i++) begin
+      if (writes) push_write(compose(0, 1, i % HOST_BANKS, 30 + i, i % 128), '1, 0, i % NUM_PORTS);
+      else push_read(compose(0, 1, i % HOST_BANKS, 30 + i, i % 128), 0, i % NUM_PORTS);
+    end
+    wait_host_full(writes, 1'b1);
+    if (writes ? !wr_ins_valid : !rd_ins_valid) fail("the host stopped offering");
+    offer = cycle + 1;
+    if (writes) scrub_wr_q.push_back(compose(1, SCRUB_BANK_BG, SCRUB_BANK_BA, 41, 7));
+    else scrub_rd_q.push_back(compose(1, SCRUB_BANK_BG, SCRUB_BANK_BA, 41, 8));
+    wait_scrub_cmd(writes, offer);
+    check_scrub(writes, offer, HOST_BANKS + int'(writes), scrub_act_cycles(HOST_BANKS),
+                scrub_col_cycles(HOST_BANKS));
+    if ((writes ? wr_q.size() : rd_q.size()) == 0) fail("the host ran out of requests");
     wait_idle();
   endtask
 
@@ -3251,6 +3443,15 @@ module tb_sched;
     if (!$value$plusargs("ops=%d", ops)) ops = 2000;
     no_final_check = 1'b0;
     n_recovery_rd = 0;
+    scrub_rd_since = -1;
+    scrub_wr_since = -1;
+    scrub_rd_taken_at = -1;
+    scrub_wr_taken_at = -1;
+    scrub_act_at = -1;
+    scrub_rd_cmd_at = -1;
+    scrub_wr_cmd_at = -1;
+    host_rd_over = 1'b0;
+    host_wr_over = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) tb_wr_ck[b] = -100000;
     for (int b = 0; b < NUM_BANKS; b++) tb_act_ck[b] = -100000;
 
@@ -3363,6 +3564,10 @@ module tb_sched;
       "port_throttle": test_port_throttle();
       "scrub":       test_scrub();
       "scrub_throttle": test_scrub_throttle();
+      "scrub_full_rd": test_scrub_full_rd();
+      "scrub_full_wr": test_scrub_full_wr();
+      "scrub_busy_rd": test_scrub_busy(1'b0);
+      "scrub_busy_wr": test_scrub_busy(1'b1);
       "fence_issued": test_fence_issued();
       "batch_len":   test_batch_len();
       "ap_tras_rd":  test_ap_tras(1'b0);
