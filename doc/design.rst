@@ -172,10 +172,21 @@ entry, which we see by comparing the index with the two stage 3 candidates. In t
 ``o_wr_ins_ready`` stays low and the write waits at insert until stage 3 has decided. A write
 without a hit takes a free entry.
 
-A scrub write-back is taken only in a cycle in which no host write is offered. Its line is
-compared with all 32 entries in the cycle it is first offered and the result is registered,
-so the write-back is answered in the next cycle. It is dropped if any valid entry then holds
-the line, counting a write inserted in between, and otherwise takes a free entry.
+One entry of each queue is kept for the patrol scrubber. A host read is inserted only while
+two read-queue entries are free, and a host write needs two free write-queue entries to take a
+new one (a merge needs none), so host requests hold at most 63 read and 31 write entries. The
+two readies stay registered. They count the entries after the previous cycle's insert and
+leave out the entries freed in that cycle. A scrub read or write-back is taken in any cycle in
+which an entry is free and no host request is inserted, even while a host request waits at
+insert. Without the kept entry, host requests held by the ACT throttle could fill a queue for
+a whole interval and shut out the scrubber, whose ACTs the throttle exempts. Stage 1 leaves
+the port gate out for scrub entries, so a scrub entry is picked while every host entry waits
+for its port's budget.
+
+A scrub write-back is never merged. Its line is compared with all 32 entries in the cycle it
+is first offered and the result is registered, so the write-back is answered in the next
+cycle. It is dropped if any valid entry then holds the line, counting a write inserted in
+between, and otherwise takes a free entry.
 
 Pick pipeline
 ~~~~~~~~~~~~~
