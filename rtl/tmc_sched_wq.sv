@@ -117,6 +117,7 @@ module tmc_sched_wq
   // scrub write-back, matched against the entries one cycle ahead
   logic              [   WQ_DEPTH-1:0]               scrub_seen_r;
   logic                                              scrub_checked_r;
+  logic                                              scrub_turn;
   logic              [LINE_ADDR_W-1:0]               scrub_line_r;
 
   logic              [   WQ_DEPTH-1:0]               pend;
@@ -137,7 +138,6 @@ module tmc_sched_wq
   logic                                              do_merge;
   logic                                              do_alloc;
   logic                                              host_alloc;
-  logic                                              host_take;
   logic              [   WQ_DEPTH-1:0]               scrub_cmp;
   logic                                              scrub_match;
   logic                                              scrub_alloc;
@@ -225,26 +225,33 @@ module tmc_sched_wq
   // An entry picked by stage 2 is closed until stage 3 decides, so the write waits.
   // A synchronous reset lands at the end of the cycle, so ready is gated with it directly.
   // The write buffer's hold stops every insert that would use it. A new host entry needs two
-  // free entries, because the last one is kept for the scrub write-back.
-  assign o_ready = rst_n && (i_fence || (!i_wbuf_ins_hold && (merge_hit ? merge_open : ready_r)));
+  // free entries, as the last one is kept for the scrub write-back, and the host gives way in
+  // the scrub write-back's turn.
+  assign o_ready = rst_n && !scrub_turn &&
+    (i_fence || (!i_wbuf_ins_hold && (merge_hit ? merge_open : ready_r)));
 
-  assign do_merge = i_ins_valid && !i_fence && !i_wbuf_ins_hold && merge_hit && merge_open;
-  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !merge_hit && ready_r;
-  assign host_take = i_ins_valid && o_ready;
+  assign do_merge = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !scrub_turn && merge_hit &&
+    merge_open;
+  assign host_alloc = i_ins_valid && !i_fence && !i_wbuf_ins_hold && !scrub_turn && !merge_hit &&
+    ready_r;
 
-  // Scrub write-back: taken in any cycle in which the host write does not use the insert, never
-  // merged, and dropped when any entry (issued or not) still holds the line, because that write
-  // is newer than the scrub read. The 32 line compares are registered, so a write-back is
-  // answered in the cycle after it is first offered. An entry allocated in between shows up in
-  // the previous write.
+  // Scrub write-back: never merged, and dropped when any entry (issued or not) still holds the
+  // line, because that write is newer than the scrub read. The 32 line compares are
+  // registered, so a write-back is answered in the cycle after it is first offered. An entry
+  // allocated in between shows up in the previous write.
+  //
+  // That cycle is the write-back's turn while an entry is free, and the host write waits in it.
+  // The turn comes from registers only, so the host's ready does not wait for the scrubber, and
+  // the write-back does not wait for the host's merge lookup on its way to the write buffer.
   for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_scrub
     assign scrub_cmp[e] = line_r[e] == i_scrub.line;
   end
 
   assign scrub_match = |(scrub_seen_r & valid_r) ||
     (wins_prev_valid_r && wins_prev_line_r == i_scrub.line);
-  assign o_scrub_ready = rst_n && !host_take && scrub_checked_r &&
-    scrub_line_r == i_scrub.line && (i_fence || scrub_match || (free_r && !i_wbuf_ins_hold));
+  assign scrub_turn = scrub_checked_r && free_r;
+  assign o_scrub_ready = rst_n && scrub_turn && scrub_line_r == i_scrub.line &&
+    (i_fence || scrub_match || !i_wbuf_ins_hold);
   assign o_scrub_drop = i_scrub_valid && o_scrub_ready && (i_fence || scrub_match);
   assign scrub_alloc = i_scrub_valid && o_scrub_ready && !o_scrub_drop;
 
@@ -263,11 +270,11 @@ module tmc_sched_wq
 
   assign do_alloc         = host_alloc || scrub_alloc;
   assign alloc            = do_alloc ? alloc_oh : '0;
-  assign alloc_req        = host_take ? i_ins : i_scrub;
+  assign alloc_req        = scrub_alloc ? i_scrub : i_ins;
   assign merge_oh         = do_merge ? WQ_DEPTH'(1) << merge_idx : '0;
 
   assign o_wbuf_ins_valid = do_merge || do_alloc;
-  assign o_wbuf_ins_idx   = do_merge ? merge_idx : alloc_idx;
+  assign o_wbuf_ins_idx   = i_ins_valid && merge_hit && !scrub_turn ? merge_idx : alloc_idx;
   assign o_wbuf_ins_merge = do_merge;
   assign o_wbuf_ins_scrub = scrub_alloc;
   assign o_wins_valid     = do_merge || do_alloc;
