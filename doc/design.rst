@@ -174,19 +174,27 @@ without a hit takes a free entry.
 
 One entry of each queue is kept for the patrol scrubber. A host read is inserted only while
 two read-queue entries are free, and a host write needs two free write-queue entries to take a
-new one (a merge needs none), so host requests hold at most 63 read and 31 write entries. The
-two readies stay registered. They count the entries after the previous cycle's insert and
-leave out the entries freed in that cycle. A scrub read or write-back is taken in any cycle in
-which an entry is free and no host request is inserted, even while a host request waits at
-insert. Without the kept entry, host requests held by the ACT throttle could fill a queue for
-a whole interval and shut out the scrubber, whose ACTs the throttle exempts. Stage 1 leaves
-the port gate out for scrub entries, so a scrub entry is picked while every host entry waits
-for its port's budget.
+new one (a merge needs none), so host requests hold at most 63 read and 31 write entries. Both
+tests come from registers. They count the entries after the previous cycle's insert and leave
+out the entries freed in that cycle. Without the kept entry, host requests held by the
+ACT throttle could fill a queue for a whole interval and shut out the scrubber, whose ACTs the
+throttle exempts. Stage 1 leaves the port gate out for scrub entries, so a scrub entry is
+picked while every host entry waits for its port's budget.
 
-A scrub write-back is never merged. Its line is compared with all 32 entries in the cycle it
-is first offered and the result is registered, so the write-back is answered in the next
-cycle. It is dropped if any valid entry then holds the line, counting a write inserted in
-between, and otherwise takes a free entry.
+A scrub read is taken in any cycle in which a read-queue entry is free and no host read is
+inserted, even while a host read waits at insert. The host's ready is a register, so this
+costs one gate.
+
+A scrub write-back is never merged. Its line is compared with all 32 entries in the cycle it is
+first offered and the result is registered, so the write-back is answered in the next cycle.
+While an entry is free, that cycle is the write-back's turn, in which ``o_wr_ins_ready`` is low
+and the write-back is taken whatever the host offers. We do not let the write-back wait for the
+host instead, because whether a host write goes in depends on its merge lookup, which settles
+late in the cycle, and that lookup would then sit in front of the write buffer's insert select.
+The turn comes from registers only, so the host's ready has no path from the scrubber. The
+write-back is dropped if any valid entry then holds the line, counting a write inserted in
+between, and otherwise takes a free entry. A host write to the line that waited in the turn goes
+in a cycle later and merges into the write-back's entry, so the host data still wins.
 
 Pick pipeline
 ~~~~~~~~~~~~~
