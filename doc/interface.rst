@@ -1169,6 +1169,10 @@ the top line address to 0. Lines at or above the programmed capacity are skipped
 read. Each line is mapped by the address map of the host ports to its subchannel and DRAM
 address and read through that subchannel's read queue at QoS class 0. One line is handled at a
 time, and a scrub read is inserted at least ``scrub_interval`` cycles after the previous one.
+One entry of each queue is kept for the patrol scrubber, so host requests use at most 63 read
+and 31 write entries. A scrub read is taken in any cycle in which a read-queue entry is free
+and no host read is inserted. Host requests that the throttle holds therefore never keep the
+scrubber out.
 Each time ``scrub_en`` is set the walk starts again at ``scrub_start``, and clearing
 ``scrub_en`` stops it once the current line is finished. The range must only be changed while
 the scrubber is disabled.
@@ -1190,8 +1194,9 @@ in DRAM, in either of these cases:
    write-back is taken.
 2. In the cycle the write-back is taken, a write-queue entry holds the line.
 
-A write-back is taken only in a cycle with no host write insert on its subchannel. The host
-write therefore always wins. For example, if port 2 writes line L while the scrub read of L is
+A write-back is taken or dropped in the cycle after it is first offered, and in that cycle the
+write queue of its subchannel takes no host write. A host write to the line that waits then
+merges into the write-back's entry a cycle later, so the host write always wins. For example, if port 2 writes line L while the scrub read of L is
 in flight and returns CE, the write-back of L is dropped and the next read of L returns the
 data of port 2, whether its WR was issued before or after the scrub read.
 

@@ -31,7 +31,8 @@ Built and tested at the top level:
   never interleaved, under backpressure on any port.
 - Address map from registers with XOR hashing of the subchannel, bank-group and bank bits. QoS
   classes from AxQOS.
-- Per subchannel a 64-entry read queue and a 32-entry write queue with a three-stage FR-FCFS
+- Per subchannel a 64-entry read queue and a 32-entry write queue, one entry of each kept for
+  the patrol scrubber, with a three-stage FR-FCFS
   pick pipeline, two command slots per cycle on chosen CK phases, and two candidates per slot
   (the oldest of each half of the bank groups), of which the issue stage takes the first that
   passes its re-check. Write batching by watermark, with batches that end exactly at
