@@ -1,17 +1,11 @@
-// ABO window of one rank: remaining RFMab count, and the ACT count and deadline of the
-// earliest Alert still waiting for the first RFMab
+// ABO window of one rank: remaining RFMab count, and the ACT count, ACT limit and deadline of
+// the earliest Alert still waiting for the first RFMab
 //
-// The start pulse comes in cycle R, whose commands on the pins are the ones we see. The window
-// therefore already covers the commands of the start cycle: its ACT is counted and its RFMab is
-// the first of the new sequence. The deadline is kept as a CK countdown from phase 0 of the
-// cycle on the pins, and the gates are registered from next-state values, the ACT gate also
-// for one more ACT than we have seen. Until the first RFMab the earliest Alert's window binds,
-// because it has counted every ACT that a later one has, so we keep its count and the earliest
-// deadline. The RFM count and the ACT limit come with the start pulse, as read in the cycle
-// that saw the edge, and each window keeps them: a later write applies to later Alerts only.
-// The kept count is checked against the smallest limit of the Alerts it stands for. A window
-// opens in the cycle of the start pulse (R), so the gates of R come from the limit read in the
-// cycle before, and from the kept count when an earlier Alert still waits.
+// The start pulse comes in cycle R, and the window already covers the commands on the pins in
+// R. Each window keeps the RFM count and ACT limit read in A + 1, and a kept count that stands
+// for several Alerts is checked against the smallest of their limits. Gates are registered from
+// next-state values, the ACT gate also for one more ACT, and the gates of R from the values of
+// A + 1, because the window's own registers do not hold the new Alert there yet.
 module tmc_prac_abo
   import tmc_pkg::*;
 #(
