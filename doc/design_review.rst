@@ -811,3 +811,32 @@ here.
        period in proportion to its linked delays with a wire allowance, and sign-off judges
        setup and hold at both corners.
      - ``make synth`` (boundary check), ``make pnr``
+   * - 69
+     - A write of ``PRAC_CTRL.act_limit`` inside an open ABO window changed that window's
+       limit: a lowered limit fired the manager's own assertions on an ACT that the gate had
+       already let through, and a raised one let ACTs into a window that opened at limit 0.
+     - High
+     - Each window keeps the ACT limit and RFM count read in cycle A + 1, and a count kept for
+       several Alerts is held to the smallest of their limits. Gates and assertions use the
+       kept values.
+     - PRAC unit ctrl_lower_*, ctrl_raise_*, ctrl_count_*, ctrl_ts_off_*, top-level
+       abo_limit_lowered, abo_limit_raised, abo_limit_ts_end, abo_count_change, the ABO proof
+       with both fields free in every cycle
+   * - 70
+     - Host reads held by the throttle filled the read queue for a whole interval, and a scrub
+       read needed a free entry in a cycle without a host insert, so the scrubber stopped. The
+       write-back had the same shape in the write queue.
+     - High
+     - One entry of each queue is kept for the scrubber. A scrub read goes in whenever no host
+       read is inserted, and a scrub write-back takes the cycle after its offer, in which the
+       write queue takes no host write.
+     - Scheduler unit scrub_full_rd, scrub_full_wr, scrub_busy_rd, scrub_busy_wr, top-level
+       scrub_throttle, scrub_throttle_writeback
+   * - 71
+     - The port sections took half of the wire allowance out of a registered output's own
+       delay, which an unplaced netlist underestimates, so every registered output of tmc_prac
+       missed its budget after layout by up to 77 ps.
+     - Medium
+     - No boundary is crossed before 140 ps plus half the allowance, and the receiving side
+       gives up the difference.
+     - ``make synth`` (boundary check), ``make pnr UNIT=tmc_prac``
