@@ -159,8 +159,10 @@ report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -
 set wire_allowance [expr {$clk_period * 0.05}]
 # A registered output needs its flop's clock-to-output and the flow's output buffer after
 # layout, which the unplaced netlist underestimates: 131.6 ps at WC in a tmc_prac layout
-# (DFFHQx4 into BUFx3). No boundary is therefore crossed earlier than this floor plus the
-# driver's half of the allowance, and the receiving side gives up the difference.
+# (DFFHQx4 into BUFx3). No output of a target is therefore budgeted less than this floor, and
+# an input wired straight from it gives up the difference. An input that the floor would
+# raise on its own could sit on a path through its target, whose output keeps its figure, so
+# inputs are only moved with their drivers.
 set launch_floor 140.0
 
 proc worse {old new larger} {
@@ -298,6 +300,8 @@ proc ceil_tenth {value} {
 }
 
 set budgets [dict create]
+set all_figures [dict create]
+set raised [dict create]
 set target_of [dict create]
 set through_of [dict create]
 set connections {}
@@ -364,8 +368,15 @@ foreach module $sections {
       if {$latest != "" && $need != ""} {
         set length [expr {$latest + $clk_period - $need}]
         set point [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
-        set point [expr {max($point, $launch_floor + $wire_allowance / 2.0)}]
         set share [expr {[dict exists $through_of $module $port] ? 0.0 : $wire_allowance / 2.0}]
+        if {$kind == "output" && $point - $share < $launch_floor} {
+          set shift [expr {$launch_floor + $share - $point}]
+          set point [expr {$point + $shift}]
+          if {[dict exists $raised $module $port]} {
+            set shift [expr {max($shift, [dict get $raised $module $port])}]
+          }
+          dict set raised $module $port $shift
+        }
         set max [expr {$kind == "input" ? $point + $share : $clk_period - $point + $share}]
       }
       if {$earliest != ""} {
@@ -382,6 +393,51 @@ foreach module $sections {
   if {$instances == {}} {
     error "sections: $module has no instance in $::env(DESIGN_NAME)"
   }
+  dict set all_figures $module [list $instances $figures]
+}
+
+# An input wired straight from a raised output moves with it. One behind the glue of a wiring
+# level keeps its figure.
+set moved_to [dict create]
+foreach {module port entered} $connections {
+  if {![dict exists $raised $module $port]} {
+    continue
+  }
+  set inst [string range $entered 0 [expr {[string last / $entered] - 1}]]
+  if {![dict exists $target_of $inst]} {
+    continue
+  }
+  set load_module [dict get $target_of $inst]
+  set load_port [string range $entered [expr {[string last / $entered] + 1}] end]
+  lassign [dict get $all_figures $load_module] instances figures
+  lassign [dict get $figures $load_port] kind max min
+  if {$max == ""} {
+    continue
+  }
+  set max [expr {$max + [dict get $raised $module $port]}]
+  if {![dict exists $moved_to $load_module $load_port]
+      || $max > [dict get $moved_to $load_module $load_port]} {
+    dict set moved_to $load_module $load_port $max
+  }
+}
+set moved 0
+dict for {load_module ports} $moved_to {
+  lassign [dict get $all_figures $load_module] instances figures
+  dict for {load_port max} $ports {
+    lassign [dict get $figures $load_port] kind old_max min
+    dict set figures $load_port [list $kind [expr {max($old_max, $max)}] $min]
+    incr moved
+  }
+  dict set all_figures $load_module [list $instances $figures]
+}
+set lifted 0
+dict for {module ports} $raised {
+  incr lifted [dict size $ports]
+}
+puts "sections: $lifted outputs raised to the launch floor, $moved inputs moved with them"
+
+foreach module $sections {
+  lassign [dict get $all_figures $module] instances figures
 
   # A bit that no timed path reaches (a constant or a bit without loads) is on no path of the
   # chip, and gets no delay, so that a layout never times a path through it tighter than its
