@@ -69,10 +69,23 @@ $(call netlist,$(1)): syn/config.mk syn/constraint.sdc
 endef
 $(foreach run,$(RUNS),$(eval $(call synth_rule,$(run))))
 
-$(REPORTS)/timing_summary.txt: $(NETLISTS) syn/timing.tcl syn/constraint.sdc syn/port_delays.sdc $(wildcard syn/ports/$(TOP).sdc)
+# Ports on paths through each layout target, from its own netlist. The host ports are modules
+# of the tmc_top netlist, one per PORT parameter, which only numbers the port, so the first
+# stands for all four.
+THROUGH := $(OUT)/through
+$(THROUGH)/%.txt: syn/through.tcl
+	mkdir -p $(THROUGH)
+	NETLIST=$(call netlist,$(if $(filter tmc_axi_port,$*),tmc_top,$*)) OUT=$@ \
+	  DESIGNS='$(if $(filter tmc_axi_port,$*),tmc_axi_port$$tmc_top.g_port\[0\].u_port,$*)' \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 sta -no_init -no_splash -exit syn/through.tcl \
+	  > $(THROUGH)/$*.log 2>&1 || { tail -5 $(THROUGH)/$*.log; exit 1; }
+$(foreach target,$(SECTIONS),$(eval $(THROUGH)/$(target).txt: $(call netlist,$(if $(filter tmc_axi_port,$(target)),tmc_top,$(target)))))
+
+$(REPORTS)/timing_summary.txt: $(NETLISTS) $(foreach target,$(SECTIONS),$(THROUGH)/$(target).txt) \
+  syn/timing.tcl syn/constraint.sdc syn/port_delays.sdc $(wildcard syn/ports/$(TOP).sdc)
 	mkdir -p $(REPORTS)
 	DESIGN_NAME=$(TOP) NETLISTS='$(NETLISTS)' LEVELS='$(LEVELS)' TRACE='$(TRACE)' \
-	  SECTIONS='$(SECTIONS)' \
+	  SECTIONS='$(SECTIONS)' THROUGH_DIR=$(THROUGH) \
 	  REPORTS_DIR=$(REPORTS) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(REPORTS)/timing.log
 

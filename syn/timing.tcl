@@ -245,52 +245,16 @@ proc outside_loads {hier_pin} {
 }
 
 # Ports of a target on a path that only passes through it. Both ends of such a path would give
-# up half of the allowance, which leaves a short path less than its own delay, so we mark them
-# from the target's worst paths from an input to an output. The first and last leaf pins of a
-# path inside the target sit on the nets named after its ports. Asking for every such path held
-# over 20 GB on the whole design, so we take the worst few thousand per instance.
-set through_paths 2000
-proc through_ports {inst} {
-  set ins {}
-  set outs {}
-  foreach pin [get_pins -of_objects $inst] {
-    if {[lsearch -exact {clk rst_n} [get_property $pin lib_pin_name]] >= 0} {
-      continue
-    }
-    if {[get_property $pin direction] == "input"} {
-      lappend ins $pin
-    } else {
-      lappend outs $pin
-    }
-  }
+# up half of the allowance, which leaves a short path less than its own delay, so they give up
+# none. syn/through.tcl lists them from the target's own netlist, where every input and output
+# is a path end, because asking the linked design for every such path held over 20 GB.
+proc through_ports {module} {
   set ports [dict create]
-  if {$ins == {} || $outs == {}} {
-    return $ports
+  set file [open $::env(THROUGH_DIR)/$module.txt]
+  foreach port [split [string trim [read $file]] "\n"] {
+    dict set ports $port 1
   }
-  set name [get_full_name $inst]
-  foreach path_end [find_timing_paths -path_delay max -through $ins -through $outs \
-                      -group_path_count $::through_paths -endpoint_path_count 1] {
-    set inside {}
-    foreach point [get_property $path_end points] {
-      set pin [get_property $point pin]
-      if {[string first "$name/" [get_full_name $pin]] == 0} {
-        lappend inside $pin
-      }
-    }
-    foreach leaf [list [lindex $inside 0] [lindex $inside end]] {
-      if {$leaf == ""} {
-        continue
-      }
-      set net [get_nets -quiet -of_objects $leaf]
-      if {$net == ""} {
-        continue
-      }
-      set port [get_pins -quiet [get_full_name $net]]
-      if {[llength $port] == 1 && [get_property $port is_hierarchical]} {
-        dict set ports [get_property $port lib_pin_name] 1
-      }
-    }
-  }
+  close $file
   return $ports
 }
 
@@ -315,7 +279,7 @@ foreach module $sections {
     }
     lappend instances [lindex $unit 0]
     dict set target_of [lindex $unit 0] $module
-    set through [through_ports [lindex $unit 3]]
+    set through [through_ports $module]
     foreach port [dict keys $through] {
       dict set through_of $module $port 1
     }
