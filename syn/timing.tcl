@@ -360,39 +360,70 @@ foreach module $sections {
   dict set all_figures $module [list $instances $figures]
 }
 
-# An input wired straight from a raised output moves with it. One behind the glue of a wiring
-# level keeps its figure.
-set moved_to [dict create]
-foreach {module port entered} $connections {
-  if {![dict exists $raised $module $port]} {
-    continue
+# An input wired straight from a raised output moves with it, and a target that such an input
+# passes through moves its through outputs as far, whose loads then move in turn. We do not
+# know which through output a moved input reaches, so all of them move. A port moves once by
+# the largest shift that reaches it. An input behind the glue of a wiring level keeps its
+# figure.
+set applied $raised
+proc move {module port shift} {
+  global all_figures applied
+  set done [expr {[dict exists $applied $module $port] ? [dict get $applied $module $port] : 0.0}]
+  if {$shift <= $done} {
+    return 0
   }
-  set inst [string range $entered 0 [expr {[string last / $entered] - 1}]]
-  if {![dict exists $target_of $inst]} {
-    continue
-  }
-  set load_module [dict get $target_of $inst]
-  set load_port [string range $entered [expr {[string last / $entered] + 1}] end]
-  lassign [dict get $all_figures $load_module] instances figures
-  lassign [dict get $figures $load_port] kind max min
+  lassign [dict get $all_figures $module] instances figures
+  lassign [dict get $figures $port] kind max min
   if {$max == ""} {
-    continue
+    return 0
   }
-  set max [expr {$max + [dict get $raised $module $port]}]
-  if {![dict exists $moved_to $load_module $load_port]
-      || $max > [dict get $moved_to $load_module $load_port]} {
-    dict set moved_to $load_module $load_port $max
-  }
+  set step [expr {$kind == "input" ? $shift - $done : $done - $shift}]
+  dict set figures $port [list $kind [expr {$max + $step}] $min]
+  dict set all_figures $module [list $instances $figures]
+  dict set applied $module $port $shift
+  return 1
 }
+
+set pending $raised
 set moved 0
-dict for {load_module ports} $moved_to {
-  lassign [dict get $all_figures $load_module] instances figures
-  dict for {load_port max} $ports {
-    lassign [dict get $figures $load_port] kind old_max min
-    dict set figures $load_port [list $kind [expr {max($old_max, $max)}] $min]
-    incr moved
+while {[dict size $pending] > 0} {
+  set reached [dict create]
+  foreach {module port entered} $connections {
+    if {![dict exists $pending $module $port]} {
+      continue
+    }
+    set inst [string range $entered 0 [expr {[string last / $entered] - 1}]]
+    if {![dict exists $target_of $inst]} {
+      continue
+    }
+    set load_module [dict get $target_of $inst]
+    set load_port [string range $entered [expr {[string last / $entered] + 1}] end]
+    if {[move $load_module $load_port [dict get $pending $module $port]]} {
+      incr moved
+      dict lappend reached $load_module $load_port
+    }
   }
-  dict set all_figures $load_module [list $instances $figures]
+  set pending [dict create]
+  dict for {module ports} $reached {
+    set shift 0.0
+    foreach port $ports {
+      if {[dict exists $through_of $module $port]} {
+        set shift [expr {max($shift, [dict get $applied $module $port])}]
+      }
+    }
+    if {$shift > 0.0 && [dict exists $through_of $module]} {
+      set figures [lindex [dict get $all_figures $module] 1]
+      foreach port [dict keys [dict get $through_of $module]] {
+        if {![dict exists $figures $port]} {
+          continue
+        }
+        lassign [dict get $figures $port] kind
+        if {$kind == "output" && [move $module $port $shift]} {
+          dict set pending $module $port $shift
+        }
+      }
+    }
+  }
 }
 set lifted 0
 dict for {module ports} $raised {
