@@ -341,6 +341,9 @@ its own registered copy of the previous cycle's slots:
   refresh and quiet rules never need a correction. There are six instances, for the two
   column candidates, the two row candidates, the idle bank and the maintenance rank, and
   they share one table. The masks all come from registers, so the correction is ready early in the cycle.
+  The table also registers, per delay and issue phase, whether the next command can still
+  issue within two cycles, and ``tmc_sched_soon`` applies those flags to the ``*_soon``
+  vectors of every bank for stage 1, with ``o_faw_next_soon`` for tFAW.
   The table lags the engine's delay table by a cycle, which matters only after a change of
   the active timing set (see `Timing set change`_).
 * **ACT gates.** The PRAC manager gives each ACT gate twice, as it stands and after one more
@@ -403,6 +406,13 @@ depend on the direction, so a write that would be held by the cap for the next b
 counts as ready for its own. An entry in stage 3 keeps its bit, so a candidate that fails its
 re-check does not make its queue look empty for a cycle. The rule is an OR over the 64 or 32
 registered bits of each queue and adds nothing behind stage 3.
+
+The bits must show one consistent cycle, or a batch gives way to a request that cannot issue.
+The engine's ``*_soon`` vectors lack the commands of the previous cycle, while the bank table
+already shows them, so without a correction a bank precharged in cycle t looks closed and
+ready for an ACT in stage 1 of t + 1, although tRP has just started. ``tmc_sched_soon``
+clears, for every bank, the soon bits that the previous cycle's commands rule out, with the
+same rules as the mask correction (see `Registered slots`_).
 
 The batch counts follow the issued column commands, while stage 3 already holds the
 candidates picked in the previous cycle. A WR there issues only while the batch still has room

@@ -36,6 +36,7 @@ rtl/tmc_sched_rq_pick.sv
 rtl/tmc_sched_wq.sv
 rtl/tmc_sched_corr_table.sv
 rtl/tmc_sched_corr.sv
+rtl/tmc_sched_soon.sv
 rtl/tmc_sched_issue.sv
 rtl/tmc_sched.sv
 rtl/tmc_ecc_enc.sv

@@ -56,6 +56,7 @@ module tmc_sched
   input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_pre_mask,
   input  tmc_rank_mask_t [MAX_RANKS-1:0]                  i_rank_mask,
   input  logic           [MAX_RANKS-1:0][ NUM_PHASES-1:0] i_faw_next_mask,
+  input  logic           [MAX_RANKS-1:0]                  i_faw_next_soon,
   input  tmc_delay_t                                      i_delay_next    [NUM_DELAYS],
   input  logic           [NUM_BANKS-1:0]                  i_act_soon,
   input  logic           [NUM_BANKS-1:0]                  i_rd_soon,
@@ -130,6 +131,8 @@ module tmc_sched
   tmc_sched_event_t [  NUM_SLOTS-1:0]                 sched_event;
   logic             [  NUM_BANKS-1:0]                 miss_ok;
   logic             [  NUM_BANKS-1:0]                 act_ok;
+  logic             [  NUM_BANKS-1:0]                 rd_soon;
+  logic             [  NUM_BANKS-1:0]                 wr_soon;
   logic             [  NUM_BANKS-1:0]                 ahead_rd;
   logic             [  NUM_BANKS-1:0]                 ahead_wr;
   logic                                               credit_ok;
@@ -310,7 +313,7 @@ module tmc_sched
     .i_fwd_ok             (wq_fwd_ok),
     .o_late_tie           (late_tie),
     .i_event              (sched_event),
-    .i_rd_soon            (i_rd_soon),
+    .i_rd_soon            (rd_soon),
     .i_miss_ok            (miss_ok),
     .i_act_ok             (act_ok),
     .i_credit_ok          (credit_ok),
@@ -414,8 +417,8 @@ module tmc_sched
     .i_fill_idx           (i_fill_idx),
     .i_fill_ue            (i_fill_ue),
     .i_event              (sched_event),
-    .i_rd_soon            (i_rd_soon),
-    .i_wr_soon            (i_wr_soon),
+    .i_rd_soon            (rd_soon),
+    .i_wr_soon            (wr_soon),
     .i_miss_ok            (miss_ok),
     .i_act_ok             (act_ok),
     .i_fence              (i_fence),
@@ -552,10 +555,15 @@ module tmc_sched
     .i_pre_mask     (i_pre_mask),
     .i_rank_mask    (i_rank_mask),
     .i_faw_next_mask(i_faw_next_mask),
+    .i_faw_next_soon(i_faw_next_soon),
     .i_delay_next   (i_delay_next),
     .i_act_soon     (i_act_soon),
+    .i_rd_soon      (i_rd_soon),
+    .i_wr_soon      (i_wr_soon),
     .i_pre_soon     (i_pre_soon),
     .o_miss_ok      (miss_ok),
+    .o_rd_soon      (rd_soon),
+    .o_wr_soon      (wr_soon),
     .i_rq_chk_hit   (rq_chk_hit),
     .i_wq_chk_hit   (wq_chk_hit),
     .i_aged_hit     (rq_aged_hit | wq_aged_hit),

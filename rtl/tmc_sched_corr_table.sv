@@ -1,23 +1,27 @@
-// Block masks of the previous-cycle correction, one per delay and issue phase
+// Block masks and soon flags of the previous-cycle correction, one per delay and issue phase
 //
 // The correction needs, for a command at phase p of the previous cycle, the phases that a delay
-// leaves legal in the current one. That depends on the timing set only, so we work it out for
-// all eight phases here and register it. The correction is then an 8-to-1 select by the
-// registered phase, and the timing engine's delay table is off every path to the slots.
+// leaves legal in the current one, and whether the delay still lets the next command issue
+// within two cycles. That depends on the timing set only, so we work it out for all eight
+// phases here and register it. The correction is then an 8-to-1 select by the registered phase,
+// and the timing engine's delay table is off every path to the slots.
 module tmc_sched_corr_table
   import tmc_pkg::*;
   import tmc_timing_pkg::*;
 (
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  tmc_delay_t                   i_delay[NUM_DELAYS],
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  tmc_delay_t                    i_delay[NUM_DELAYS],
   // only the assertion reads the slots
-  input  tmc_phy_cmd_t [NUM_SLOTS-1:0] i_prev,
-  output tmc_block_t                   o_block[NUM_DELAYS]
+  input  tmc_phy_cmd_t [ NUM_SLOTS-1:0] i_prev,
+  output tmc_block_t                    o_block[NUM_DELAYS],
+  output logic         [NUM_PHASES-1:0] o_soon [NUM_DELAYS]
 );
 
-  tmc_block_t block_nxt[NUM_DELAYS];
-  tmc_block_t block_r  [NUM_DELAYS];
+  tmc_block_t                  block_nxt[NUM_DELAYS];
+  tmc_block_t                  block_r  [NUM_DELAYS];
+  logic       [NUM_PHASES-1:0] soon_nxt [NUM_DELAYS];
+  logic       [NUM_PHASES-1:0] soon_r   [NUM_DELAYS];
 
   // verilator lint_off UNUSEDSIGNAL
   // only the mask of the reload matters here
@@ -30,12 +34,23 @@ module tmc_sched_corr_table
     end
     return masks;
   endfunction
+
+  function automatic logic [NUM_PHASES-1:0] soon_of(tmc_delay_t delay);
+    logic             [NUM_PHASES-1:0] soon;
+    tmc_reload_pick_t                  pick;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      pick    = reload_at(delay, PHASE_W'(p));
+      soon[p] = pick.legal.soon;
+    end
+    return soon;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
       block_nxt[k] = masks_of(i_delay[k]);
+      soon_nxt[k]  = soon_of(i_delay[k]);
     end
   end
 
@@ -45,10 +60,12 @@ module tmc_sched_corr_table
     /*verilator unroll_disable*/
     for (int k = 0; k < NUM_DELAYS; k++) begin
       block_r[k] <= block_nxt[k];
+      soon_r[k]  <= soon_nxt[k];
     end
   end
 
   assign o_block = block_r;
+  assign o_soon  = soon_r;
 
 `ifndef SYNTHESIS
   // The register lags the delay table by a cycle. After a change of the active set it holds the
@@ -63,7 +80,7 @@ module tmc_sched_corr_table
       i_prev[1].cmd inside {CMD_ACT, CMD_PREPB, CMD_MRR});
     settled = 1'b1;
     for (int k = 0; k < NUM_DELAYS; k++) begin
-      if (block_r[k] != block_nxt[k]) begin
+      if (block_r[k] != block_nxt[k] || soon_r[k] != soon_nxt[k]) begin
         settled = 1'b0;
       end
     end

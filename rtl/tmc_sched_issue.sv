@@ -41,10 +41,16 @@ module tmc_sched_issue
   input  logic             [ NUM_BANKS-1:0][NUM_PHASES-1:0] i_pre_mask,
   input  tmc_rank_mask_t   [ MAX_RANKS-1:0]                 i_rank_mask,
   input  logic             [ MAX_RANKS-1:0][NUM_PHASES-1:0] i_faw_next_mask,
+  input  logic             [ MAX_RANKS-1:0]                 i_faw_next_soon,
   input  tmc_delay_t                                        i_delay_next   [NUM_DELAYS],
   input  logic             [ NUM_BANKS-1:0]                 i_act_soon,
+  input  logic             [ NUM_BANKS-1:0]                 i_rd_soon,
+  input  logic             [ NUM_BANKS-1:0]                 i_wr_soon,
   input  logic             [ NUM_BANKS-1:0]                 i_pre_soon,
+  // stage 1 view: the soon bits with the previous cycle's commands applied
   output logic             [ NUM_BANKS-1:0]                 o_miss_ok,
+  output logic             [ NUM_BANKS-1:0]                 o_rd_soon,
+  output logic             [ NUM_BANKS-1:0]                 o_wr_soon,
   // queue checks against the registered candidates
   input  logic             [   NUM_CHK-1:0]                 i_rq_chk_hit,
   input  logic             [   NUM_CHK-1:0]                 i_wq_chk_hit,
@@ -330,15 +336,34 @@ module tmc_sched_issue
 
   assign prev_act = prev_r[1].valid && prev_r[1].cmd == CMD_ACT;
 
-  tmc_block_t corr_block[NUM_DELAYS];
+  tmc_block_t                  corr_block[NUM_DELAYS];
+  logic       [NUM_PHASES-1:0] corr_soon [NUM_DELAYS];
+  logic       [ NUM_BANKS-1:0] soon_act;
+  logic       [ NUM_BANKS-1:0] soon_rd;
+  logic       [ NUM_BANKS-1:0] soon_wr;
+  logic       [ NUM_BANKS-1:0] soon_pre;
 
   tmc_sched_corr_table u_corr_table (
     .clk    (clk),
     .rst_n  (rst_n),
     .i_delay(i_delay_next),
     .i_prev (prev_r),
-    .o_block(corr_block)
+    .o_block(corr_block),
+    .o_soon (corr_soon)
   );
+
+  tmc_sched_soon u_soon (
+    .i_prev         (prev_r),
+    .i_soon         (corr_soon),
+    .i_faw_next_soon(i_faw_next_soon),
+    .o_act          (soon_act),
+    .o_rd           (soon_rd),
+    .o_wr           (soon_wr),
+    .o_pre          (soon_pre)
+  );
+
+  assign o_rd_soon = i_rd_soon & soon_rd;
+  assign o_wr_soon = i_wr_soon & soon_wr;
 
   // verilator lint_off PINCONNECTEMPTY
   // each candidate needs the masks of its own commands only
@@ -424,8 +449,9 @@ module tmc_sched_issue
         (prev_act && !act_scrub_r && act_port_r == PORT_W'(p) && i_gate.port_act_block_next[p]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_miss_ok[b] = open_r[b] ? (i_pre_soon[b] && !claim_r[b] && !pre_gate[b/BANKS_PER_RANK]) :
-        (i_act_soon[b] && !act_gate[b/BANKS_PER_RANK] && !bank_gate[b]);
+      o_miss_ok[b] = open_r[b] ?
+        (i_pre_soon[b] && soon_pre[b] && !claim_r[b] && !pre_gate[b/BANKS_PER_RANK]) :
+        (i_act_soon[b] && soon_act[b] && !act_gate[b/BANKS_PER_RANK] && !bank_gate[b]);
     end
   end
 

@@ -95,6 +95,7 @@ module tmc_subch
   tmc_issue_t      [NUM_SLOTS-1:0]                 issue;
   tmc_issue_t      [NUM_SLOTS-1:0]                 issue_r;
   logic            [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  logic            [MAX_RANKS-1:0]                 faw_next_soon;
   tmc_delay_t                                      delay_next       [NUM_DELAYS];
   logic                                            timing_settled;
   logic            [NUM_BANKS-1:0][NUM_PHASES-1:0] act_mask;
@@ -364,6 +365,7 @@ module tmc_subch
     .i_pre_mask      (pre_mask),
     .i_rank_mask     (rank_mask),
     .i_faw_next_mask (faw_next_mask),
+    .i_faw_next_soon (faw_next_soon),
     .i_delay_next    (delay_next),
     .i_act_soon      (act_soon),
     .i_rd_soon       (rd_soon),
@@ -429,6 +431,7 @@ module tmc_subch
     .o_pre_mask     (pre_mask),
     .o_rank_mask    (rank_mask),
     .o_faw_next_mask(faw_next_mask),
+    .o_faw_next_soon(faw_next_soon),
     .o_delay_next   (delay_next),
     .o_act_soon     (act_soon),
     .o_rd_soon      (rd_soon),

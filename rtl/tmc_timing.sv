@@ -24,6 +24,7 @@ module tmc_timing
   output tmc_rank_mask_t [MAX_RANKS-1:0]                 o_rank_mask,
   // ACT phases under tFAW once one more ACT to the rank is counted
   output logic           [MAX_RANKS-1:0][NUM_PHASES-1:0] o_faw_next_mask,
+  output logic           [MAX_RANKS-1:0]                 o_faw_next_soon,
   // delays less one cycle, for the issue stage's own correction
   output tmc_delay_t                                     o_delay_next   [NUM_DELAYS],
   // legal within the next two cycles
@@ -67,6 +68,7 @@ module tmc_timing
     .o_pre_mask           (o_pre_mask),
     .o_rank_mask          (o_rank_mask),
     .o_faw_next_mask      (o_faw_next_mask),
+    .o_faw_next_soon      (o_faw_next_soon),
     .o_delay_next         (o_delay_next),
     .o_act_soon           (o_act_soon),
     .o_rd_soon            (o_rd_soon),

@@ -24,6 +24,7 @@ module tmc_timing_control
   output tmc_rank_mask_t   [MAX_RANKS-1:0]                 o_rank_mask,
   // ACT phases under tFAW once one more ACT to the rank is counted
   output logic             [MAX_RANKS-1:0][NUM_PHASES-1:0] o_faw_next_mask,
+  output logic             [MAX_RANKS-1:0]                 o_faw_next_soon,
   // delays less one cycle, for the issue stage's own correction
   output tmc_delay_t                                       o_delay_next         [NUM_DELAYS],
   // legal within the next two cycles
@@ -195,6 +196,7 @@ module tmc_timing_control
   logic [NUM_BANKS-1:0] pre_soon_nxt;
   tmc_rank_mask_t [MAX_RANKS-1:0] rank_mask_nxt;
   logic [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_nxt;
+  logic [MAX_RANKS-1:0] faw_next_soon_nxt;
   logic [MAX_RANKS-1:0] quiet_nxt;
 
   tmc_timing_table u_table (
@@ -638,6 +640,7 @@ module tmc_timing_control
       faw_next_legal[r] = act_here ? legal_after_cycle(faw_r[r][FAW_ACTS-3]) :
         legal_after_cycle(faw_r[r][FAW_ACTS-2]);
       faw_next_nxt[r] = faw_next_legal[r].mask;
+      faw_next_soon_nxt[r] = faw_next_legal[r].soon;
     end
   end
 
@@ -868,6 +871,7 @@ module tmc_timing_control
       o_pre_soon      <= '0;
       o_quiet         <= '0;
       o_faw_next_mask <= '0;
+      o_faw_next_soon <= '0;
     end else begin
       o_act_mask      <= act_mask_nxt;
       o_rd_mask       <= rd_mask_nxt;
@@ -880,6 +884,7 @@ module tmc_timing_control
       o_pre_soon      <= pre_soon_nxt;
       o_quiet         <= quiet_nxt;
       o_faw_next_mask <= faw_next_nxt;
+      o_faw_next_soon <= faw_next_soon_nxt;
     end
   end
 

@@ -107,6 +107,7 @@ module tb_sched;
   // the slots as the PHY interface registers them for the timing engine
   tmc_issue_t [NUM_SLOTS-1:0]           issue_r;
   logic [MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  logic [MAX_RANKS-1:0]                 faw_next_soon;
   tmc_delay_t                           delay_next[NUM_DELAYS];
   logic                                 fill_valid;
   logic [WQ_IDX_W-1:0]                  fill_idx;
@@ -175,6 +176,7 @@ module tb_sched;
     .i_pre_mask      (pre_mask),
     .i_rank_mask     (rank_mask),
     .i_faw_next_mask (faw_next_mask),
+    .i_faw_next_soon (faw_next_soon),
     .i_delay_next    (delay_next),
     .i_act_soon      (act_soon),
     .i_rd_soon       (rd_soon),
@@ -272,6 +274,7 @@ module tb_sched;
     .o_pre_mask     (eng_pre_mask),
     .o_rank_mask    (eng_rank_mask),
     .o_faw_next_mask(faw_next_mask),
+    .o_faw_next_soon(faw_next_soon),
     .o_delay_next   (delay_next),
     .o_act_soon     (eng_act_soon),
     .o_rd_soon      (eng_rd_soon),

@@ -9,6 +9,7 @@ rtl/tmc_timing_control.sv
 rtl/tmc_timing.sv
 rtl/tmc_sched_corr_table.sv
 rtl/tmc_sched_corr.sv
+rtl/tmc_sched_soon.sv
 rtl/tmc_phy_if_wdata.sv
 rtl/tmc_phy_if_rdata.sv
 rtl/tmc_phy_if.sv

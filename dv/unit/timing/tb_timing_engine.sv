@@ -1,8 +1,8 @@
 // Random command streams against a history-based timing model, the quiet-time sequence and a
 // timing set change. The engine takes the slots a cycle after they issue, as from the PHY
 // interface's register, so its masks are checked against the commands up to the cycle before
-// last. The issue stage's correction (tmc_sched_corr, one per bank here) ANDed with them is
-// checked against every command.
+// last. The issue stage's correction (tmc_sched_corr, one per bank here, and tmc_sched_soon for
+// the soon bits) ANDed with them is checked against every command.
 module tb_timing_engine;
   import tmc_pkg::*;
   import tmc_timing_pkg::tmc_delay_t;
@@ -44,8 +44,14 @@ module tb_timing_engine;
   tmc_issue_t     [ NUM_SLOTS-1:0]                 issue;
   tmc_issue_t     [ NUM_SLOTS-1:0]                 issue_late;
   logic           [ MAX_RANKS-1:0][NUM_PHASES-1:0] faw_next_mask;
+  logic           [ MAX_RANKS-1:0]                 faw_next_soon;
   tmc_delay_t                                      delay_next    [NUM_DELAYS];
   tmc_block_t                                      corr_block    [NUM_DELAYS];
+  logic           [NUM_PHASES-1:0]                 corr_soon     [NUM_DELAYS];
+  logic           [ NUM_BANKS-1:0]                 soon_act;
+  logic           [ NUM_BANKS-1:0]                 soon_rd;
+  logic           [ NUM_BANKS-1:0]                 soon_wr;
+  logic           [ NUM_BANKS-1:0]                 soon_pre;
   tmc_phy_cmd_t   [ NUM_SLOTS-1:0]                 prev_cmd;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_act;
   logic           [ NUM_BANKS-1:0][NUM_PHASES-1:0] corr_rd;
@@ -77,6 +83,7 @@ module tb_timing_engine;
     .o_pre_mask     (pre_mask),
     .o_rank_mask    (rank_mask),
     .o_faw_next_mask(faw_next_mask),
+    .o_faw_next_soon(faw_next_soon),
     .o_delay_next   (delay_next),
     .o_act_soon     (act_soon),
     .o_rd_soon      (rd_soon),
@@ -96,7 +103,18 @@ module tb_timing_engine;
     .rst_n  (rst_n),
     .i_delay(delay_next),
     .i_prev (prev_cmd),
-    .o_block(corr_block)
+    .o_block(corr_block),
+    .o_soon (corr_soon)
+  );
+
+  tmc_sched_soon u_soon (
+    .i_prev         (prev_cmd),
+    .i_soon         (corr_soon),
+    .i_faw_next_soon(faw_next_soon),
+    .o_act          (soon_act),
+    .o_rd           (soon_rd),
+    .o_wr           (soon_wr),
+    .o_pre          (soon_pre)
   );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_corr
@@ -629,10 +647,11 @@ module tb_timing_engine;
     for (int b = 0; b < NUM_BANKS; b++) begin
       int r;
       bit on;
-      r  = rank_of(b);
-      on = bank_exists(b) && rank_state[r] == RANK_ACTIVE;
-      compare_corrected("act_mask", b, act_mask[b] & corr_act[b],
-                        mask_from(imax(imax(e_idle[b], e_act[b]), imax(e_any[r], e_faw[r])), on, 1),
+      int act;
+      r   = rank_of(b);
+      on  = bank_exists(b) && rank_state[r] == RANK_ACTIVE;
+      act = imax(imax(e_idle[b], e_act[b]), imax(e_any[r], e_faw[r]));
+      compare_corrected("act_mask", b, act_mask[b] & corr_act[b], mask_from(act, on, 1),
                         rank_maint[r]);
       compare_corrected("rd_mask", b, rd_mask[b] & corr_rd[b],
                         mask_from(imax(e_rd[b], e_any[r]), on, 1), rank_maint[r]);
@@ -640,6 +659,14 @@ module tb_timing_engine;
                         mask_from(imax(e_wr[b], e_any[r]), on, 1), rank_maint[r]);
       compare_corrected("pre_mask", b, pre_mask[b] & corr_pre[b],
                         mask_from(imax(e_pre[b], e_any[r]), on, 1), rank_maint[r]);
+      compare_corrected("act_soon", b, NUM_PHASES'(act_soon[b] & soon_act[b]),
+                        NUM_PHASES'(soon_from(act, on)), rank_maint[r]);
+      compare_corrected("rd_soon", b, NUM_PHASES'(rd_soon[b] & soon_rd[b]),
+                        NUM_PHASES'(soon_from(imax(e_rd[b], e_any[r]), on)), rank_maint[r]);
+      compare_corrected("wr_soon", b, NUM_PHASES'(wr_soon[b] & soon_wr[b]),
+                        NUM_PHASES'(soon_from(imax(e_wr[b], e_any[r]), on)), rank_maint[r]);
+      compare_corrected("pre_soon", b, NUM_PHASES'(pre_soon[b] & soon_pre[b]),
+                        NUM_PHASES'(soon_from(imax(e_pre[b], e_any[r]), on)), rank_maint[r]);
     end
     for (int r = 0; r < num_ranks; r++) begin
       bit awake;
