@@ -412,7 +412,13 @@ The engine's ``*_soon`` vectors lack the commands of the previous cycle, while t
 already shows them, so without a correction a bank precharged in cycle t looks closed and
 ready for an ACT in stage 1 of t + 1, although tRP has just started. ``tmc_sched_soon``
 clears, for every bank, the soon bits that the previous cycle's commands rule out, with the
-same rules as the mask correction (see `Registered slots`_).
+same rules as the mask correction (see `Registered slots`_). The command that stage 3 issues
+in the cycle in which stage 1 forms the bits is not in them either. A write batch whose last
+ready WR issues in cycle t would see its own queue empty in t + 1, and the reads that this WR
+has just put behind tWTR still ready, so a batch does not give way in the cycle after a column
+command of its own. A read tied to a queued write has no bit at all, because its forward puts
+nothing on the slots. A forward is not counted as the batch's column command or as an issued
+read either.
 
 The batch counts follow the issued column commands, while stage 3 already holds the
 candidates picked in the previous cycle. A WR there issues only while the batch still has room

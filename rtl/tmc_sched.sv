@@ -202,6 +202,7 @@ module tmc_sched
   // write batch state
   logic                                               write_mode_r;
   logic                                               full_end_r;
+  logic                                               col_prev_r;
   logic                                               batch_full;
   logic                                               wr_stop;
   logic             [    BATCH_W-1:0]                 batch_count_r;
@@ -651,17 +652,22 @@ module tmc_sched
   // an ACT to a closed bank could issue soon
   assign act_ok = miss_ok & ~o_bank_open;
 
-  // write batching
-  assign col_issued = col_done.valid && col_done.wq == write_mode_r;
+  // Write batching. A forward is neither a column command nor an issued read here, because it
+  // puts nothing on the slots.
+  assign col_issued = col_done.valid && col_done.wq == write_mode_r && col_done.kind != COL_FWD;
   assign wr_issued = col_done.valid && col_done.wq && col_done.kind == COL_WR;
-  assign rd_issued = col_done.valid && !col_done.wq;
+  assign rd_issued = col_done.valid && !col_done.wq && col_done.kind != COL_FWD;
 
   // A batch gives way once none of its entries is ready soon while an entry of the other queue
   // is, after a column command of its own. A write batch that gave way comes back as soon as
   // the roles swap, without waiting for a read. The queue ORs come from registers.
+  //
+  // The bits were formed in the previous cycle, before that cycle's column command, so they do
+  // not show the tWTR or tRTW that it starts for the other queue. A batch therefore does not
+  // give way in the cycle after a column command of its own.
   assign own_idle = write_mode_r ? !wq_soon && rq_soon && !wq_aged :
     !rq_soon && wq_soon && !rq_aged;
-  assign give_way = own_idle && (col_seen_r || (!write_mode_r && yielded_r));
+  assign give_way = own_idle && ((col_seen_r && !col_prev_r) || (!write_mode_r && yielded_r));
 
   // A batch that has issued no column yet, such as writes of a port whose ACT budget is spent,
   // gives way after STALL_LIMIT cycles in which only the other queue had entries ready soon.
@@ -686,6 +692,15 @@ module tmc_sched
       full_end_r <= 1'b0;
     end else begin
       full_end_r <= batch_end && batch_full;
+    end
+  end
+
+  // own column command of the previous cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_prev_r <= 1'b0;
+    end else begin
+      col_prev_r <= col_issued;
     end
   end
 

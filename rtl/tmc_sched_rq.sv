@@ -313,9 +313,10 @@ module tmc_sched_rq
 
     // Ready soon for the batch rule: the column, or an ACT to a closed bank, with every gate of
     // stage 1 but the cap on rows opened ahead. A stage 3 candidate keeps its bit, so a failed
-    // re-check does not look like an empty queue.
-    assign soon_nxt[e] = valid_r[e] && !i_fence && !done[e] && (col_soon[e] ||
-      (!tied_now[e] && !hit_r[e] && i_act_ok[bank] && !port_blocked));
+    // re-check does not look like an empty queue. A tied read never counts, as its forward puts
+    // nothing on the slots.
+    assign soon_nxt[e] = valid_r[e] && !i_fence && !done[e] && !tied_now[e] &&
+      (col_soon[e] || (!hit_r[e] && i_act_ok[bank] && !port_blocked));
 
     // per-entry control state
     always_ff @(posedge clk) begin
