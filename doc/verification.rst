@@ -1196,8 +1196,10 @@ The timing unit bench (``dv/unit/timing``) gives ``tmc_timing`` the slots a cycl
 issue, as the PHY interface does, and checks its masks every cycle against a history model
 that leaves out the previous cycle. It also places one ``tmc_sched_corr`` per bank on the
 previous cycle's slots, and the AND of the engine's masks with that correction must equal the
-model's masks over every command, CA spill included. Where a maintenance command went to a
-rank in the previous cycle, the corrected masks of that rank must be empty.
+model's masks over every command, CA spill included. The engine's soon bits ANDed with
+``tmc_sched_soon`` must equal the model's soon bits in the same way. Where a maintenance command
+went to a rank in the previous cycle, the corrected masks and soon bits of that rank must be
+empty.
 
 .. list-table:: Correction tests
    :header-rows: 1
@@ -1216,6 +1218,16 @@ rank in the previous cycle, the corrected masks of that rank must be empty.
 The scheduler bench adds maint_hold, a maintenance request held for two cycles after its
 grant that must be served once, and gate_next, where the gate for one more ACT must keep a
 rank from ACTs in back-to-back cycles.
+
+Its batch_runs and batch_runs_close follow the runs of WR on the slots like the top-level
+checker, but with the bench's own record of the queued reads. A run ends at a host RD, at an
+ACT to the row of a queued read and after 16 cycles without a WR, and it is held to
+``BATCH.max`` while a read has been queued since its first WR and no write is past the age cap.
+Both tests place forwarded reads beside a stream of other reads, with writes to two bank groups
+that tCCD_L_WR paces and a tWTR longer than the gap between their WRs. batch_runs_close also
+reads another row of the written banks, with ``AHEAD.next`` at 0. A write batch that gives way
+to a forward, to a read that its own last WR has just put behind tWTR, or to a read of a bank
+that it has just precharged makes a run longer than ``BATCH.max``.
 
 The scheduler bench also checks every command against its own timing model at the falling
 edge, where the model has seen every earlier command, while the design works from the

@@ -2886,6 +2886,130 @@ module tb_sched;
     if (n_wr_cmd != 40) fail($sformatf("%0d of 40 writes issued", n_wr_cmd));
   endtask
 
+  // Runs of WR as the slots show them: no host RD between them, no gap of STALL_LIMIT_TB
+  // cycles and no ACT to the row of a queued read between two of them. A batch can end and
+  // another start inside a run only when no read is queued, when a write passes the age cap,
+  // or after a batch gave way to a read that then issued its ACT or waited for the stall limit.
+  // So a run is held to BATCH.max while a read has been queued since before its first WR and no
+  // write has passed the age cap. A write batch that gave way to a forward, or to a read that
+  // the previous cycle's WR or PRE had already put out of reach, breaks this.
+  int run_checked;
+  int run_longest;
+  bit runs_done;
+
+  function automatic bit read_row_queued(tmc_phy_cmd_t c);
+    for (int k = 0; k < ROB_DEPTH; k++) begin
+      tmc_daddr_t a;
+      a = decode(slot_line[k]);
+      if (slot_busy[k] && !slot_issued[k] && a.rank == c.rank && a.bg == c.bg && a.ba == c.ba &&
+          a.row == c.row) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_aged();
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (sh_alloc[e] && !sh_wr_issued[e] && cycle - sh_ins_cycle[e] >= longint'(cfg.age_cap)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit read_waiting_since(longint start);
+    for (int k = 0; k < ROB_DEPTH; k++) begin
+      if (slot_busy[k] && !slot_issued[k] && slot_ins_cycle[k] < start) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic watch_runs();
+    int     run;
+    longint first_wr;
+    longint last_wr;
+    bit     split;
+    bit     aged;
+    run = 0;
+    first_wr = 0;
+    last_wr = -1000;
+    split = 1'b0;
+    aged = 1'b0;
+    while (!runs_done) begin
+      @(negedge clk);
+      if (write_aged()) aged = 1'b1;
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_RD, CMD_RDA} &&
+          issue[0].tag.kind == RD_HOST) begin
+        run = 0;
+      end
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA}) begin
+        if (run == 0 || split || cycle - last_wr >= STALL_LIMIT_TB) begin
+          run = 0;
+          first_wr = cycle;
+          aged = write_aged();
+        end
+        split = 1'b0;
+        last_wr = cycle;
+        run++;
+        if (run > run_longest) run_longest = run;
+        if (read_waiting_since(first_wr) && !aged) begin
+          run_checked++;
+          if (run > int'(cfg.max_batch)) begin
+            fail($sformatf("WR %0d of one run with a read queued throughout, BATCH.max %0d", run,
+                           cfg.max_batch));
+          end
+        end
+      end
+      if (run != 0 && issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT &&
+          read_row_queued(issue[1].cmd)) begin
+        split = 1'b1;
+      end
+    end
+  endtask
+
+  // Port 0 streams reads that no write touches, and ports 1 to 3 write lines and read each
+  // twice, so most of those reads are forwarded. Writes to two bank groups wait for tCCD_L_WR,
+  // and tWTR outlasts the gap between their WRs, so a write batch often has no WR ready while
+  // forwards and the reads behind its last WR seem to be. With close set, port 0 also reads
+  // another row of the written banks, and no row is opened ahead for the next batch, so a write
+  // batch precharges banks that those reads then see as closed.
+  task automatic test_batch_runs(bit close);
+    cfg.wq_hwm = WQ_CNT_W'(12);
+    cfg.wq_lwm = WQ_CNT_W'(2);
+    cfg.max_batch = 8'd4;
+    cfg.age_cap = 16'd4000;
+    tim.t_ccd_l_wr = 48;
+    tim.t_wtr_s = 40;
+    tim.t_wtr_l = 60;
+    if (close) cfg.ahead_next = '0;
+    gap_pct = 0;
+    runs_done = 1'b0;
+    fork
+      watch_runs();
+    join_none
+    for (int i = 0; i < 600; i++) begin
+      logic [LINE_ADDR_W-1:0] w;
+      push_read(compose(0, i % 8, 0, 1, i / 8 % 128), 0, 0);
+      if (close && i % 4 == 0) begin
+        push_read(compose(0, 4 + i / 2 % 2, 2 + i / 4 % 2, 90, i % 128), 0, 0);
+      end
+      if (i % 2 == 0) begin
+        w = compose(0, 4 + i / 2 % 2, 2 + i / 4 % 2, 40 + i / 64, i / 2 % 128);
+        push_write(w, '1, 0, 1 + i % 3);
+        push_read(w, 0, 1 + i % 3);
+        push_read(w, 0, 1 + i % 3);
+      end
+      while (rd_q.size() > 24 || wr_q.size() > 24) @(posedge clk);
+    end
+    wait_idle();
+    runs_done = 1'b1;
+    $display("longest run %0d WR, WR checked against BATCH.max %0d, forwards %0d", run_longest,
+             run_checked, n_fwd);
+    if (run_checked == 0) fail("no WR was checked against BATCH.max");
+    if (n_fwd == 0) fail("no read was forwarded");
+  endtask
+
   // most banks of one rank opened ahead at once
   function automatic int ahead_of_rank(int rank);
     int n;
@@ -3580,6 +3704,8 @@ module tb_sched;
       "close_left_adaptive": test_close_left(PAGE_ADAPTIVE, 1'b0);
       "maint_repeat": test_maint_repeat();
       "batch_max_exact": test_batch_exact(10, 2, 3, 28);
+      "batch_runs":  test_batch_runs(1'b0);
+      "batch_runs_close": test_batch_runs(1'b1);
       "batch_lwm_exact": test_batch_exact(12, 4, 64, 14);
       "aged_hit":    test_aged_hit();
       "idle_close":  test_idle_close();
