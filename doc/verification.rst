@@ -297,9 +297,12 @@ three apart.
 Write batches are checked from what the ports show. Per subchannel the PHY model counts the
 lines accepted at AW and answered with B (B means the line is in a write queue) and the WR
 issued, so the writes queued and not issued lie between the answered and the accepted lines
-less the WR. A run is the WR of a subchannel with no RD between them and no gap of 16 cycles.
-A run may hold more than one batch only if the second started with no read queued, for a write
-past the age cap, or after a batch gave way, which takes 16 cycles without a column command.
+less the WR. A run is the WR of a subchannel with no RD between them, no gap of 16 cycles and no
+ACT between two of them to the row of a read that is still waiting. Such an ACT ends the run,
+because a write batch may give way to a read whose ACT is ready and start again as soon as the
+ACT has issued and the read waits for tRCD, with no RD in between. A run may hold more than one
+batch only if the second started with no read queued, for a write past the age cap, or after a
+batch with no column command gave way, which takes 16 cycles.
 The run is therefore held to ``BATCH.max`` only while a read accepted at least 32 cycles before
 the previous WR still waits, its port holds fewer lines than its reorder quota of 32 (so it is
 in the read queue) and no write can be past the age cap. A read that may have been forwarded
@@ -1174,8 +1177,10 @@ shorter than the design's or a postponement limit of 0.
    * - Auto-precharge, maintenance repeats and batches
      - An RDA and a WRA whose internal precharge comes before ACT + tRAS and one at it (passes),
        an ACT inside tRP of a WRA's internal precharge, PREab to one rank two cycles apart and
-       three cycles apart (passes), five WR in a batch with ``BATCH.max`` 4 and 5 (passes), a WR
-       after the queue fell to a low watermark of 4 and a batch that ends at 3 (passes)
+       three cycles apart (passes), five WR in a batch with ``BATCH.max`` 4 and 5 (passes), five
+       WR with ``BATCH.max`` 4 and an ACT after the second, to a row no read waits for and to
+       the row of a waiting read (passes), a WR after the queue fell to a low watermark of 4 and
+       a batch that ends at 3 (passes)
    * - Init, reset and clock
      - ACT before the init program, a wrong program command, a program wait too short, a
        program command repeated after the program, a REFab inside a program that follows a

@@ -192,6 +192,7 @@ class tmc_tb_phy_model;
   longint            writes_issued;
   int                batch_writes;
   longint            batch_last_write;
+  bit                batch_read_act;
   bit                batch_low_armed;
   bit                batch_low_reached;
   int                batch_longest;
@@ -275,6 +276,7 @@ class tmc_tb_phy_model;
     writes_issued          = 0;
     batch_writes           = 0;
     batch_last_write       = LONG_AGO;
+    batch_read_act         = 0;
     batch_low_armed        = 0;
     batch_low_reached      = 0;
     read_unready_last      = NEVER;
@@ -746,6 +748,7 @@ class tmc_tb_phy_model;
       fail($sformatf("%s with the refresh debt of rank %0d at %0d, %0d in the next cycle (last tick in cycle %0d)",
                      show(cmd, t), cmd.rank, device.debt, device.debt + (device.tick_now ? 1 : 0),
                      device.last_tick));
+    if (kind == CMD_ACT) batch_act(cmd);
     if (kind inside {CMD_WR, CMD_WRA}) batch_write(cmd, t, cycle);
     // The fill read of a partial write serves the write queue, so it keeps a write run going
     // rather than ending it.
@@ -1403,9 +1406,12 @@ class tmc_tb_phy_model;
   endfunction
 
   // Write batches as the ports show them. A run is the WR commands of the subchannel with no
-  // RD between them and no gap of BATCH_GAP cycles. One run can still hold two batches if the
-  // second started because no read was queued, because a write passed the age cap, or after a
-  // batch gave way, which takes 16 cycles without a column command. So a run is held to
+  // RD between them, no gap of BATCH_GAP cycles and no ACT for a queued read between two of
+  // them. A write batch may give way to a read whose ACT is ready and start again once that
+  // ACT has issued, because the read then waits for tRCD and no read is ready soon. That
+  // needs no RD and no gap, so such an ACT ends the run. One run can still hold two batches if
+  // the second started because no read was queued, because a write passed the age cap, or
+  // after a batch gave way with no column command, which takes 16 cycles. So a run is held to
   // BATCH.max only while a read is known to be queued and no write can be past the age cap.
   // A read is taken as queued once BATCH_READ_MARGIN cycles have passed since its AR while its
   // port holds fewer read lines than its reorder quota. The queue count lies between the
@@ -1498,13 +1504,27 @@ class tmc_tb_phy_model;
     end while (scoreboard.host_reads[sc].next(key));
   endfunction
 
+  // an ACT to the row of any read still waiting, inside a run
+  function void batch_act(tmc_phy_cmd_t cmd);
+    dram_key_t key;
+    if (batch_writes == 0 || !scoreboard.host_reads.exists(sc) ||
+        !scoreboard.host_reads[sc].first(key))
+      return;
+    do begin
+      tmc_daddr_t addr = tmc_daddr_t'(key);
+      if (addr.rank == cmd.rank && addr.bg == cmd.bg && addr.ba == cmd.ba && addr.row == cmd.row)
+        batch_read_act = 1;
+    end while (scoreboard.host_reads[sc].next(key));
+  endfunction
+
   // Called before the device model takes the WR, so that its timings still show the reads.
   function void batch_write(tmc_phy_cmd_t cmd, longint t, longint cycle);
     longint queued_most;
     longint queued_least;
     bit     held;
     int     window = (int'(cfg.tim.t_rcd) + 7) / 8 + 6;
-    if (cycle - batch_last_write >= BATCH_GAP) batch_writes = 0;
+    if (cycle - batch_last_write >= BATCH_GAP || batch_read_act) batch_writes = 0;
+    batch_read_act = 0;
     held = batch_writes > 0 && !cfg.ras_cfg.scrub_en && !write_past_age_cap(cycle) &&
         read_waiting(batch_last_write - BATCH_READ_MARGIN);
     if (batch_writes == 0) begin

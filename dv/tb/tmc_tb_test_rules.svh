@@ -272,18 +272,29 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     return phy;
   endfunction
 
-  // Five WR one cycle apart with a row-hit read queued throughout
+  // Five WR one cycle apart with a row-hit read queued throughout. With act_row set, a second
+  // read waits for row 9 of bank group 1, and an ACT to act_row there comes after the second WR.
   function void batch_case(string what, string part, int batch_max, int low, bit caught,
-                           ref int cases);
+                           ref int cases, input int act_row = -1);
     tmc_tb_scoreboard board = new(env.cfg, env.model, env.coverage);
     tmc_tb_phy_model  phy;
+    tmc_daddr_t       closed_address = '0;
+    longint           waiting[$] = '{78};
     int               saved_max = env.cfg.max_batch;
     int               saved_low = env.cfg.wq_lwm;
     env.cfg.max_batch = batch_max;
     env.cfg.wq_lwm    = low;
     phy               = batch_phy(board);
+    if (act_row >= 0) begin
+      closed_address.bg  = 1;
+      closed_address.row = 9;
+      board.host_reads[0][tmc_tb_config::key_of(closed_address)] = waiting;
+    end
     for (int c = 30; c < 100; c++) phy.batch_observe(c);
-    for (int c = 100; c < 105; c++) phy.batch_write(command(CMD_WR, 0, 0, 1, 0, 0), 8 * c, c);
+    for (int c = 100; c < 105; c++) begin
+      phy.batch_write(command(CMD_WR, 0, 0, 1, 0, 0), 8 * c, c);
+      if (c == 101 && act_row >= 0) phy.batch_act(command(CMD_ACT, 0, 0, 1, 0, act_row));
+    end
     env.cfg.max_batch = saved_max;
     env.cfg.wq_lwm    = saved_low;
     if (caught) expect_caught(what, part, cases);
@@ -344,6 +355,10 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     // write batches
     batch_case("five WR in a batch of BATCH.max 4", "WR 5 of one write batch", 4, 0, 1, cases);
     batch_case("five WR in a batch of BATCH.max 5", "", 5, 0, 0, cases);
+    batch_case("five WR with the ACT of a waiting read after the second, BATCH.max 4", "", 4, 0, 0,
+               cases, 9);
+    batch_case("five WR with an ACT to a row no read waits for, BATCH.max 4",
+               "WR 5 of one write batch", 4, 0, 1, cases, 8);
     batch_case("WR after the queue fell to the low watermark 4", "fell to the low watermark", 64, 4, 1,
                cases);
     batch_case("WR down to the low watermark 3", "", 64, 3, 0, cases);
