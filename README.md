@@ -136,27 +136,35 @@ is the reference model's, from the programmed timings, with refresh on.
 |---|---|---|---|---|
 | sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.920 of the data bus, bound 0.924 (99.6%) | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (97.7%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.430, bound 0.513 (83.8% of the bound) | at least 85% of the bound | missed |
-| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.736, bound 0.851 (86.5% of the bound) | at least 85% of the bound | met at the CI seed, missed at 3 of 20 drawn seeds of the previous version |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.434, bound 0.513 (84.6% of the bound) | at least 85% of the bound | missed at the CI seed and at 5 of 20 drawn seeds |
+| random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.724, bound 0.851 (85.1% of the bound) | at least 85% of the bound | met at the CI seed, missed at 8 of 20 drawn seeds |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
 
-The write batches of this version end exactly at `BATCH.max` and at the low watermark, where
-WR already in the pick pipeline used to issue after the end. That took the random mix from
-84.2% to 83.8% of the bound at DDR5-7600 and from 87.3% to 86.5% at DDR5-3200 at the CI seeds.
-The probe puts the loss on cycles without a column candidate (21,233 idle CK at DDR5-7600
-against 20,149, and 6,016 against 5,584 at DDR5-3200), while turnaround, refresh and the
-insert limit stayed within 700 CK of before. The tables below are of the previous version.
+In this version a batch gives way only to a request that can be on the slots within two
+cycles. The ready-soon bits now include the previous cycle's commands, a batch does not give
+way in the cycle after a column command of its own, and a read that will be forwarded is not
+ready soon. The version before gave way to reads that its own last WR or PREpb had just put out
+of reach, and to forwards, and then started a new batch, so its runs of WR broke `BATCH.max` and
+perf_mix_7600 failed the write-batch check at 6 of the 20 drawn seeds below. At the CI seeds
+the random mix went from 91.6% to 84.6% of the bound at DDR5-7600 and from 87.5% to 85.1% at
+DDR5-3200. Over the drawn seeds the mean went from 88.4% (the 14 seeds that passed) to 87.1% at
+DDR5-7600 and from 85.9% to 85.1% at DDR5-3200. The probe puts the loss on cycles without a
+column candidate, where a write batch now waits for its own writes rather than give way to
+reads that tWTR still holds.
 
-At 20 drawn seeds of the previous version (`make regress SEEDS=20 FILTER='^perf_mix'`, seeds 2173616, 612913784,
+Since an earlier version the write batches end exactly at `BATCH.max` and at the low
+watermark, where WR already in the pick pipeline used to issue after the end.
+
+At the 20 seeds that `make regress SEEDS=20 FILTER='^perf_mix'` drew (2173616, 612913784,
 574037115, 865310603, 491898002, 842823736, 228089742, 837873773, 786279789, 781740109,
 378189511, 1015887527, 161872520, 445868965, 606399539, 1037051478, 105618024, 3435942,
 1005812651 and 484676934) the random mix reached, as a share of the bound:
 
 | test | minimum | median | maximum | seeds below 85% |
 |---|---|---|---|---|
-| perf_mix_7600 | 76.5% | 88.5% | 96.7% | 7 of 20 |
-| perf_mix_3200 | 81.4% | 86.6% | 90.0% | 3 of 20 |
+| perf_mix_7600 | 73.1% | 88.6% | 91.8% | 5 of 20 |
+| perf_mix_3200 | 78.7% | 85.4% | 88.2% | 8 of 20 |
 
 The random-mix tests program the closed page policy (`PAGE`), `WQ_WM` high 24 and low 8,
 `BATCH.max` 32 and `AHEAD` at its reset values (10 rows opened ahead for the running batch and 4
@@ -703,11 +711,12 @@ and the one failure message it is listed for, and `dv/run_tests.sh` counts a lis
 known only when its log holds that message and no other error, assertion or crash, so any other
 failure of a listed test fails CI:
 
-- perf_mix_7600: the random 2:1 mix reaches 83.8% of the bound at its CI seed against 85%.
-  perf_mix_3200 passes at its CI seed (86.5%) but stays listed, because drawn seeds fall
+- perf_mix_7600: the random 2:1 mix reaches 84.6% of the bound at its CI seed against 85%.
+  perf_mix_3200 passes at its CI seed (85.1%) but stays listed, because drawn seeds fall
   below 85% (see Performance). The command path, the pick and the read supply have been
-  reworked five times against this target. The exact write-batch end of this version cost
-  both bins a little (see Performance).
+  reworked five times against this target. The exact write-batch end and the batch rule that
+  gives way only to requests that can issue within two cycles each cost both bins a little
+  (see Performance).
 
 Missed targets and open weaknesses:
 
