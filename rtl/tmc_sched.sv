@@ -56,6 +56,7 @@ module tmc_sched
   input  logic           [NUM_BANKS-1:0][ NUM_PHASES-1:0] i_pre_mask,
   input  tmc_rank_mask_t [MAX_RANKS-1:0]                  i_rank_mask,
   input  logic           [MAX_RANKS-1:0][ NUM_PHASES-1:0] i_faw_next_mask,
+  input  logic           [MAX_RANKS-1:0]                  i_faw_next_soon,
   input  tmc_delay_t                                      i_delay_next    [NUM_DELAYS],
   input  logic           [NUM_BANKS-1:0]                  i_act_soon,
   input  logic           [NUM_BANKS-1:0]                  i_rd_soon,
@@ -130,6 +131,8 @@ module tmc_sched
   tmc_sched_event_t [  NUM_SLOTS-1:0]                 sched_event;
   logic             [  NUM_BANKS-1:0]                 miss_ok;
   logic             [  NUM_BANKS-1:0]                 act_ok;
+  logic             [  NUM_BANKS-1:0]                 rd_soon;
+  logic             [  NUM_BANKS-1:0]                 wr_soon;
   logic             [  NUM_BANKS-1:0]                 ahead_rd;
   logic             [  NUM_BANKS-1:0]                 ahead_wr;
   logic                                               credit_ok;
@@ -199,6 +202,7 @@ module tmc_sched
   // write batch state
   logic                                               write_mode_r;
   logic                                               full_end_r;
+  logic                                               col_prev_r;
   logic                                               batch_full;
   logic                                               wr_stop;
   logic             [    BATCH_W-1:0]                 batch_count_r;
@@ -310,7 +314,7 @@ module tmc_sched
     .i_fwd_ok             (wq_fwd_ok),
     .o_late_tie           (late_tie),
     .i_event              (sched_event),
-    .i_rd_soon            (i_rd_soon),
+    .i_rd_soon            (rd_soon),
     .i_miss_ok            (miss_ok),
     .i_act_ok             (act_ok),
     .i_credit_ok          (credit_ok),
@@ -414,8 +418,8 @@ module tmc_sched
     .i_fill_idx           (i_fill_idx),
     .i_fill_ue            (i_fill_ue),
     .i_event              (sched_event),
-    .i_rd_soon            (i_rd_soon),
-    .i_wr_soon            (i_wr_soon),
+    .i_rd_soon            (rd_soon),
+    .i_wr_soon            (wr_soon),
     .i_miss_ok            (miss_ok),
     .i_act_ok             (act_ok),
     .i_fence              (i_fence),
@@ -552,10 +556,15 @@ module tmc_sched
     .i_pre_mask     (i_pre_mask),
     .i_rank_mask    (i_rank_mask),
     .i_faw_next_mask(i_faw_next_mask),
+    .i_faw_next_soon(i_faw_next_soon),
     .i_delay_next   (i_delay_next),
     .i_act_soon     (i_act_soon),
+    .i_rd_soon      (i_rd_soon),
+    .i_wr_soon      (i_wr_soon),
     .i_pre_soon     (i_pre_soon),
     .o_miss_ok      (miss_ok),
+    .o_rd_soon      (rd_soon),
+    .o_wr_soon      (wr_soon),
     .i_rq_chk_hit   (rq_chk_hit),
     .i_wq_chk_hit   (wq_chk_hit),
     .i_aged_hit     (rq_aged_hit | wq_aged_hit),
@@ -643,17 +652,22 @@ module tmc_sched
   // an ACT to a closed bank could issue soon
   assign act_ok = miss_ok & ~o_bank_open;
 
-  // write batching
-  assign col_issued = col_done.valid && col_done.wq == write_mode_r;
+  // Write batching. A forward is neither a column command nor an issued read here, because it
+  // puts nothing on the slots.
+  assign col_issued = col_done.valid && col_done.wq == write_mode_r && col_done.kind != COL_FWD;
   assign wr_issued = col_done.valid && col_done.wq && col_done.kind == COL_WR;
-  assign rd_issued = col_done.valid && !col_done.wq;
+  assign rd_issued = col_done.valid && !col_done.wq && col_done.kind != COL_FWD;
 
   // A batch gives way once none of its entries is ready soon while an entry of the other queue
   // is, after a column command of its own. A write batch that gave way comes back as soon as
   // the roles swap, without waiting for a read. The queue ORs come from registers.
+  //
+  // The bits were formed in the previous cycle, before that cycle's column command, so they do
+  // not show the tWTR or tRTW that it starts for the other queue. A batch therefore does not
+  // give way in the cycle after a column command of its own.
   assign own_idle = write_mode_r ? !wq_soon && rq_soon && !wq_aged :
     !rq_soon && wq_soon && !rq_aged;
-  assign give_way = own_idle && (col_seen_r || (!write_mode_r && yielded_r));
+  assign give_way = own_idle && ((col_seen_r && !col_prev_r) || (!write_mode_r && yielded_r));
 
   // A batch that has issued no column yet, such as writes of a port whose ACT budget is spent,
   // gives way after STALL_LIMIT cycles in which only the other queue had entries ready soon.
@@ -678,6 +692,15 @@ module tmc_sched
       full_end_r <= 1'b0;
     end else begin
       full_end_r <= batch_end && batch_full;
+    end
+  end
+
+  // own column command of the previous cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_prev_r <= 1'b0;
+    end else begin
+      col_prev_r <= col_issued;
     end
   end
 
