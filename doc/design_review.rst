@@ -834,9 +834,11 @@ here.
        scrub_throttle, scrub_throttle_writeback
    * - 71
      - The port sections took half of the wire allowance out of a registered output's own
-       delay, which an unplaced netlist underestimates, so every registered output of tmc_prac
-       missed its budget after layout by up to 77 ps.
+       delay, which an unplaced netlist underestimates, and found 2 of the 39 ports of tmc_prac
+       that lie on paths through it, so its registered outputs missed their budgets after
+       layout by up to 77 ps and its through paths by up to 110 ps.
      - Medium
-     - No boundary is crossed before 140 ps plus half the allowance, and the receiving side
-       gives up the difference.
+     - No output is budgeted less than 140 ps, the inputs wired from it and the through
+       outputs behind them move as far, and through ports come from each target's own netlist.
+       Inputs behind the glue of a wiring level are not moved (README, Known issues).
      - ``make synth`` (boundary check), ``make pnr UNIT=tmc_prac``
