@@ -284,8 +284,8 @@ reaches the PHY slots two cycles after its insert.
 A PRE is held while a row hit of either queue still waits for the open row, because a row
 closed under a waiting hit costs a second ACT, and tFAW makes ACTs the scarce resource of a
 random mix. The hit bits lag one ACT by two cycles, so each bank also has a claim bit, set by
-the ACT and cleared by the first column command to the bank. A claimed bank gets no PRE at all
-and no row candidate in stage 1. Stage 1 and stage 2 also keep back the entries of the banks
+the ACT and cleared by the first column command to the bank. A claimed bank gets no PRE and
+no row candidate in stage 1, except for an entry past the age cap. Stage 1 and stage 2 also keep back the entries of the banks
 that the two stage 3 candidates work on in this cycle, since the bank table they read does
 not show those commands yet. Without this a miss picked right behind an ACT to its bank would
 reach stage 3, find the row just opened and waste the row slot.
@@ -293,7 +293,10 @@ reach stage 3, find the row just opened and waste the row slot.
 The exception is an entry past the age cap (with no aged hit waiting). It may close the row,
 and from then on no new column command is picked for the old row, so tRTP or tWR runs out and
 the PRE issues. Without this rule a steady stream of hits to row A would hold off a miss to
-row B of the same bank forever. We let it fire only once per ``AGE_CAP.cycles / 16`` cycles,
+row B of the same bank forever. A claimed row is no exception. Rows opened ahead for the
+writes stay claimed until a write batch runs, and a read batch with a read past the age cap
+never gives way, so an aged read that misses on such a row would otherwise wait until the
+writes pass the age cap as well. We let it fire only once per ``AGE_CAP.cycles / 16`` cycles,
 because under a deep backlog many entries pass the age cap together, and closing rows for
 each of them in turn wastes an ACT per close and makes the backlog worse.
 

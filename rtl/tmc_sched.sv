@@ -130,6 +130,7 @@ module tmc_sched
 
   tmc_sched_event_t [  NUM_SLOTS-1:0]                 sched_event;
   logic             [  NUM_BANKS-1:0]                 miss_ok;
+  logic             [  NUM_BANKS-1:0]                 claimed;
   logic             [  NUM_BANKS-1:0]                 act_ok;
   logic             [  NUM_BANKS-1:0]                 rd_soon;
   logic             [  NUM_BANKS-1:0]                 wr_soon;
@@ -316,6 +317,7 @@ module tmc_sched
     .i_event              (sched_event),
     .i_rd_soon            (rd_soon),
     .i_miss_ok            (miss_ok),
+    .i_claimed            (claimed),
     .i_act_ok             (act_ok),
     .i_credit_ok          (credit_ok),
     .i_fence              (i_fence),
@@ -421,6 +423,7 @@ module tmc_sched
     .i_rd_soon            (rd_soon),
     .i_wr_soon            (wr_soon),
     .i_miss_ok            (miss_ok),
+    .i_claimed            (claimed),
     .i_act_ok             (act_ok),
     .i_fence              (i_fence),
     .i_close_valid        (close_valid),
@@ -563,6 +566,7 @@ module tmc_sched
     .i_wr_soon      (i_wr_soon),
     .i_pre_soon     (i_pre_soon),
     .o_miss_ok      (miss_ok),
+    .o_claimed      (claimed),
     .o_rd_soon      (rd_soon),
     .o_wr_soon      (wr_soon),
     .i_rq_chk_hit   (rq_chk_hit),

@@ -49,6 +49,7 @@ module tmc_sched_issue
   input  logic             [ NUM_BANKS-1:0]                 i_pre_soon,
   // stage 1 view: the soon bits with the previous cycle's commands applied
   output logic             [ NUM_BANKS-1:0]                 o_miss_ok,
+  output logic             [ NUM_BANKS-1:0]                 o_claimed,
   output logic             [ NUM_BANKS-1:0]                 o_rd_soon,
   output logic             [ NUM_BANKS-1:0]                 o_wr_soon,
   // queue checks against the registered candidates
@@ -450,7 +451,7 @@ module tmc_sched_issue
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_miss_ok[b] = open_r[b] ?
-        (i_pre_soon[b] && soon_pre[b] && !claim_r[b] && !pre_gate[b/BANKS_PER_RANK]) :
+        (i_pre_soon[b] && soon_pre[b] && !pre_gate[b/BANKS_PER_RANK]) :
         (i_act_soon[b] && soon_act[b] && !act_gate[b/BANKS_PER_RANK] && !bank_gate[b]);
     end
   end
@@ -669,11 +670,12 @@ module tmc_sched_issue
         !(i_gate.port_act_block[row_r[k].port] && !row_r[k].scrub);
       // A row is kept open while a queued entry of either queue hits it, or while the entry that
       // opened it has not issued its column command yet (its hit bit is two cycles late). An
-      // aged entry may still close it, unless an aged entry hits it too, but only once per
-      // sixteenth of the age cap, so a backlog of aged entries cannot close rows back to back.
+      // aged entry may still close it, claimed or not, unless an aged entry hits it too, but
+      // only once per sixteenth of the age cap, so a backlog of aged entries cannot close rows
+      // back to back. The opener's hit bit is in place by then, because the two stages ahead
+      // hold back a bank's entries while its ACT is a candidate here.
       row_protected[k] = row_hit_wait[k] || row_claimed[k];
-      row_override[k] = row_r[k].prio == CLASS_AGED && override_wait_r == '0 &&
-        !i_aged_hit[k] && !row_claimed[k];
+      row_override[k] = row_r[k].prio == CLASS_AGED && override_wait_r == '0 && !i_aged_hit[k];
       row_blocked[k] = row_need_pre[k] && row_protected[k] && !row_override[k];
 
       if (row_need_act[k]) begin
@@ -859,6 +861,7 @@ module tmc_sched_issue
     end
   end
 
+  assign o_claimed  = claim_r;
   assign o_ahead_rd = claim_r & ~claim_wq_r;
   assign o_ahead_wr = claim_r & claim_wq_r;
 

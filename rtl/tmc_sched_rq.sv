@@ -36,6 +36,7 @@ module tmc_sched_rq
   input  tmc_sched_event_t [  NUM_SLOTS-1:0]                  i_event,
   input  logic             [  NUM_BANKS-1:0]                  i_rd_soon,
   input  logic             [  NUM_BANKS-1:0]                  i_miss_ok,
+  input  logic             [  NUM_BANKS-1:0]                  i_claimed,
   input  logic             [  NUM_BANKS-1:0]                  i_act_ok,
   input  logic                                                i_credit_ok,
   input  logic                                                i_fence,
@@ -308,7 +309,7 @@ module tmc_sched_rq
                   (hit_r[e] && i_rd_soon[bank] && !col_blocked);
     assign col_rdy_nxt[e] = open && col_soon[e];
     assign row_rdy_nxt[e] = open && !tied_now[e] && !hit_r[e] && i_miss_ok[bank] &&
-      (!blocked_r[e] || aged_r[e]) && !port_blocked &&
+      (!(blocked_r[e] || i_claimed[bank]) || aged_r[e]) && !port_blocked &&
       (i_row_allow || aged_r[e]) && !row_bank_busy[e] && !(col_bank_busy[e] && !aged_r[e]);
 
     // Ready soon for the batch rule: the column, or an ACT to a closed bank, with every gate of

@@ -47,6 +47,7 @@ module tmc_sched_wq
   input  logic             [  NUM_BANKS-1:0]                  i_rd_soon,
   input  logic             [  NUM_BANKS-1:0]                  i_wr_soon,
   input  logic             [  NUM_BANKS-1:0]                  i_miss_ok,
+  input  logic             [  NUM_BANKS-1:0]                  i_claimed,
   input  logic             [  NUM_BANKS-1:0]                  i_act_ok,
   input  logic                                                i_fence,
   input  logic                                                i_close_valid,
@@ -355,7 +356,7 @@ module tmc_sched_wq
     assign col_soon = hit_r[e] && !col_blocked && (i_full[e] ? i_wr_soon[bank] : i_rd_soon[bank]);
     assign col_rdy_nxt[e] = open && col_soon;
     assign row_rdy_nxt[e] = open && !hit_r[e] && i_miss_ok[bank] &&
-      (!blocked_r[e] || aged_r[e]) && !port_blocked &&
+      (!(blocked_r[e] || i_claimed[bank]) || aged_r[e]) && !port_blocked &&
       (i_row_allow || aged_r[e] || !i_full[e]) && !row_bank_busy[e] &&
       !(col_bank_busy[e] && !aged_r[e]);
 

@@ -3459,6 +3459,71 @@ module tb_sched;
   // odd bank groups of rank 1 beside it, so that the second row candidate issues in most cycles
   // in which the aged PRE fails. Once the pick pipeline has seen the aged miss, no column command
   // may go to the old row, and the PRE must follow as soon as our timing model allows it.
+  // A write batch opens a row for a write, and a read to another row of that bank passes the
+  // age cap before the write's WR can follow the ACT. The read batch that this starts does not
+  // give way while the read is aged, so the read has to close the claimed row itself rather
+  // than wait for the write to pass the age cap too.
+  task automatic test_aged_claimed();
+    logic [LINE_ADDR_W-1:0] miss;
+    logic [LINE_ADDR_W-1:0] opener;
+    tmc_daddr_t target;
+    int bank;
+    longint seq;
+    longint inserted;
+    longint act_cycle;
+    longint wr_cycle;
+    longint bound;
+    cfg.age_cap = 16'd300;
+    cfg.idle_timer = 16'd60000;
+    cfg.wq_lwm = '0;
+    cfg.max_batch = 8'd255;
+    cfg.ahead_next = '0;
+    tim.t_rcd = 160;
+    tim.t_ras = 160;
+    tim.t_rc = 186;
+    gap_pct = 0;
+    miss = compose(0, 2, 1, 9, 4);
+    opener = compose(0, 2, 1, 7, 4);
+    target = decode(miss);
+    bank = int'({target.rank, target.bg, target.ba});
+    act_cycle = -1;
+    wr_cycle = -1;
+
+    // Row hits in two banks of one bank group keep a write batch running, with a write ready
+    // soon in every cycle, and tCCD_L_WR keeps the batch below BATCH.max.
+    seq = -1;
+    inserted = cycle + 60;
+    for (int i = 0; cycle < inserted + longint'(cfg.age_cap) + 400; i++) begin
+      @(negedge clk);
+      if (cycle == inserted) begin
+        seq = rd_pushed;
+        push_read(miss);
+      end
+      if (cycle == inserted + longint'(cfg.age_cap) - 12) push_write(opener);
+      if (cycle < inserted + longint'(cfg.age_cap) && writes_queued() < 8 && wr_q.size() == 0)
+        push_write(compose(1, 0, i % 2, 3, i / 2 % 128));
+      if (issue[1].cmd.valid && issue[1].cmd.cmd == CMD_ACT && cmd_bank(issue[1].cmd) == bank &&
+          act_cycle < 0)
+        act_cycle = cycle;
+      if (issue[0].cmd.valid && issue[0].cmd.cmd inside {CMD_WR, CMD_WRA} &&
+          cmd_bank(issue[0].cmd) == bank && wr_cycle < 0)
+        wr_cycle = cycle;
+    end
+    wait_idle();
+
+    // close, tRP and tRCD, plus one wait for the aged close and the read's own pipeline
+    bound = longint'(cfg.age_cap) + longint'(cfg.age_cap) / 16 +
+        (int'(tim.t_rp) + int'(tim.t_rcd) + int'(tim.cl)) / 8 + 40;
+    $display("read inserted at cycle %0d, ACT for the write at %0d, its WR at %0d, read latency %0d (bound %0d)",
+             inserted, act_cycle, wr_cycle, read_done(seq) ? seq_latency[seq] : -1, bound);
+    if (act_cycle < 0 || act_cycle >= inserted + longint'(cfg.age_cap))
+      fail("the write's row was not opened before the read passed the age cap");
+    if (!read_done(seq)) fail("the aged read never completed");
+    else if (seq_latency[seq] > bound)
+      fail($sformatf("the aged read waited %0d cycles behind a claimed row, bound %0d",
+                     seq_latency[seq], bound));
+  endtask
+
   task automatic test_aged_close();
     logic [LINE_ADDR_W-1:0] miss;
     tmc_daddr_t target;
@@ -3724,6 +3789,7 @@ module tb_sched;
       "wr_unblocked": test_wr_unblocked();
       "aged_stream_busy": test_aged_stream_busy();
       "aged_close":  test_aged_close();
+      "aged_claimed": test_aged_claimed();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
