@@ -138,7 +138,7 @@ banks). The bound is the reference model's, from the programmed timings, with re
 |---|---|---|---|---|
 | sequential 64-byte reads, DDR5-7600 | perf_seq_read_7600 | 0.920 of the data bus, bound 0.924 (99.6%) | at least 90% of the bound | met |
 | sequential 64-byte reads, DDR5-3200 | perf_seq_read_3200 | 0.903, bound 0.924 (97.7%) | at least 90% of the bound | met |
-| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.434, bound 0.513 (84.6% of the bound) | at least 85% of the bound | missed at the CI seed and at 8 of 19 drawn seeds |
+| random 2:1 read/write mix, DDR5-7600 | perf_mix_7600 | 0.464, bound 0.513 (90.4% of the bound) | at least 85% of the bound | met at the CI seed and at 20 of 20 drawn seeds |
 | random 2:1 read/write mix, DDR5-3200 | perf_mix_3200 | 0.724, bound 0.851 (85.1% of the bound) | at least 85% of the bound | met at the CI seed, missed at 8 of 20 drawn seeds |
 | idle page-hit latency, DDR5-7600 | latency_7600 | 19 cycles, 8 beyond the programmed 11 | at most 10 beyond | met |
 | idle page-hit latency, DDR5-3200 | latency_3200 | 14 cycles, 8 beyond the programmed 6 | at most 10 beyond | met |
@@ -146,15 +146,13 @@ banks). The bound is the reference model's, from the programmed timings, with re
 At the 20 seeds drawn by `make regress SEEDS=20 FILTER='^perf_mix'` (472375276, 333437360,
 877682744, 112208079, 637422102, 859690504, 598875421, 465950860, 611761881, 661770724,
 503596279, 40567204, 267771613, 657208383, 342890923, 903530014, 895998686, 740383375,
-631195355 and 713284461) the random mix reached, as a share of the bound:
+631195355 and 713284461), run again with `SEED_LIST` on this version's last RTL, the random
+mix reached, as a share of the bound:
 
 | test | minimum | median | maximum | seeds below 85% |
 |---|---|---|---|---|
-| perf_mix_7600 | 76.8% | 89.5% | 91.8% | 8 of 19 |
+| perf_mix_7600 | 87.0% | 90.6% | 91.8% | 0 of 20 |
 | perf_mix_3200 | 83.3% | 85.2% | 87.8% | 8 of 20 |
-
-perf_mix_7600 at seed 661770724 broke the write-batch rule (a 33rd WR, see Known issues) and
-gave no utilization figure, so that bin counts 19 seeds.
 
 The random-mix tests program the closed page policy (`PAGE`), `WQ_WM` high 24 and low 8,
 `BATCH.max` 32 and `AHEAD` at its reset values (10 rows opened ahead for the running batch and 4
@@ -168,35 +166,35 @@ they do not add up to the totals counted from the bursts and the ACTs alone. At 
 
 | cause of idle CK | DDR5-7600 | DDR5-3200 |
 |---|---|---|
-| no column candidate | 22,820 | 6,652 |
-| turnaround | 8,892 | 2,110 |
-| issue phase (the burst started later in its cycle) | 8,491 | 60 |
-| refresh | 5,986 | 3,756 |
-| insert limit (a port's next line waits for a full read queue) | 2,904 | 548 |
-| candidate failed at stage 3 | 986 | 1,532 |
-| idle CK of the window's CK | 50,079 of 88,474 | 14,658 of 53,052 |
+| no column candidate | 18,144 | 6,652 |
+| turnaround | 8,028 | 2,110 |
+| issue phase (the burst started later in its cycle) | 8,235 | 60 |
+| refresh | 5,781 | 3,756 |
+| insert limit (a port's next line waits for a full read queue) | 3,177 | 548 |
+| candidate failed at stage 3 | 1,045 | 1,532 |
+| idle CK of the window's CK | 44,410 of 82,808 | 14,658 of 53,052 |
 
 | cycle allowing an ACT with none issued | DDR5-7600 | DDR5-3200 |
 |---|---|---|
-| refresh or maintenance | 745 | 469 |
+| refresh or maintenance | 719 | 469 |
 | every queued miss to an open bank | 0 | 105 |
-| every closed-bank miss inside tRP | 852 | 276 |
-| held by the cap of the next batch | 2,162 | 924 |
-| held by the cap of the running batch | 56 | 0 |
-| held by the PRAC gate | 105 | 16 |
-| held by the stage 3 re-check of the gates | 71 | 5 |
-| candidate failed at stage 3 on tRRD_L or the CA bus | 343 | 0 |
-| cycles without an ACT of the cycles allowing one | 4,334 of 9,159 | 1,799 of 6,632 |
+| every closed-bank miss inside tRP | 254 | 276 |
+| held by the cap of the next batch | 2,000 | 924 |
+| held by the cap of the running batch | 7 | 0 |
+| held by the PRAC gate | 90 | 16 |
+| held by the stage 3 re-check of the gates | 56 | 5 |
+| candidate failed at stage 3 on tRRD_L or the CA bus | 349 | 0 |
+| cycles without an ACT of the cycles allowing one | 3,477 of 8,307 | 1,799 of 6,632 |
 
 What is left, and what would remove it:
 
 | cause | CK at DDR5-7600 (3200) | what would remove it |
 |---|---|---|
-| no column candidate | 22,820 idle CK (6,652) | a write batch waits for its own writes where the reads are still held by tWTR or tRCD, because it gives way only to requests that can issue within two cycles; an earlier give-way with a rule the specification allows |
-| the cap of the next batch | 2,162 (924) | intended: the cap keeps rows for the running batch |
-| a full read queue on one subchannel holds the port's lines for the other (insert limit) | 2,904 idle CK (548) | a per-subchannel split of a port's reads |
-| every closed-bank miss inside tRP | 852 (276) | more distinct banks among the queued reads |
-| refresh | 745 (469) | nothing (tRFC) |
+| no column candidate | 18,144 idle CK (6,652) | a write batch waits for its own writes where the reads are still held by tWTR or tRCD, because it gives way only to requests that can issue within two cycles; an earlier give-way with a rule the specification allows |
+| the cap of the next batch | 2,000 (924) | intended: the cap keeps rows for the running batch |
+| a full read queue on one subchannel holds the port's lines for the other (insert limit) | 3,177 idle CK (548) | a per-subchannel split of a port's reads |
+| every closed-bank miss inside tRP | 254 (276) | more distinct banks among the queued reads |
+| refresh | 719 (469) | nothing (tRFC) |
 
 ### PRAC and refresh
 
@@ -205,10 +203,10 @@ the device models' row counters and at random from the PHY models, refresh on.
 
 | test | ACT limit | worst ACTs before first RFMab | worst CK from window start to first RFMab (window) | worst refresh debt (limit) |
 |---|---|---|---|---|
-| prac_random_7600_l0 | 0 | 0 | 615 (684) | 2 (4) |
-| prac_random_7600_l1 | 1 | 1 | 607 (684) | 3 (4) |
-| prac_random_7600_l2 | 2 | 2 | 592 (684) | 0 (4) |
-| prac_random_7600_l3 | 3 | 3 | 595 (684) | 2 (4) |
+| prac_random_7600_l0 | 0 | 0 | 599 (684) | 1 (4) |
+| prac_random_7600_l1 | 1 | 1 | 623 (684) | 3 (4) |
+| prac_random_7600_l2 | 2 | 2 | 632 (684) | 2 (4) |
+| prac_random_7600_l3 | 3 | 3 | 595 (684) | 1 (4) |
 | prac_random_3200_l0 | 0 | 0 | 226 (288) | 1 (4) |
 | prac_random_3200_l1 | 1 | 1 | 248 (288) | 1 (4) |
 | prac_random_3200_l2 | 2 | 2 | 226 (288) | 1 (4) |
@@ -218,7 +216,7 @@ No run exceeded its ACT limit, its window or its postponement limit (target met 
 and every limit). The window starts at the reference cycle unless a REFab, RFMab or the tXS of
 an SRX was in progress there, as the specification states. Counted from the reference cycle
 itself, the first RFMab came at most 1,248 CK (DDR5-7600, a window postponed by a tRFC) and
-464 CK (DDR5-3200) later. Each run saw 18 to 124 Alerts, and the checker holds every Alert to
+464 CK (DDR5-3200) later. Each run saw 19 to 104 Alerts, and the checker holds every Alert to
 its own window, ACT limit and RFM count, as read in the cycle after its edge, also when a later
 Alert reloads the count or a write of `PRAC_CTRL` falls inside the window (abo_limit_lowered,
 abo_limit_raised, abo_limit_ts_end, abo_count_change).
@@ -249,9 +247,12 @@ placement the reset net is one unbuffered net, so data pins only are timed. The 
 the PHY interface, the scheduler and the timing engine are synthesized by their parts, which
 are their layout targets.
 
-The linked `make synth` of this version has no negative endpoint: the worst slack is +49.0 ps,
-into the issue stage, over 1,237,158 cells, and all 29,428 wired boundaries between layout
-targets fit. Per unit (worst slack of any path ending in the unit, and of the paths that enter
+The linked `make synth` of this version's RTL before its last change has no negative endpoint:
+the worst slack is +49.0 ps, into the issue stage, over 1,237,158 cells, and all 29,428 wired
+boundaries between layout targets fit. The last change lets an aged entry close a row claimed
+for the other kind, and adds a port pair between the issue stage and the two queues
+(`o_claimed`, `i_claimed`). `make synth` was not run after it, so the sections in `syn/ports/`
+lack those ports and its stale-section check fails on this version. Per unit (worst slack of any path ending in the unit, and of the paths that enter
 it through its inputs):
 
 | unit | instances | cells each | worst slack | worst entering |
@@ -332,13 +333,13 @@ Layouts run on the section method above:
 
 | unit | sections of | cells | utilization | unrouted nets | DRC | setup WNS WC / BC | hold WNS WC / BC | run time, peak memory | result |
 |---|---|---|---|---|---|---|---|---|---|
-| tmc_prac | this version's RTL (`syn/ports`) | @@PRAC@@ |
 | tmc_prac | the RTL before the write-batch repair, with inputs moved only where wired straight from a raised output | 27,405 | 39.8% | 0 | 0 | +3.1 / +74.1 ps | +65.4 / +3.3 ps | 39 min, 10.4 GB | pass |
 | tmc_init_seq | the same RTL, with inputs moved through targets | 11,263 | 18.0% | 0 | 0 | +1.7 / +74.5 ps | +72.2 / +9.1 ps | 20 min, 6.0 GB | pass |
 | tmc_refresh | the same RTL, with inputs moved through targets | 2,184 | 44.3% | 0 | 0 | −24.9 / +39.3 ps | +46.6 / +10.2 ps | 7 min, 2.6 GB | fails setup |
 
-The sections of tmc_init_seq and tmc_refresh changed with the write-batch repair of the issue
-stage, which they feed, and those two were not laid out again. No other target was laid out on
+The sections of all three changed with the write-batch repair of the issue stage, which they
+feed. A layout of tmc_prac on the sections in `syn/ports/` was started and stopped in detailed
+routing to land this version, and tmc_init_seq and tmc_refresh were not laid out again. No other target was laid out on
 this version. tmc_sched_rq, tmc_sched_wq, tmc_sched_issue and tmc_timing_control, whose RTL this
 version changed, have no layout on it.
 
@@ -358,9 +359,8 @@ no split of its budget fits. A registered maintenance pick would remove it.
 
 ### Verification
 
-`make test` runs @@NTESTS@@ tests and checks in 13 testbenches (the top level and the units with
-benches of their own), of which perf_mix_7600, listed under Known issues, fails with its listed
-message. `checker_selftest` breaks every rule of the device model and checker once, the ABO
+`make test` runs 563 tests and checks in 13 testbenches (the top level and the units with
+benches of their own). `checker_selftest` breaks every rule of the device model and checker once, the ABO
 window with its busy times and a `PRAC_CTRL` write inside it, the quiet rule, the init
 program's command stream and each refresh rule at its boundary and one CK or one REF beyond it
 among them, and requires each to fire. The refresh checks follow the tick and the debt of the
@@ -407,13 +407,17 @@ shared machine and was not run on this version.
 
 ### Regression at drawn seeds
 
-`make regress SEEDS=3` on this version ran the 163 random top-level tests at seeds 914141092,
-627366376 and 209119915: 577 passed and 5 failed. perf_mix_3200 at 209119915 missed its
-utilization target. Four runs broke a write-batch rule and are listed under Known issues:
-forward_batch at 627366376 (a 7th WR at `BATCH.max` 6), and ts_ctrl_rewrite_off at 627366376
-and ts_ref_after_obligation at 209119915 and 627366376 (WR after the write queue fell to the
-low watermark). No run broke a timing, ABO window, RFM count, refresh limit, data or ordering
-rule.
+`make regress SEEDS=3` on this version's RTL before its last change (the aged close) ran the
+163 random top-level tests at seeds 914141092, 627366376 and 209119915: 577 passed and 5 failed.
+perf_mix_3200 at 209119915 missed its utilization target, and four runs broke a write-batch rule
+(forward_batch at 627366376, ts_ctrl_rewrite_off at 627366376, ts_ref_after_obligation at
+209119915 and 627366376). On the last RTL, `make regress` with `SEED_LIST` ran perf_mix,
+forward_batch, ts_ctrl_rewrite_off and ts_ref_after_obligation at the 20 seeds named above and
+at 627366376 and 209119915: 90 passed, 20 failed. Nine perf_mix_3200 runs missed their
+utilization target, and forward_batch at 627366376 and the two timing-safe tests at 10 seeds
+broke the write batch's limits (listed under Known issues). No run broke a timing, ABO window,
+RFM count, refresh limit, data or ordering rule. The other random tests were not run at drawn
+seeds on the last RTL.
 
 ## Known issues
 
@@ -422,18 +426,17 @@ and the one failure message it is listed for, and `dv/run_tests.sh` counts a lis
 known only when its log holds that message and no other error, assertion or crash, so any other
 failure of a listed test fails CI:
 
-- perf_mix_7600: the random 2:1 mix reaches 84.6% of the bound at its CI seed against 85%.
-  perf_mix_3200 passes at its CI seed (85.1%) but stays listed, because drawn seeds fall below
-  85% (see Performance). The command path, the pick and the read supply have been reworked
-  several times against this target.
-- Write-batch rule at drawn seeds: perf_mix_7600 at seed 661770724 and forward_batch at seed
-  627366376 issue one WR beyond `BATCH.max` in a run that no read interrupts, and
-  ts_ctrl_rewrite_off at 627366376 and ts_ref_after_obligation at 209119915 and 627366376 issue
-  WR after the write queue fell to the low watermark. They are listed in `dv/known_issues.txt`
-  as test@seed. The rule of the Scheduling section allows a batch that gave way to start again,
-  and the cause in the RTL (a new batch started where the specification's rule does not allow
-  one) or in the checker (a run holding two batches) has not been traced yet. These are broken
-  rules of the specification, not figures, and stay open until traced and repaired.
+- perf_mix_3200: the random 2:1 mix reaches 85.1% of the bound at its CI seed, and 8 of 20
+  drawn seeds fall below 85% (see Performance). perf_mix_7600 meets the target at its CI seed
+  and at the 20 drawn seeds, and stays listed with perf_mix_3200 until both hold at drawn seeds.
+- Write-batch rule at drawn seeds: forward_batch at seed 627366376 issues one WR beyond
+  `BATCH.max` in a run that no read interrupts, and ts_ctrl_rewrite_off (3 of 22 seeds) and
+  ts_ref_after_obligation (7 of 22 seeds) issue WR after the write queue fell to the low
+  watermark. They are listed in `dv/known_issues.txt` as test@seed. Whether the design starts a
+  new batch where the Scheduling rules do not allow one, or the checker takes two batches for
+  one run, has not been traced yet. These are broken rules until shown otherwise, and stay open
+  until traced and repaired.
+
 Missed targets and open weaknesses:
 
 - Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
