@@ -385,13 +385,24 @@ it, and CI applies each row to a copy and runs that test alone, which must fail.
 M44 are proved equivalent by the runner from `dv/mutants/equivalent.txt`, and M02 and M13 are
 waived with their reasons. M86 to M92 were drawn on the lines of this version's repairs
 (`draw_mutants.py --since`) and have no killing test recorded yet (`?`), so the runner
-applies each of them against its whole bench, which must fail. @@MUTANTS@@
+applies each of them against its whole bench, which must fail. In the CI run below 74 of the 79 rows were killed or proved
+equivalent with M02 and M13 waived, and M86, M89 and M90 survived. Afterwards M86 (a `<` made
+`<=` where equal values assign the same limit) was proved equivalent by `prove_equiv.sh`, M89
+was killed by the timing bench's rand_7600_r2_b32, whose model checks the corrected soon bits,
+and M90 was given the top-level forward_stream, whose run had not finished at landing (see
+Known issues).
 
 Netlist checks (`make gls UNIT=<unit>`) link a synthesized unit's netlists, run them from an
 unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator.
 They were not run on this version.
 
-@@CITIME@@
+CI: `.ci/run` on a fresh clone of this version's RTL and testbench with an empty HOME and
+`JOBS=8` took 16 minutes 8 seconds: the tests 5 minutes 6 seconds (563 passed, 0 failed,
+perf_mix_7600 and perf_mix_3200 listed and passing), lint, elab, the bounded proofs and the
+coverage verdict passed, and the mutants failed on the three survivors named above. The later
+commits change the mutant table, the list of known issues and the README only. CI was not
+timed with `JOBS=2` on two cores on this version; the previous version took 36 minutes 51
+seconds there.
 
 Every bench is built by `dv/build_bench.sh` with one object file per generated file and ccache,
 and the mutant benches reuse the test builds' cache. `dv/run_tests.sh` and the mutant runner
@@ -401,7 +412,22 @@ folders.
 ### Coverage
 
 CI judges line and branch coverage and the covergroup bins on the data of its own `make test`
-run (`make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`). @@COVERAGE@@
+run (`make coverage-check COVERAGE_DATA=build/test COVERAGE_KINDS="line branch"`). In that CI run every unit met 90% line and branch coverage:
+
+| unit | line | branch |
+|---|---|---|
+| frontend | 34/34 (100%) | 92/92 (100%) |
+| sched | 272/274 (99.3%) | 406/408 (99.5%) |
+| timing | 71/71 (100%) | 83/83 (100%) |
+| phy_if | 58/58 (100%) | 41/41 (100%) |
+| prac | 83/83 (100%) | 155/162 (95.7%) |
+| refresh | 38/38 (100%) | 40/40 (100%) |
+| ecc_ras | 57/59 (96.6%) | 84/84 (100%) |
+| rob | 72/72 (100%) | 178/178 (100%) |
+| init_seq | 100/107 (93.5%) | 94/94 (100%) |
+| regs | 28/28 (100%) | 16/16 (100%) |
+| top | 15/15 (100%) | 34/34 (100%) |
+
 Expression and toggle figures come only from `make coverage`, which takes about 8 hours on the
 shared machine and was not run on this version.
 
@@ -436,6 +462,10 @@ failure of a listed test fails CI:
   new batch where the Scheduling rules do not allow one, or the checker takes two batches for
   one run, has not been traced yet. These are broken rules until shown otherwise, and stay open
   until traced and repaired.
+
+- Mutant M90 (`o_rd_soon` of the issue stage made an OR) survived the scheduler bench. Its row
+  names the top-level forward_stream, which has not been shown to kill it, so `make mutants`
+  can fail on it until a killing test is shown or written.
 
 Missed targets and open weaknesses:
 
