@@ -343,15 +343,6 @@ routing to land this version, and tmc_init_seq and tmc_refresh were not laid out
 this version. tmc_sched_rq, tmc_sched_wq, tmc_sched_issue and tmc_timing_control, whose RTL this
 version changed, have no layout on it.
 
-Where the time went in tmc_prac, from its layouts on the RTL before the write-batch repair (WC, worst path per kind), one row per change of the section rules:
-
-| path | budget rule | worst setup slack |
-|---|---|---|
-| registered output (`o_req`, `o_gate`) | half the allowance taken from the driver | −76.9 ps (flop 108.7 ps and output buffer 22.9 ps against 53 ps) |
-| registered output | floor of 140 ps on outputs and inputs alike | −135.8 ps after global routing, on a path through the unit whose input moved and output did not |
-| path through the unit (`i_issue` to `o_obligation`) | output floor, through ports from the 2,000 worst linked paths (2 of 39 found) | −94.2 ps |
-| every path | output floor, through ports from the unit's own netlist | +3.1 ps |
-
 tmc_refresh misses on `i_prac_req` to `o_maint`, a path through it from the PRAC manager's
 registered request to the maintenance pick of tmc_subch and the issue stage. In the linked
 design that whole path has 157.1 ps of slack, less than the two wire allowances it crosses, so
@@ -400,8 +391,7 @@ CI: `.ci/run` on a fresh clone of this version's RTL and testbench with an empty
 perf_mix_7600 and perf_mix_3200 listed and passing), lint, elab, the bounded proofs and the
 coverage verdict passed, and the mutants failed on the three survivors named above. The later
 commits change the mutant table, the list of known issues and the README only. CI was not
-timed with `JOBS=2` on two cores on this version; the previous version took 36 minutes 51
-seconds there.
+timed with `JOBS=2` on two cores on this version.
 
 Every bench is built by `dv/build_bench.sh` with one object file per generated file and ccache,
 and the mutant benches reuse the test builds' cache. `dv/run_tests.sh` and the mutant runner
@@ -484,10 +474,12 @@ Missed targets and open weaknesses:
   levels is inside the budgets but in no layout target. Detailed routing of a unit of 20,000 to
   50,000 cells takes 6 to 12 GB. The sign-off after layout uses the one typical RC extraction for
   both corners, and the fakeregfile liberty is one table for both corners.
-- Netlist: `make gls` was not run on this version. On an earlier netlist the whole design
-  passed the reset check in Icarus but its Verilator build passed 7 GB and was stopped, the
-  reset check of tmc_sched_rq alone fails because its entry fields are unknown until written,
-  and the benches of tmc_timing, tmc_sched and tmc_rob do not build on a netlist.
+- Netlist: `make gls` was not run on this version. The benches of tmc_sched and tmc_rob read
+  registers inside their unit by hierarchical name (the issue stage's row and column slots, the
+  banks' held bits), which a netlist does not keep, so they do not build on one. The reset check
+  of tmc_sched_rq cannot pass, because its entry fields (`o_addr`, `o_port`, `o_slot`, `o_tie`)
+  are unknown until written and the valid bits that qualify them are not ports. Which of the
+  other benches build on this version's netlists is not known.
 - `make coverage` (expression and toggle) was not run on this version, because the suite takes
   about 8 hours with coverage on the shared machine. CI's line and branch verdict covers the
   whole suite (see Coverage).
