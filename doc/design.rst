@@ -285,9 +285,9 @@ A PRE is held while a row hit of either queue still waits for the open row, beca
 closed under a waiting hit costs a second ACT, and tFAW makes ACTs the scarce resource of a
 random mix. The hit bits lag one ACT by two cycles, so each bank also has a claim bit, set by
 the ACT and cleared by the first column command to the bank. A claimed bank gets no PRE and
-no row candidate in stage 1, except for an entry past the age cap. Stage 1 and stage 2 also keep back the entries of the banks
-that the two stage 3 candidates work on in this cycle, since the bank table they read does
-not show those commands yet. Without this a miss picked right behind an ACT to its bank would
+no row candidate in stage 1, except for an entry past the age cap. Stage 1 and stage 2 also
+keep back the entries of the banks that the two stage 3 candidates work on in this cycle,
+since the bank table they read does not show those commands yet. Without this a miss picked right behind an ACT to its bank would
 reach stage 3, find the row just opened and waste the row slot.
 
 The exception is an entry past the age cap (with no aged hit waiting). It may close the row,

@@ -3455,10 +3455,6 @@ module tb_sched;
     end
   endtask
 
-  // An aged miss to bank 9 behind a hit stream to its open row, with misses to new rows in the
-  // odd bank groups of rank 1 beside it, so that the second row candidate issues in most cycles
-  // in which the aged PRE fails. Once the pick pipeline has seen the aged miss, no column command
-  // may go to the old row, and the PRE must follow as soon as our timing model allows it.
   // A write batch opens a row for a write, and a read to another row of that bank passes the
   // age cap before the write's WR can follow the ACT. The read batch that this starts does not
   // give way while the read is aged, so the read has to close the claimed row itself rather
@@ -3524,6 +3520,10 @@ module tb_sched;
                      seq_latency[seq], bound));
   endtask
 
+  // An aged miss to bank 9 behind a hit stream to its open row, with misses to new rows in the
+  // odd bank groups of rank 1 beside it, so that the second row candidate issues in most cycles
+  // in which the aged PRE fails. Once the pick pipeline has seen the aged miss, no column command
+  // may go to the old row, and the PRE must follow as soon as our timing model allows it.
   task automatic test_aged_close();
     logic [LINE_ADDR_W-1:0] miss;
     tmc_daddr_t target;
