@@ -1056,11 +1056,13 @@ just issued and never follows a rank into sleep. That costs one idle cycle after
 which is nothing next to tRFC. The ACT block and the wake request are registered from the
 next debt, so they already include the REF or tick of the current cycle.
 
-``tmc_maint_arb`` sits after the register. It compares the class of ``ref_req_r`` with the
-class of the PRAC request, which is registered inside ``tmc_prac``, and passes the higher one.
-The two sources use different classes, so they never tie. Keeping this compare after both
-registers adds no cycle of latency to Alert obligations, and a PRAC request that drops is
-never seen stale.
+``tmc_maint_arb`` sits after the register, in ``tmc_subch`` next to the two units. It compares
+the class of ``ref_req_r`` with the class of the PRAC request, which is registered inside
+``tmc_prac``, and passes the higher one. The two sources use different classes, so they never
+tie. Keeping this compare after both registers adds no cycle of latency to Alert obligations,
+and a PRAC request that drops is never seen stale. Placing it in the subchannel rather than in
+the refresh engine keeps the PRAC request's path to the issue stage out of a third layout
+target.
 
 Every refresh request carries drain, so the issue stage closes the rank with PREab and holds
 its ACTs while it is presented. Urgent adds ``o_act_block`` for the rank, which stays set

@@ -1368,12 +1368,14 @@ rules are concurrent assertions in ``tmc_prac_abo`` and run in every simulation.
 Refresh engine testbench
 ------------------------
 
-``dv/unit/refresh`` drives one ``tmc_refresh`` directly. Its model is written from the Refresh
+``dv/unit/refresh`` drives one ``tmc_refresh`` and the ``tmc_maint_arb`` that follows it in
+the subchannel. Its model is written from the Refresh
 section of the Interface document: the tREFI phase, the debt with its clamps, the same-bank
 round, the class and round-robin pick of the next request, the PRAC fallback three cycles
 behind the timing set, the ACT block, the wake request and the hold of a DRAM reset or a parked
-sequencer, which the model takes as a disable. Every cycle the testbench compares ``o_maint``, ``o_debt``, ``o_floor``,
-``o_act_block``, ``o_wake`` and ``o_refsb_fallback`` with the model.
+sequencer, which the model takes as a disable. Every cycle the testbench compares the
+arbiter's ``o_maint`` and the engine's ``o_debt``, ``o_floor``, ``o_act_block``, ``o_wake`` and
+``o_refsb_fallback`` with the model.
 The tick and temperature tests also count the ticks of each rank against
 ``floor(counted CK / tREFI)``. With the flag clear, the first tick after an enable and after an
 SRX is checked against its closed form from the Interface document, ``ceil((tREFI - phase) / 8)``

@@ -1,11 +1,11 @@
-// Refresh engine and maintenance arbiter of one subchannel
+// Refresh engine of one subchannel
 //
 // Each rank counts tREFI ticks into a refresh debt, and every REF seen on the slots pays it back,
 // whatever its source. The debt sets the class of the rank's REF request (opportunistic, normal
-// or urgent), and one rank's request is registered per cycle. tmc_maint_arb then sets it against
-// the PRAC manager's request by class, so the issue stage sees a single maintenance request. A
-// hold (DRAM reset, or the sequencer parked before a cold start) restarts every rank as if
-// refresh had just been enabled.
+// or urgent), and one rank's request is registered per cycle. tmc_maint_arb in the subchannel
+// then sets it against the PRAC manager's request by class, so the issue stage sees a single
+// maintenance request. A hold (DRAM reset, or the sequencer parked before a cold start)
+// restarts every rank as if refresh had just been enabled.
 module tmc_refresh
   import tmc_pkg::*;
 (
@@ -23,8 +23,7 @@ module tmc_refresh
   // verilator lint_on UNUSEDSIGNAL
   input  tmc_pwr_e       [MAX_RANKS-1:0]      i_pwr,
   input  logic           [MAX_RANKS-1:0]      i_rank_pending,
-  input  tmc_maint_src_t                      i_prac_req,
-  output tmc_maint_req_t                      o_maint,
+  output tmc_maint_src_t                      o_ref_req,
   output logic           [MAX_RANKS-1:0]      o_act_block,
   output logic           [MAX_RANKS-1:0]      o_wake,
   output logic           [MAX_RANKS-1:0][4:0] o_debt,
@@ -310,12 +309,7 @@ module tmc_refresh
     end
   end
 
-  tmc_maint_arb u_arb (
-    .i_prac_req(i_prac_req),
-    .i_ref_req (ref_req_r),
-    .o_maint   (o_maint)
-  );
-
+  assign o_ref_req   = ref_req_r;
   assign o_act_block = act_block_r;
   assign o_wake      = wake_r;
   assign o_tick_near = near_r;

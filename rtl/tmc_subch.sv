@@ -164,6 +164,7 @@ module tmc_subch
   logic            [MAX_RANKS-1:0]                 prac_wake;
   logic            [MAX_RANKS-1:0]                 ref_wake;
   logic            [MAX_RANKS-1:0]                 ref_act_block;
+  tmc_maint_src_t                                  ref_req;
   tmc_maint_req_t                                  ref_maint;
   tmc_maint_req_t                                  maint;
   tmc_maint_req_t                                  maint_pick;
@@ -224,14 +225,21 @@ module tmc_subch
     .i_issue         (issue_r),
     .i_pwr           (i_pwr),
     .i_rank_pending  (o_rank_pending),
-    .i_prac_req      (prac_req),
-    .o_maint         (ref_maint),
+    .o_ref_req       (ref_req),
     .o_act_block     (ref_act_block),
     .o_wake          (ref_wake),
     .o_debt          (ref_debt),
     .o_tick_near     (ref_tick_near),
     .o_floor         (ref_floor),
     .o_refsb_fallback(refsb_fallback)
+  );
+
+  // The PRAC and refresh requests meet here rather than inside the refresh engine, so the path
+  // from the PRAC manager's request register to the issue stage crosses no third unit.
+  tmc_maint_arb u_maint_arb (
+    .i_prac_req(prac_req),
+    .i_ref_req (ref_req),
+    .o_maint   (ref_maint)
   );
 
   // The sequencer takes the slot whenever it has a request and for as long as it owns the

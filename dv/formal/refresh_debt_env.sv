@@ -54,6 +54,7 @@ module refresh_debt_env
   tmc_prac_cfg_t                             prac_cfg;
   tmc_issue_t     [NUM_SLOTS-1:0]            issue;
   tmc_pwr_e       [MAX_RANKS-1:0]            pwr_r;
+  tmc_maint_src_t                            ref_req;
   tmc_maint_req_t                            maint;
   tmc_maint_req_t                            maint_prev_r;
   logic           [MAX_RANKS-1:0]            act_block;
@@ -326,14 +327,20 @@ module refresh_debt_env
     .i_issue         (issue_r),
     .i_pwr           (pwr_seen_r),
     .i_rank_pending  (i_rank_pending),
-    .i_prac_req      (i_prac_req),
-    .o_maint         (maint),
+    .o_ref_req       (ref_req),
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
     .o_tick_near     (tick_near),
     .o_floor         (floor),
     .o_refsb_fallback(refsb_fallback)
+  );
+
+  // maintenance arbiter of the subchannel
+  tmc_maint_arb u_maint_arb (
+    .i_prac_req(i_prac_req),
+    .i_ref_req (ref_req),
+    .o_maint   (maint)
   );
 
   // Strengthening invariants. An urgent rank that keeps running is refreshed within URGENT_MAX

@@ -34,6 +34,7 @@ module tb_refresh;
   tmc_maint_src_t                      prac_req;
   // the slots of the previous cycle, as the PHY interface registers them for the engine
   tmc_issue_t     [NUM_SLOTS-1:0]      issue_prev;
+  tmc_maint_src_t                      ref_req;
   tmc_maint_req_t                      maint;
   logic           [MAX_RANKS-1:0]      act_block;
   logic           [MAX_RANKS-1:0]      wake;
@@ -54,14 +55,20 @@ module tb_refresh;
     .i_issue         (issue_prev),
     .i_pwr           (pwr),
     .i_rank_pending  (rank_pending),
-    .i_prac_req      (prac_req),
-    .o_maint         (maint),
+    .o_ref_req       (ref_req),
     .o_act_block     (act_block),
     .o_wake          (wake),
     .o_debt          (debt),
     .o_floor         (floor),
     .o_tick_near     (tick_near),
     .o_refsb_fallback(refsb_fallback)
+  );
+
+  // maintenance arbiter of the subchannel
+  tmc_maint_arb u_maint_arb (
+    .i_prac_req(prac_req),
+    .i_ref_req (ref_req),
+    .o_maint   (maint)
   );
 
   // settings of the run
