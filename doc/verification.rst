@@ -1241,6 +1241,10 @@ engine does not, so this check ends at a run's first maintenance command. At the
 the bench reads the registered stage 3 candidates and counts the cycles in which a second
 candidate issued, and for a row candidate it asks the model why the first one could not go.
 It also fails a run in which a row and a column command go to one bank in one cycle.
+In rd_soon_exact the bench compares the read-soon bits that the issue stage gives stage 1 with
+the model's own, for every open bank until the first maintenance command. The test requires
+bits held back by a command older than the previous cycle, which the engine's bits carry, and
+bits cleared by a command of the previous cycle alone, which only the correction clears.
 
 .. list-table:: Second-candidate tests of the scheduler bench
    :header-rows: 1

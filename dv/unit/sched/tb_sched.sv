@@ -1125,6 +1125,47 @@ module tb_sched;
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Read-soon bits that the issue stage gives stage 1, against the model's own soon bits,
+  // which have seen every command up to the previous cycle as the corrected bits must. Only
+  // open banks are compared, since a read to a closed bank is never legal and nothing uses
+  // its bit. The corrected bits of a rank are empty after a maintenance command to it, so
+  // the check ends at the first one, like the mask check above.
+  bit                   soon_check;
+  logic [MAX_RANKS-1:0] soon_prev_rank;
+  longint               n_soon_open;
+  longint               n_soon_held;
+  longint               n_soon_corrected;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      soon_prev_rank = '0;
+    end else begin
+      if (soon_check && cycle > 8 && !use_model && !maint_seen) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          logic expect_soon;
+          logic got_soon;
+          if (!tb_open[b]) continue;
+          expect_soon = mdl_rd_soon[b];
+          got_soon = u_sched.u_issue.o_rd_soon[b];
+          n_soon_open++;
+          if (!expect_soon && !soon_prev_rank[b / BANKS_PER_RANK]) n_soon_held++;
+          if (!expect_soon && eng_rd_soon[b]) n_soon_corrected++;
+          if (got_soon != expect_soon) begin
+            fail($sformatf("read-soon bit of open bank %0d is %0b, the model's is %0b", b,
+                           got_soon, expect_soon));
+          end
+        end
+      end
+
+      // ranks that took a command in this cycle
+      soon_prev_rank = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (issue[s].cmd.valid) soon_prev_rank[issue[s].cmd.rank] = 1'b1;
+      end
+    end
+  end
+
   // The candidate outcomes, printed by every test and checked by the tests written for them.
   function automatic void report_second();
     $display("second candidates issued: column %0d (beside a row candidate to its bank %0d), row %0d",
@@ -1821,6 +1862,19 @@ module tb_sched;
     gate <= '0;
     wait_cycles(50);
     if (n_fwd == 0 || n_rmw == 0) $display("note: forwards %0d, RMW reads %0d", n_fwd, n_rmw);
+  endtask
+
+  // Random traffic on the engine's masks with the read-soon check on. A WR holds the reads of
+  // its rank back for CWL + 8 + tWTR, past the first cycle in which the engine has seen it, so
+  // some bits must stay clear with no command in the previous cycle to clear them.
+  task automatic test_rd_soon_exact(int ops);
+    soon_check = 1'b1;
+    test_random(ops);
+    soon_check = 1'b0;
+    $display("read-soon bits of open banks compared %0d, not soon %0d with no command to the rank in the previous cycle, cleared by the correction %0d",
+             n_soon_open, n_soon_held, n_soon_corrected);
+    if (n_soon_held == 0) fail("no open bank was held back by a command older than the previous cycle");
+    if (n_soon_corrected == 0) fail("no open bank was held back by a command of the previous cycle alone");
   endtask
 
   // finding 1: a read tied to an entry that a write batch issues must read DRAM
@@ -3734,6 +3788,7 @@ module tb_sched;
     case (test)
       "basic":       test_basic();
       "random":      test_random(ops);
+      "rd_soon_exact": test_rd_soon_exact(ops);
       "f1_tie":      test_f1_tie();
       "f3_credit":   test_f3_credit();
       "f4_aged":     test_f4_aged_read();

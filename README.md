@@ -379,8 +379,9 @@ waived with their reasons. M86 to M92 were drawn on the lines of this version's 
 equivalent with M02 and M13 waived, and M86, M89 and M90 survived. Afterwards M86 (a `<` made
 `<=` where equal values assign the same limit) was proved equivalent by `prove_equiv.sh` and
 M89 was killed by the timing bench's rand_7600_r2_b32, whose model checks the corrected soon
-bits. M90 survived the scheduler bench and the top-level forward_stream and was taken out of
-the table (see Known issues).
+bits. M90 (the issue stage's AND of the engine's read-soon bits with the corrected ones made an
+OR) is killed by the scheduler bench's rd_soon_exact, which compares those bits with the
+bench model's.
 
 Netlist checks (`make gls UNIT=<unit>`) link a synthesized unit's netlists, run them from an
 unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator.
@@ -451,12 +452,6 @@ failure of a listed test fails CI:
   new batch where the Scheduling rules do not allow one, or the checker takes two batches for
   one run, has not been traced yet. These are broken rules until shown otherwise, and stay open
   until traced and repaired.
-
-- Mutant M90, drawn on this version's lines (`assign o_rd_soon = i_rd_soon & soon_rd;` in
-  `rtl/tmc_sched_issue.sv` made an OR), survived the whole scheduler bench and the top-level
-  forward_stream. No killing test could be written before landing, so the row was taken out of
-  the table, against the rule that a drawn row stays. No test checks the issue stage's AND of
-  the engine's read soon bits with the corrected ones, and such a test is owed.
 
 Missed targets and open weaknesses:
 
