@@ -297,22 +297,29 @@ three apart.
 Write batches are checked from what the ports show. Per subchannel the PHY model counts the
 lines accepted at AW and answered with B (B means the line is in a write queue) and the WR
 issued, so the writes queued and not issued lie between the answered and the accepted lines
-less the WR. A run is the WR of a subchannel with no RD between them, no gap of 16 cycles and no
-ACT between two of them to the row of a read that is still waiting. Such an ACT ends the run,
-because a write batch may give way to a read whose ACT is ready and start again as soon as the
-ACT has issued and the read waits for tRCD, with no RD in between. A run may hold more than one
-batch only if the second started with no read queued, for a write past the age cap, or after a
-batch with no column command gave way, which takes 16 cycles.
-The run is therefore held to ``BATCH.max`` only while a read accepted at least 32 cycles before
-the previous WR still waits, its port holds fewer lines than its reorder quota of 32 (so it is
-in the read queue) and no write can be past the age cap. A read that may have been forwarded
-from a write to its line does not count. A WR in a run after the accepted lines less the WR
-have fallen to ``WQ_WM.low`` fails, for a run that started with more answered lines than
-``WQ_WM.low`` queued and with a row-hit read ready within two cycles (as the rank timings show)
-in every one of the ``ceil(tRCD / 8) + 7`` cycles before its first WR, which rules out a batch
-that a give-way started. A read counts in a cycle only if its line gets no RD in that cycle or
-the next, because a read picked for the next cycle may already have left the queue. The check is off with the scrubber on and after a write met a queued
-one to its line.
+less the WR. A run is the WR of a subchannel between two RD of host reads. The fill read of a
+partial write serves the write queue and keeps the run going. Where a host read and a partial
+write wait for the same line, the ports do not show which of the two an RD serves, so every RD
+of that line up to its WR may be either.
+
+A batch can also start inside a run, and the run is split wherever one may start: at an RD
+that may serve a host read, at an ACT to the row of a read that is still waiting (a batch may
+give way to a read whose ACT is ready and start again once the ACT has issued), and after 16
+cycles without a WR, since a read batch with no column command gives way after 16 cycles and
+a fill read in between does not show whether one ran. The WR count and the fall to the low
+watermark start again at each split.
+
+A run is held to ``BATCH.max`` only while a read accepted at least 32 cycles before the
+previous WR still waits, its port holds fewer lines than its reorder quota of 32 (so it is in
+the read queue) and no write can be past the age cap. A read that may have been forwarded from
+a write to its line does not count. A WR after the accepted lines less the WR have fallen to
+``WQ_WM.low`` fails only while every start that the run allows was by watermark. Such a start
+needs more answered lines than ``WQ_WM.low`` queued and a row-hit read ready within two cycles
+(as the rank timings show) in every cycle from four cycles before the split, and in the
+``ceil(tRCD / 8) + 7`` cycles before the WR after it, which rules out a batch that a give-way
+started. A read counts in a cycle only if its line gets no RD in that cycle or the next,
+because a read picked for the next cycle may already have left the queue. The check is off
+with the scrubber on and after a write met a queued one to its line.
 
 A speed-change program and a cold restart are followed in the same way from the test's pulse
 on, except that the drain before the program may issue anything. From the first program command
@@ -1179,8 +1186,12 @@ shorter than the design's or a postponement limit of 0.
        an ACT inside tRP of a WRA's internal precharge, PREab to one rank two cycles apart and
        three cycles apart (passes), five WR in a batch with ``BATCH.max`` 4 and 5 (passes), five
        WR with ``BATCH.max`` 4 and an ACT after the second, to a row no read waits for and to
-       the row of a waiting read (passes), a WR after the queue fell to a low watermark of 4 and
-       a batch that ends at 3 (passes)
+       the row of a waiting read (passes), with a fill read between, with the second RD of a
+       line that a partial write and a host read wait for (passes), and with a fill read in a
+       gap of 15 and of 16 cycles (passes), a WR after the queue fell to a low watermark of 4
+       and a batch that ends at 3 (passes), the same WR past the ACT of a waiting read in a
+       batch started by watermark, and with no read ready 5 cycles and 2 cycles (passes) before
+       the last host RD
    * - Init, reset and clock
      - ACT before the init program, a wrong program command, a program wait too short, a
        program command repeated after the program, a REFab inside a program that follows a

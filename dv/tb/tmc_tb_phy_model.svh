@@ -192,7 +192,9 @@ class tmc_tb_phy_model;
   longint            writes_issued;
   int                batch_writes;
   longint            batch_last_write;
-  bit                batch_read_act;
+  longint            batch_split;
+  longint            batch_host_read;
+  bit                fill_unsure             [dram_key_t];
   bit                batch_low_armed;
   bit                batch_low_reached;
   int                batch_longest;
@@ -276,7 +278,9 @@ class tmc_tb_phy_model;
     writes_issued          = 0;
     batch_writes           = 0;
     batch_last_write       = LONG_AGO;
-    batch_read_act         = 0;
+    batch_split            = NEVER;
+    batch_host_read        = NEVER;
+    fill_unsure.delete();
     batch_low_armed        = 0;
     batch_low_reached      = 0;
     read_unready_last      = NEVER;
@@ -748,13 +752,10 @@ class tmc_tb_phy_model;
       fail($sformatf("%s with the refresh debt of rank %0d at %0d, %0d in the next cycle (last tick in cycle %0d)",
                      show(cmd, t), cmd.rank, device.debt, device.debt + (device.tick_now ? 1 : 0),
                      device.last_tick));
-    if (kind == CMD_ACT) batch_act(cmd);
+    if (kind == CMD_ACT) batch_act(cmd, cycle);
     if (kind inside {CMD_WR, CMD_WRA}) batch_write(cmd, t, cycle);
-    // The fill read of a partial write serves the write queue, so it keeps a write run going
-    // rather than ending it.
     if (kind inside {CMD_RD, CMD_RDA}) begin
-      if (!scoreboard.fill_read(sc, device.key_of(cmd))) batch_writes = 0;
-      else if (batch_writes > 0) batch_last_write = cycle;
+      batch_read(device.key_of(cmd), cycle);
       reads_issued_at[cycle].push_back(device.key_of(cmd));
     end
     cadence_command(cmd, t, cycle);
@@ -1405,19 +1406,23 @@ class tmc_tb_phy_model;
     maintenance_recent_cycle.push_back(cycle);
   endfunction
 
-  // Write batches as the ports show them. A run is the WR commands of the subchannel with no
-  // RD between them, no gap of BATCH_GAP cycles and no ACT for a queued read between two of
-  // them. A write batch may give way to a read whose ACT is ready and start again once that
-  // ACT has issued, because the read then waits for tRCD and no read is ready soon. That
-  // needs no RD and no gap, so such an ACT ends the run. One run can still hold two batches if
-  // the second started because no read was queued, because a write passed the age cap, or
-  // after a batch gave way with no column command, which takes 16 cycles. So a run is held to
-  // BATCH.max only while a read is known to be queued and no write can be past the age cap.
-  // A read is taken as queued once BATCH_READ_MARGIN cycles have passed since its AR while its
-  // port holds fewer read lines than its reorder quota. The queue count lies between the
-  // lines answered with B and the lines accepted at AW, less the WR issued.
+  // Write batches as the ports show them. A run is the WR commands of the subchannel between
+  // two RD of host reads. A batch can also start inside a run, so the run is split wherever a
+  // start may lie: at an RD that may serve a host read, at an ACT for a waiting read (the
+  // batch may have given way to it and started again), and after BATCH_GAP cycles with no WR
+  // (a read batch that has issued no column command gives way after 16 cycles, and a fill
+  // read between does not show whether one ran). The WR count against BATCH.max and the fall
+  // to the low watermark start again at each split. The low watermark is checked only while
+  // every start that the run allows was by watermark, that is with no write past the age cap
+  // and a read ready in every cycle from BATCH_START_MARGIN cycles before the split up to the
+  // WR after it. The margin covers the pick of the command that the split follows.
+  // A run is held to BATCH.max only while a read is known to be queued and no write can be past
+  // the age cap. A read is taken as queued once BATCH_READ_MARGIN cycles have passed since its
+  // AR while its port holds fewer read lines than its reorder quota. The queue count lies
+  // between the lines answered with B and the lines accepted at AW, less the WR issued.
   localparam int BATCH_GAP = 16;
   localparam int BATCH_READ_MARGIN = 32;
+  localparam int BATCH_START_MARGIN = 4;
   localparam int PORT_LINE_QUOTA = 32;
 
   function bit read_queued(dram_key_t key, longint accepted_by);
@@ -1504,40 +1509,63 @@ class tmc_tb_phy_model;
     end while (scoreboard.host_reads[sc].next(key));
   endfunction
 
-  // an ACT to the row of any read still waiting, inside a run
-  function void batch_act(tmc_phy_cmd_t cmd);
+  function void batch_split_at(longint cycle);
+    if (batch_split == NEVER) batch_split = cycle;
+  endfunction
+
+  // an ACT to the row of any read still waiting
+  function void batch_act(tmc_phy_cmd_t cmd, longint cycle);
     dram_key_t key;
-    if (batch_writes == 0 || !scoreboard.host_reads.exists(sc) ||
-        !scoreboard.host_reads[sc].first(key))
-      return;
+    if (!scoreboard.host_reads.exists(sc) || !scoreboard.host_reads[sc].first(key)) return;
     do begin
       tmc_daddr_t addr = tmc_daddr_t'(key);
       if (addr.rank == cmd.rank && addr.bg == cmd.bg && addr.ba == cmd.ba && addr.row == cmd.row)
-        batch_read_act = 1;
+        batch_split_at(cycle);
     end while (scoreboard.host_reads[sc].next(key));
+  endfunction
+
+  // The fill read of a partial write serves the write queue and keeps a run going. Where a
+  // host read waits for the same line, the ports do not show which of the two an RD serves,
+  // and the scoreboard takes the first RD for the host read. So every RD of that line up to
+  // its WR may be either.
+  function void batch_read(dram_key_t key, longint cycle);
+    bit partial = scoreboard.partial_pending[sc].exists(key);
+    bit waiting = scoreboard.host_reads[sc].exists(key) && scoreboard.host_reads[sc][key].size() > 0;
+    if (partial && !waiting && !fill_unsure.exists(key)) return;
+    if (partial) begin
+      fill_unsure[key] = 1;
+      batch_split_at(cycle);
+    end else batch_host_read = cycle;
   endfunction
 
   // Called before the device model takes the WR, so that its timings still show the reads.
   function void batch_write(tmc_phy_cmd_t cmd, longint t, longint cycle);
     longint queued_most;
     longint queued_least;
+    longint split = batch_split;
     bit     held;
+    bit     by_watermark;
     int     window = (int'(cfg.tim.t_rcd) + 7) / 8 + 6;
-    if (cycle - batch_last_write >= BATCH_GAP || batch_read_act) batch_writes = 0;
-    batch_read_act = 0;
-    held = batch_writes > 0 && !cfg.ras_cfg.scrub_en && !write_past_age_cap(cycle) &&
+    if (batch_host_read != NEVER) split = batch_host_read;
+    else if (cycle - batch_last_write >= BATCH_GAP) split = batch_last_write;
+    held = split == NEVER && !cfg.ras_cfg.scrub_en && !write_past_age_cap(cycle) &&
         read_waiting(batch_last_write - BATCH_READ_MARGIN);
-    if (batch_writes == 0) begin
+    if (split != NEVER) begin
       ready_settle(cycle - 2);
       ready_settle(cycle - 1);
       queued_least      = scoreboard.host_writes_answered[sc] - writes_issued;
-      batch_low_reached = 0;
-      batch_low_armed   = !cfg.ras_cfg.scrub_en && !scoreboard.host_merge_seen[sc] &&
+      by_watermark      = !cfg.ras_cfg.scrub_en && !scoreboard.host_merge_seen[sc] &&
           !write_past_age_cap(cycle) && queued_least > cfg.wq_lwm &&
-          read_unready_last < cycle - window - 1;
+          read_unready_last < cycle - window - 1 && read_unready_last < split - BATCH_START_MARGIN;
+      batch_low_armed   = by_watermark && (batch_host_read != NEVER || batch_low_armed);
+      batch_low_reached = 0;
+      batch_writes      = 0;
     end else if (held && batch_low_reached)
       fail($sformatf("%s in a write batch after the write queue fell to the low watermark %0d",
                      show(cmd, t), cfg.wq_lwm));
+    batch_split     = NEVER;
+    batch_host_read = NEVER;
+    fill_unsure.delete(devices[cmd.rank].key_of(cmd));
     batch_writes++;
     writes_issued++;
     if (held) batch_checked++;

@@ -1,6 +1,13 @@
 // Top-level tests of auto-precharge timing, program progress, maintenance repeats, power-down
 // entry and write batches
 class tmc_tb_rules_test extends tmc_tb_raa_test;
+  typedef struct {
+    longint   cycle;
+    tmc_cmd_e kind;
+    int       row;
+    int       column;
+    bit       waiting;
+  } batch_step_t;
 
   function new(tmc_tb_env env);
     super.new(env);
@@ -272,33 +279,63 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     return phy;
   endfunction
 
-  // Five WR one cycle apart with a row-hit read queued throughout. With act_row set, a second
-  // read waits for row 9 of bank group 1, and an ACT to act_row there comes after the second WR.
+  // WR to bank group 1 in the given cycles, with a row-hit read to bank 0 queued throughout
+  // and the RD of another host read in cycle read_at. Each step adds a command before the WR
+  // of its cycle: an ACT to bank group 1 (a read waits for row 9), or an RD to bank group 2 of
+  // a line with a partial write pending and, with waiting set, a host read for it as well. In
+  // cycle unready the read bank is closed, so no read is ready then.
   function void batch_case(string what, string part, int batch_max, int low, bit caught,
-                           ref int cases, input int act_row = -1);
+                           ref int cases, input longint writes[$], input batch_step_t steps[$] = '{},
+                           input longint read_at = 95, input longint unready = -1);
     tmc_tb_scoreboard board = new(env.cfg, env.model, env.coverage);
     tmc_tb_phy_model  phy;
     tmc_daddr_t       closed_address = '0;
+    tmc_daddr_t       host_address = '0;
     longint           waiting[$] = '{78};
     int               saved_max = env.cfg.max_batch;
     int               saved_low = env.cfg.wq_lwm;
     env.cfg.max_batch = batch_max;
     env.cfg.wq_lwm    = low;
     phy               = batch_phy(board);
-    if (act_row >= 0) begin
-      closed_address.bg  = 1;
-      closed_address.row = 9;
-      board.host_reads[0][tmc_tb_config::key_of(closed_address)] = waiting;
-    end
-    for (int c = 30; c < 100; c++) phy.batch_observe(c);
-    for (int c = 100; c < 105; c++) begin
-      phy.batch_write(command(CMD_WR, 0, 0, 1, 0, 0), 8 * c, c);
-      if (c == 101 && act_row >= 0) phy.batch_act(command(CMD_ACT, 0, 0, 1, 0, act_row));
+    closed_address.bg  = 1;
+    closed_address.row = 9;
+    board.host_reads[0][tmc_tb_config::key_of(closed_address)] = waiting;
+    host_address.bg  = 3;
+    host_address.row = 2;
+    for (longint c = 30; c <= writes[$]; c++) begin
+      if (c == unready) phy.devices[0].open[0] = 0;
+      phy.batch_observe(c);
+      phy.devices[0].open[0] = 1;
+      if (c == read_at) phy.batch_read(tmc_tb_config::key_of(host_address), c);
+      foreach (steps[i])
+      if (steps[i].cycle == c) begin
+        if (steps[i].kind == CMD_ACT) phy.batch_act(command(CMD_ACT, 0, 0, 1, 0, steps[i].row), c);
+        else batch_fill_read(board, phy, steps[i], c);
+      end
+      foreach (writes[i])
+      if (writes[i] == c) phy.batch_write(command(CMD_WR, 0, 0, 1, 0, 0), 8 * c, c);
     end
     env.cfg.max_batch = saved_max;
     env.cfg.wq_lwm    = saved_low;
     if (caught) expect_caught(what, part, cases);
     else expect_clean(what, cases);
+  endfunction
+
+  // The RD as the PHY model sees it, then the scoreboard's view of it, which takes the RD for
+  // the host read while one waits
+  function void batch_fill_read(tmc_tb_scoreboard board, tmc_tb_phy_model phy, batch_step_t step,
+                                longint c);
+    tmc_daddr_t address = '0;
+    dram_key_t  key;
+    longint     served[$];
+    address.bg  = 2;
+    address.row = ROW_W'(step.row);
+    address.col = LCOL_W'(step.column);
+    key         = tmc_tb_config::key_of(address);
+    board.partial_pending[0][key] = 1;
+    if (step.waiting && !board.host_reads[0].exists(key)) board.host_reads[0][key] = '{79};
+    phy.batch_read(key, c);
+    if (board.host_reads[0].exists(key)) board.host_reads[0][key] = served;
   endfunction
 
   function void rules_selftest();
@@ -308,6 +345,7 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     longint      a = 1000;
     tmc_phy_cmd_t pde = command(CMD_PDE, 0, 0, 0, 0, 0);
     int          first;
+    longint      five[$] = '{100, 101, 102, 103, 104};
     tmc_tb_log::capture = 1;
     env.cfg.ranks       = 2;
 
@@ -353,15 +391,32 @@ class tmc_tb_rules_test extends tmc_tb_raa_test;
     env.cfg.tim = saved;
 
     // write batches
-    batch_case("five WR in a batch of BATCH.max 4", "WR 5 of one write batch", 4, 0, 1, cases);
-    batch_case("five WR in a batch of BATCH.max 5", "", 5, 0, 0, cases);
-    batch_case("five WR with the ACT of a waiting read after the second, BATCH.max 4", "", 4, 0, 0,
-               cases, 9);
+    batch_case("five WR in a batch of BATCH.max 4", "WR 5 of one write batch", 4, 0, 1, cases, five);
+    batch_case("five WR in a batch of BATCH.max 5", "", 5, 0, 0, cases, five);
+    batch_case("five WR with the ACT of a waiting read before the third, BATCH.max 4", "", 4, 0,
+               0, cases, five, '{'{102, CMD_ACT, 9, 0, 0}});
     batch_case("five WR with an ACT to a row no read waits for, BATCH.max 4",
-               "WR 5 of one write batch", 4, 0, 1, cases, 8);
-    batch_case("WR after the queue fell to the low watermark 4", "fell to the low watermark", 64, 4, 1,
-               cases);
-    batch_case("WR down to the low watermark 3", "", 64, 3, 0, cases);
+               "WR 5 of one write batch", 4, 0, 1, cases, five, '{'{102, CMD_ACT, 8, 0, 0}});
+    batch_case("five WR with a fill read before the third, BATCH.max 4", "WR 5 of one write batch",
+               4, 0, 1, cases, five, '{'{102, CMD_RD, 3, 1, 0}});
+    batch_case("five WR with the second RD of a line with a partial write and a host read before the third, BATCH.max 4",
+               "", 4, 0, 0, cases, five, '{'{97, CMD_RD, 3, 1, 1}, '{102, CMD_RD, 3, 1, 0}});
+    batch_case("five WR, the last three 16 cycles after the second with a fill read between, BATCH.max 4",
+               "", 4, 0, 0, cases, '{100, 101, 117, 118, 119}, '{'{108, CMD_RD, 3, 1, 0}});
+    batch_case("five WR, the last three 15 cycles after the second with a fill read between, BATCH.max 4",
+               "WR 5 of one write batch", 4, 0, 1, cases, '{100, 101, 116, 117, 118},
+               '{'{108, CMD_RD, 3, 1, 0}});
+    batch_case("WR after the queue fell to the low watermark 4", "fell to the low watermark", 64, 4,
+               1, cases, five);
+    batch_case("WR down to the low watermark 3", "", 64, 3, 0, cases, five);
+    batch_case("WR after the low watermark 4, no read ready 5 cycles before the last RD",
+               "fell to the low watermark", 64, 4, 1, cases, five, '{}, 85, 80);
+    batch_case("WR after the low watermark 4, no read ready 2 cycles before the last RD", "", 64, 4,
+               0, cases, five, '{}, 85, 83);
+    batch_case("WR after the low watermark 4 past the ACT of a waiting read, in a batch started by watermark",
+               "fell to the low watermark", 64, 4, 1, cases, five, '{'{102, CMD_ACT, 9, 0, 0}});
+    batch_case("WR after the low watermark 4 past the ACT of a waiting read, no read ready 2 cycles before the last RD",
+               "", 64, 4, 0, cases, five, '{'{102, CMD_ACT, 9, 0, 0}}, 85, 83);
 
     tmc_tb_log::capture = 0;
     env.cfg.tim         = saved;
