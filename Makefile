@@ -94,24 +94,22 @@ formal:
 formal-bmc:
 	JOBS=$(JOBS) dv/formal/run.sh --bounded $(BUILD)/formal-bmc
 
-# Synthesis and slow-corner timing of TOP, unit by unit below it (syn/synth.mk); pnr takes one
-# layout target at a time (UNIT=tmc_prac ...)
+# Synthesis and slow-corner timing of TOP, unit by unit below it (syn/synth.mk)
 synth:
 	mkdir -p $(BUILD)/synth
 	$(MAKE) -f syn/synth.mk -j $(JOBS) TOP=$(TOP) OUT=$(BUILD)/synth PYTHON=$(PYTHON)
 
-# Layout of one unit by the stock flow, then setup and hold at the slow and the fast corner
-PNR_OUT = results/asap7/$(UNIT)/$(UNIT)
+# Layout of every layout target by the stock flow, or of UNIT alone, each checked for unrouted
+# nets, DRC, setup and hold at the slow and the fast corner and its port delays. PNR_JOBS
+# layouts run at once, and detailed routing of the largest takes up to 12 GB.
+PNR_JOBS ?= 2
 
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a layout target (see README)"; exit 1; }
-	mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-	  DESIGN_NAME=$(UNIT) FLOW_VARIANT=$(UNIT)
-	cd $(BUILD)/pnr && PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=$(PNR_OUT) \
-	  REPORTS_DIR=reports/asap7/$(UNIT)/$(UNIT) openroad -no_init -exit $(ROOT)/syn/signoff.tcl \
-	  > logs/asap7/$(UNIT)/$(UNIT)/signoff.log
-	$(PYTHON) syn/report.py layout $(BUILD)/pnr $(UNIT)
+	mkdir -p $(BUILD)/synth
+	@status=0; $(MAKE) -k -f syn/synth.mk -j $(PNR_JOBS) OUT=$(BUILD)/synth PYTHON=$(PYTHON) \
+	  $(if $(UNIT),UNITS='$(UNIT)') layout || status=1; \
+	$(MAKE) --no-print-directory -f syn/synth.mk OUT=$(BUILD)/synth PYTHON=$(PYTHON) \
+	  $(if $(UNIT),UNITS='$(UNIT)') layout-report || status=1; exit $$status
 
 # Netlist checks of one synthesized unit with every run below it, after make synth TOP=<unit> or
 # TOP=tmc_top with the same BUILD. UNIT=all checks every unit and part below tmc_top. TEST names

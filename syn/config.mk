@@ -93,6 +93,34 @@ export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 140 140
 export CORE_AREA           = 2 2 138 138
 endif
+# The glue of the wiring levels (syn/glue.py). The subchannel's glue has 4,069 pins for 4,818
+# cells, so its die is sized by its pins, at the host arbiter's density with pins on M4 to M7,
+# and the scheduler's 2,953 pins likewise. The glue of the reorder buffer and of tmc_top are
+# small enough that their cells alone would give a core too small for the power grid.
+# Glue ports get no buffers. In the chip a glue cell drives, or is driven by, the port buffer of
+# the layout target on the far side, and a second pair of buffers took 40 to 45 ps at WC out of
+# budgets of 24 to 41 ps on the single gates between two targets.
+ifeq ($(FLOW_VARIANT),glue)
+export DONT_BUFFER_PORTS   = 1
+ifeq ($(DESIGN_NAME),tmc_subch)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 78 78
+export CORE_AREA           = 2 2 76 76
+endif
+ifeq ($(DESIGN_NAME),tmc_sched)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 58 58
+export CORE_AREA           = 2 2 56 56
+endif
+ifeq ($(DESIGN_NAME),tmc_rob)
+export CORE_UTILIZATION    = 20
+endif
+ifeq ($(DESIGN_NAME),tmc_top)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 20 20
+export CORE_AREA           = 2 2 18 18
+endif
+endif
 # Pin layers M4 to M7, for the units above that count on M6 and M7 and for three more. The
 # refresh engine's 1,323 pins need 127 um on M4 and M5 alone, against 101 um at 40%, and M6 and
 # M7 leave room for about 2,000. The read queue's pick stage (3,686 pins) needs 354 um against
@@ -100,7 +128,7 @@ endif
 # 512 um against about 520 um, which leaves the pin placer almost no room.
 PINS_M4_M7 := tmc_host_arb tmc_regs tmc_init_seq tmc_refresh tmc_axi_port tmc_sched_rq_pick \
               tmc_sched_rq tmc_sched_issue tmc_timing_control
-ifneq ($(filter $(DESIGN_NAME),$(PINS_M4_M7)),)
+ifneq ($(filter $(DESIGN_NAME),$(PINS_M4_M7))$(filter glue,$(FLOW_VARIANT)),)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 endif

@@ -17,7 +17,9 @@ if {$reference == ""} {
 # linked synthesis of the whole design writes (syn/timing.tcl splits each boundary there). A
 # unit without a section, timed alone by make synth TOP=<unit>, gets 40% of the period on each
 # side of a port.
-set section [file join $syn_dir ports $design.sdc]
+# The glue of a wiring level has a section of its own beside the level's.
+set glue_variant [expr {[info exists ::env(FLOW_VARIANT)] && $::env(FLOW_VARIANT) == "glue"}]
+set section [file join $syn_dir ports [expr {$glue_variant ? "${design}_glue" : $design}].sdc]
 if {[file exists $section]} {
   source $section
 } else {

@@ -7,6 +7,8 @@ import re
 import sys
 
 SLACK = r"-?\d+(?:\.\d+)?"
+# the controller clock, 480 MHz
+CLOCK_PERIOD = 2080.0
 
 
 def fail(message):
@@ -65,6 +67,7 @@ def option(args, name):
 def synth(out, top, args):
     runs = option(["--runs"] + args, "--runs")
     levels = set(option(args, "--levels"))
+    glue = set(option(args, "--glue"))
     sections = option(args, "--sections")
     reports = out / "reports" / "asap7" / top / top
 
@@ -105,9 +108,26 @@ def synth(out, top, args):
             pair = (start_unit, end_unit)
             if pair not in cross or slack < cross[pair][0]:
                 cross[pair] = (slack, start, end)
+    # A module synthesized inside its level's netlist (tmc_sync, tmc_maint_arb) is part of the
+    # level's glue, and a combinational one has no endpoint of its own.
+    targets = set(runs) | set(sections)
+    owner = {}
     for path, (module, _) in units.items():
-        if path not in worst and module not in levels:
+        if module in levels:
+            continue
+        if module.split("$")[0] not in targets:
+            parent = path.rpartition("/")[0] or top
+            owner.setdefault(parent, []).append(path)
+        elif path not in worst:
             fail(f"no timed endpoint in {path} ({module})")
+
+    # a level's own cells are laid out as its glue, so a level without one must have none
+    for path, (module, cells) in units.items():
+        if module in levels and module not in glue and (cells or path in owner):
+            fail(f"{path} ({module}) has cells of its own and no glue layout")
+    for parent, paths in owner.items():
+        if parent not in units or units[parent][0] not in levels:
+            fail(f"{', '.join(paths)} lies in no level's glue")
 
     entering = {}
     for path, start, end, slack in parse_tabbed(reports / "timing_inputs.txt", 4):
@@ -181,10 +201,58 @@ def synth(out, top, args):
         fail("\n".join(problems))
 
 
-def layout(out, unit):
-    logs = out / "logs" / "asap7" / unit / unit
+def netlist_ports(path):
+    """Bits of every port of the routed netlist but the clock, with their direction"""
+    ports = {}
+    for line in read(path):
+        match = re.fullmatch(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+)\s*;", line)
+        if not match:
+            continue
+        kind, high, low, name = match.groups()
+        name = name.lstrip("\\")
+        if high is None:
+            ports[name] = kind
+        else:
+            for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                ports[f"{name}[{bit}]"] = kind
+    if not ports:
+        fail(f"{path}: no port")
+    ports.pop("clk", None)
+    return ports
+
+
+def port_delays(path, ports):
+    """Clock period of the final SDC, and the ports that lack a minimum or a maximum delay"""
+    period = None
+    bounds = collections.defaultdict(set)
+    for number, line in enumerate(read(path), 1):
+        if line.startswith("create_clock"):
+            match = re.search(rf"-period ({SLACK})", line)
+            if not match:
+                fail(f"{path.name}:{number}: cannot parse '{line}'")
+            period = float(match.group(1))
+            continue
+        match = re.match(r"set_(input|output)_delay\s", line)
+        if not match:
+            continue
+        names = re.search(r"\[get_ports \{(.*)\}\]\s*$", line)
+        if not names:
+            fail(f"{path.name}:{number}: cannot parse '{line}'")
+        given = {flag for flag in ("min", "max") if f" -{flag} " in f" {line} "} or {"min", "max"}
+        for name in re.findall(r"\{([^{}]*)\}|(\S+)", names.group(1)):
+            port = (name[0] or name[1]).lstrip("\\")
+            bounds[(match.group(1), port)] |= given
+    missing = sorted(port for port, kind in ports.items()
+                     if bounds.get(("input" if kind == "input" else "output", port)) != {"min", "max"})
+    return period, missing
+
+
+def layout(out, unit, variant):
+    logs = out / "logs" / "asap7" / unit / variant
+    results = out / "results" / "asap7" / unit / variant
     figures = {}
-    for number, line in enumerate(read(out / "reports" / "asap7" / unit / unit / "signoff.txt"), 1):
+    for number, line in enumerate(read(out / "reports" / "asap7" / unit / variant / "signoff.txt"),
+                                  1):
         match = re.fullmatch(rf"(\w+) ({SLACK})", line)
         if not match:
             fail(f"signoff.txt:{number}: cannot parse '{line}'")
@@ -219,31 +287,77 @@ def layout(out, unit):
     figures["run_minutes"] = round(seconds / 60, 1)
     figures["peak_memory_gb"] = round(peak / 1024 ** 2, 1)
 
+    # the stated clock and a minimum and a maximum delay on every port
+    period, missing = port_delays(results / "6_final.sdc", netlist_ports(results / "6_final.v"))
+    if period is None:
+        fail("6_final.sdc has no clock")
+    figures["clock_period_ps"] = period
+    figures["ports_without_delays"] = len(missing)
+
     checks = [f"{check}_wns_{corner}" for corner in ("WC", "BC") for check in ("setup", "hold")]
-    required = ("unrouted_nets", "drc_errors", *checks,
+    required = ("clock_period_ps", "ports_without_delays", "unrouted_nets", "drc_errors", *checks,
                 *(name.replace("wns", "tns") for name in checks), "cells", "area_um2",
                 "utilization", "run_minutes", "peak_memory_gb")
     missing = [name for name in required if name not in figures]
     if missing:
         fail(f"missing {', '.join(missing)}")
-    print(f"Layout of {unit}")
+    print(f"Layout of {unit if variant == unit else f'the {variant} of {unit}'}")
     for name in required:
         print(f"  {name:16} {figures[name]:g}")
-    problems = [name for name in ("unrouted_nets", "drc_errors") if figures[name]]
+    problems = [name for name in ("ports_without_delays", "unrouted_nets", "drc_errors")
+                if figures[name]]
+    if period != CLOCK_PERIOD:
+        problems.append(f"clock period {period:g} ps")
+    if missing:
+        print(f"  ports without a minimum or a maximum delay: {' '.join(missing[:8])}"
+              f"{' ...' if len(missing) > 8 else ''}")
     problems += [name for name in checks if figures[name] < 0]
     if problems:
         fail(f"{unit} fails on {', '.join(problems)}")
 
 
+def layouts(out, units):
+    """One line per layout target: its result, or why it has none"""
+    failed = 0
+    print(f"{'unit':24} {'result':7} {'setup WC/BC (ps)':>18} {'hold WC/BC (ps)':>16} "
+          f"{'DRC':>5} {'unrouted':>8}")
+    for entry in units:
+        unit, _, variant = entry.partition(":")
+        result = out / "layout" / f"{unit}.txt"
+        signoff = out / "reports" / "asap7" / unit / (variant or unit) / "signoff.txt"
+        figures = {}
+        if result.is_file():
+            for line in read(result)[1:]:
+                name, value = line.split()
+                figures[name] = value
+            verdict = "pass"
+        else:
+            failed += 1
+            verdict = "fails" if signoff.is_file() else "none"
+            if signoff.is_file():
+                for line in read(signoff):
+                    name, value = line.split()
+                    figures[name] = value
+        setup = f"{figures.get('setup_wns_WC', '-')}/{figures.get('setup_wns_BC', '-')}"
+        hold = f"{figures.get('hold_wns_WC', '-')}/{figures.get('hold_wns_BC', '-')}"
+        print(f"{unit + (' glue' if variant == 'glue' else ''):24} {verdict:7} {setup:>18} {hold:>16} {figures.get('drc_errors', '-'):>5} "
+              f"{figures.get('unrouted_nets', '-'):>8}")
+    print(f"{len(units) - failed} of {len(units)} layouts pass")
+    if failed:
+        fail(f"{failed} layouts fail or did not finish (see {out / 'layout'})")
+
+
 def main():
-    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "layout"):
+    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "layout", "layouts"):
         fail("usage: report.py synth <dir> <top> <run>... [--levels <level>...] "
              "[--sections <target>...] | "
-             "report.py layout <dir> <unit>")
+             "report.py layout <dir> <unit> [<flow variant>] | report.py layouts <dir> <unit>...")
     if sys.argv[1] == "synth":
         synth(pathlib.Path(sys.argv[2]), sys.argv[3], sys.argv[4:])
+    elif sys.argv[1] == "layout":
+        layout(pathlib.Path(sys.argv[2]), sys.argv[3], sys.argv[4] if len(sys.argv) > 4 else sys.argv[3])
     else:
-        layout(pathlib.Path(sys.argv[2]), sys.argv[3])
+        layouts(pathlib.Path(sys.argv[2]), sys.argv[3:])
 
 
 if __name__ == "__main__":

@@ -258,6 +258,28 @@ proc through_ports {module} {
   return $ports
 }
 
+# The worst path through a port, stretched to fill the period, crosses it at this point
+proc stretched {latest need} {
+  global clk_period
+  set length [expr {$latest + $clk_period - $need}]
+  return [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
+}
+
+# A port's figures, merged with those of the same port on another instance
+proc add_figure {figures_name port kind max earliest} {
+  upvar $figures_name figures
+  set min ""
+  if {$earliest != ""} {
+    set min [expr {$kind == "input" ? $earliest : -$earliest}]
+  }
+  if {[dict exists $figures $port]} {
+    lassign [dict get $figures $port] kind old_max old_min
+    set max [worse $old_max $max 1]
+    set min [worse $old_min $min 0]
+  }
+  dict set figures $port [list $kind $max $min]
+}
+
 # round a delay up to the 0.1 ps of the section, so that rounding never widens a budget
 proc ceil_tenth {value} {
   return [format %.1f [expr {ceil($value * 10.0 - 1e-6) / 10.0}]]
@@ -328,10 +350,8 @@ foreach module $sections {
 
       # max at WC from the stretched arrival, min at BC from the driver's own earliest arrival
       set max ""
-      set min ""
       if {$latest != "" && $need != ""} {
-        set length [expr {$latest + $clk_period - $need}]
-        set point [expr {$length > 0 ? $latest * $clk_period / $length : $latest}]
+        set point [stretched $latest $need]
         set share [expr {[dict exists $through_of $module $port] ? 0.0 : $wire_allowance / 2.0}]
         if {$kind == "output" && $point - $share < $launch_floor} {
           set shift [expr {$launch_floor + $share - $point}]
@@ -343,15 +363,7 @@ foreach module $sections {
         }
         set max [expr {$kind == "input" ? $point + $share : $clk_period - $point + $share}]
       }
-      if {$earliest != ""} {
-        set min [expr {$kind == "input" ? $earliest : -$earliest}]
-      }
-      if {[dict exists $figures $port]} {
-        lassign [dict get $figures $port] kind old_max old_min
-        set max [worse $old_max $max 1]
-        set min [worse $old_min $min 0]
-      }
-      dict set figures $port [list $kind $max $min]
+      add_figure figures $port $kind $max $earliest
     }
   }
   if {$instances == {}} {
@@ -431,7 +443,101 @@ dict for {module ports} $raised {
 }
 puts "sections: $lifted outputs raised to the launch floor, $moved inputs moved with them"
 
-foreach module $sections {
+# Port budgets of the glue of each wiring level, its own cells with the units cut out
+# (syn/glue.py, whose map names the linked pin behind every port bit). A glue port takes the
+# stretched linked arrival of the worst path through it, as a target's port does. Facing a
+# target that gives up half of the wire allowance there, it takes half of that half, because
+# the glue layout holds the wire from its pins to its cells, and the rest is left for the wire
+# between the two. An input from a raised output of a target moves with it. Its cells are the
+# leaf cells directly below the level's instance.
+set glue_levels [expr {[info exists ::env(GLUE)] ? $::env(GLUE) : ""}]
+proc glue_leaves {net prefix} {
+  set leaves {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin is_hierarchical]} {
+      continue
+    }
+    set name [get_full_name $pin]
+    if {$prefix != ""} {
+      if {[string first $prefix/ $name] != 0} {
+        continue
+      }
+      set name [string range $name [string length $prefix/] end]
+    }
+    if {[llength [split $name /]] == 2} {
+      lappend leaves $pin
+    }
+  }
+  return $leaves
+}
+
+foreach level $glue_levels {
+  set file [open $::env(GLUE_DIR)/$level.map]
+  set map [split [string trim [read $file]] "\n"]
+  close $file
+  set figures [dict create]
+  set instances {}
+  foreach unit $units {
+    if {[lindex $unit 1] != $level} {
+      continue
+    }
+    set path [lindex $unit 0]
+    set prefix [expr {$level == $::env(DESIGN_NAME) ? "" : $path}]
+    lappend instances $path
+    foreach line $map {
+      lassign [split $line "\t"] port kind pin
+      if {$port == "clk"} {
+        continue
+      }
+      set where [expr {$prefix == "" ? $pin : "$prefix/$pin"}]
+      if {[string first / $pin] >= 0} {
+        set net [get_nets -quiet -of_objects [get_pins -quiet $where]]
+      } else {
+        set net [get_nets -quiet $where]
+      }
+      if {[llength $net] != 1} {
+        error "glue: no single net at $where for $level/$port"
+      }
+      set latest ""
+      set earliest ""
+      set need ""
+      foreach leaf [glue_leaves $net $prefix] {
+        if {[get_property $leaf direction] != $kind} {
+          continue
+        }
+        set latest [worse $latest [arrival $leaf max] 1]
+        set earliest [worse $earliest [arrival $leaf min] 0]
+        set need [worse $need [required $leaf] 0]
+      }
+      # half of a target's share of the wire allowance, and its launch floor
+      set share 0.0
+      set shift 0.0
+      set inst [string range $where 0 [expr {[string last / $where] - 1}]]
+      if {[dict exists $target_of $inst]} {
+        set target [dict get $target_of $inst]
+        set target_port [string range $where [expr {[string last / $where] + 1}] end]
+        if {![dict exists $through_of $target $target_port]} {
+          set share [expr {$wire_allowance / 4.0}]
+        }
+        if {$kind == "input" && [dict exists $applied $target $target_port]} {
+          set shift [dict get $applied $target $target_port]
+        }
+      }
+      set max ""
+      if {$latest != "" && $need != ""} {
+        set point [expr {[stretched $latest $need] + $shift}]
+        set max [expr {$kind == "input" ? $point - $share : $clk_period - $point - $share}]
+      }
+      add_figure figures $port $kind $max $earliest
+    }
+  }
+  if {$instances == {}} {
+    error "glue: $level has no instance in $::env(DESIGN_NAME)"
+  }
+  dict set all_figures $level [list $instances $figures]
+}
+
+foreach module [concat $sections $glue_levels] {
   lassign [dict get $all_figures $module] instances figures
 
   # A bit that no timed path reaches (a constant or a bit without loads) is on no path of the
@@ -457,7 +563,8 @@ foreach module $sections {
     dict lappend lines [list $kind min $min] $port
   }
   file mkdir $reports/ports
-  set file [open $reports/ports/$module.sdc w]
+  set name [expr {[lsearch -exact $glue_levels $module] >= 0 ? "${module}_glue" : $module}]
+  set file [open $reports/ports/$name.sdc w]
   puts $file "# $module as in [join $instances {, }] of the linked $::env(DESIGN_NAME) netlist\
     (make synth TOP=$::env(DESIGN_NAME)), max at WC and min at BC"
   set passing [expr {[dict exists $through_of $module] ? [dict size [dict get $through_of $module]] : 0}]
