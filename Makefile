@@ -100,9 +100,9 @@ synth:
 	$(MAKE) -f syn/synth.mk -j $(JOBS) TOP=$(TOP) OUT=$(BUILD)/synth PYTHON=$(PYTHON)
 
 # Layout of every layout target by the stock flow, or of UNIT alone, each checked for unrouted
-# nets, DRC, setup and hold at the slow and the fast corner and its port delays. PNR_JOBS
-# layouts run at once, and detailed routing of the largest takes up to 12 GB.
-PNR_JOBS ?= 2
+# nets, DRC, setup and hold at the slow and the fast corner and its port delays. Detailed
+# routing of the read queue took 21 GB, so one layout runs at a time unless PNR_JOBS says more.
+PNR_JOBS ?= 1
 
 pnr:
 	mkdir -p $(BUILD)/synth
