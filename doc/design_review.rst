@@ -842,3 +842,32 @@ here.
        outputs behind them move as far, and through ports come from each target's own netlist.
        Inputs behind the glue of a wiring level are not moved (README, Known issues).
      - ``make synth`` (boundary check), ``make pnr UNIT=tmc_prac``
+   * - 72
+     - The glue of the wiring levels (tmc_top, tmc_subch, tmc_sched, tmc_phy_if, tmc_rob) was
+       in no layout target, ``make pnr`` took one named unit only, and a layout did not check
+       its clock or that every port has a minimum and a maximum delay.
+     - Medium
+     - ``make pnr`` lays out every target and the glue of each level, which ``syn/glue.py``
+       cuts from the level's netlist and ``make synth`` gives a section of its own. A layout
+       fails on a clock other than 2,080 ps or a port without both delays, and the summary
+       fails on any target that misses or did not finish.
+     - ``make synth``, ``make pnr`` (README, Layout)
+   * - 73
+     - The PRAC manager's request passed through tmc_refresh to the maintenance pick and the
+       issue stage, a path through a third layout target whose linked slack (157.1 ps) was less
+       than the two wire allowances it crossed.
+     - Medium
+     - The maintenance arbiter sits in tmc_subch, and the refresh engine sends its registered
+       request.
+     - Refresh unit bench (all tests), top-level tests, ``make pnr UNIT=tmc_refresh``
+   * - 74
+     - The top-level write-batch check failed at 12 drawn seeds where the design follows the
+       Scheduling rules. It counted two batches as one run where an RD of a line with both a
+       partial write and a host read waiting was taken for a fill read, or fill reads bridged a
+       16-cycle gap, and it applied the low watermark to batches started by a give-way.
+     - Low
+     - Runs split wherever a batch may start, an RD of such a line counts as either, and the
+       low watermark applies only while every start was by watermark. The check is weaker
+       for it (README, Known issues).
+     - checker_selftest, the listed test@seed runs and 20 drawn seeds of forward_batch,
+       ts_ctrl_rewrite_off and ts_ref_after_obligation

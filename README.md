@@ -100,7 +100,7 @@ Built and tested at the top level:
 | `sw/` | `tmc_regs.h`, the C register header (generated) |
 | `dv/` | top-level testbench (`dv/tb/`), tests (`dv/tests/`), unit testbenches (`dv/unit/`), proofs (`dv/formal/`), Murphi models (`dv/model/`), mutants (`dv/mutants/`), netlist checks (`dv/gls/`), coverage report and waivers (`dv/coverage/`), regression (`dv/regress.sh`) |
 | `doc/` | specification (`interface.rst`), design, design review, verification |
-| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, the unit-by-unit synthesis make file, timing, sign-off and report scripts |
+| `syn/` | flow config and SDC for the OpenROAD flow scripts on ASAP7, the unit-by-unit synthesis and layout make file, the glue, timing, sign-off and report scripts, and the port budgets of every layout target (`syn/ports/`, written by `make synth`) |
 
 ## Running
 
@@ -113,8 +113,8 @@ Built and tested at the top level:
 | `make formal-bmc` | bounded SymbiYosys runs of both proofs (ABO to depth 32, refresh debt to depth 80) with their cover runs |
 | `make formal` | unbounded SymbiYosys proofs of the ABO window and the refresh debt, with their cover runs (outside CI) |
 | `make model` | runs the two Murphi models with rumur (outside CI) |
-| `make synth` | synthesizes the design unit by unit with the flow, times the linked netlists and writes the port budgets of every layout target; fails on a negative endpoint, an overfull boundary or a stale section in `syn/ports`; `TOP=<unit>` times one unit alone (outside CI) |
-| `make pnr UNIT=<module>` | lays out one unit from `syn/config.mk` and `syn/constraint.sdc`, then checks setup and hold at the slow and at the fast corner (outside CI) |
+| `make synth` | synthesizes the design unit by unit with the flow, times the linked netlists and writes the port budgets of every layout target; fails on a negative endpoint, an overfull boundary, a level without a glue layout or a stale section in `syn/ports`; `TOP=<unit>` times one unit alone (outside CI) |
+| `make pnr` | lays out every layout target (see Layout) with the stock flow from `syn/config.mk` and `syn/constraint.sdc`, one at a time or `PNR_JOBS` at once, checks each for unrouted nets, DRC, setup and hold at the slow and the fast corner, the clock and the delays of every port, and ends with one line per target; fails if any target fails or did not finish; `UNIT='<targets>'` lays out those alone (outside CI) |
 | `make coverage` | builds every bench with coverage in `BUILD/coverage`, runs the suite, merges the data and reports line, branch, expression and toggle figures per unit and file, the toggles of the `tmc_top` ports and the covergroup bins (outside CI) |
 | `make regress SEEDS=N` | runs every random top-level test at N drawn seeds (`SEED_LIST="..."` for given ones, `FILTER=<regex>` for the tests whose names match), prints each failure with the command that reruns it and the spread of every `METRIC` figure over the passed runs, with the figures of failed runs apart (outside CI) |
 | `make gls UNIT=<module>` | links the netlists of a synthesized unit and every run below it, runs them from an unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator; `UNIT=all` checks every unit and part below tmc_top, `UNIT=tmc_top` the whole design, `GLS_STEPS=reset` the reset check alone (outside CI) |
@@ -238,67 +238,89 @@ top-level `third_alert_hold` cover.
 ### Synthesis
 
 `make synth` synthesizes the design bottom-up with the flow on ASAP7. Every unit is synthesized
-on its own from `syn/config.mk` and `syn/constraint.sdc`, the two levels that only wire units
-together (tmc_subch and tmc_top) are synthesized with those units as black boxes, and the four
-host ports are synthesized inside the tmc_top run because each has its own `PORT` parameter.
-OpenSTA then links every netlist and times the whole design at the slow corner with the 480 MHz
-clock (2,080 ps), so paths between units are timed as they will be in the chip. Before
-placement the reset net is one unbuffered net, so data pins only are timed. The reorder buffer,
-the PHY interface, the scheduler and the timing engine are synthesized by their parts, which
-are their layout targets.
+on its own from `syn/config.mk` and `syn/constraint.sdc`, the levels that wire units together
+(tmc_top, tmc_subch, and tmc_sched, tmc_timing, tmc_phy_if and tmc_rob above their parts) are
+synthesized with those units as black boxes, and the four host ports are synthesized inside
+the tmc_top run because each has its own `PORT` parameter. OpenSTA then links every netlist
+and times the whole design at the slow corner with the 480 MHz clock (2,080 ps), so paths
+between units are timed as they will be in the chip. Before placement the reset net is one
+unbuffered net, so data pins only are timed. The run then writes the port budgets of every
+layout target and of the glue of each wiring level (see Layout), and fails on a negative
+endpoint, an overfull boundary between two targets, a level with cells of its own but no glue
+layout, or a section that differs from the one in `syn/ports/`.
 
-The linked `make synth` of this version's RTL before its last change has no negative endpoint:
-the worst slack is +49.0 ps, into the issue stage, over 1,237,158 cells, and all 29,428 wired
-boundaries between layout targets fit. The last change lets an aged entry close a row claimed
-for the other kind, and adds a port pair between the issue stage and the two queues
-(`o_claimed`, `i_claimed`). `make synth` was not run after it, so the sections in `syn/ports/`
-lack those ports and its stale-section check fails on this version. Per unit (worst slack of any path ending in the unit, and of the paths that enter
-it through its inputs):
+`make synth` on this version passes: no negative endpoint, the worst slack +17.7 ps into the
+issue stage (from the init sequencer's state register), over 1,257,830 cells, and all 29,546
+wired boundaries between layout targets fit, the fullest (tmc_host_arb `o_wr_ins[1]` to
+tmc_sched_wq `i_ins[1]`) with 2,079.9 of 2,080.0 ps. It ran from a copy of this version's tree. The
+first run took 37 minutes on 8 cores and stopped on two faults of the report and section
+checks that this version repairs, and the passing run reused its netlists. Per unit
+(worst slack of any path ending in the unit, and of the paths that enter it through its
+inputs):
 
 | unit | instances | cells each | worst slack | worst entering |
 |---|---|---|---|---|
-| tmc_sched_issue | 2 | 48,793 | +49.0 ps | +49.1 ps |
-| tmc_sched_rq | 2 | 58,318 | +132.5 ps | +100.5 ps |
+| tmc_sched_issue | 2 | 48,628 | +17.7 ps | +17.7 ps |
+| tmc_sched_rq | 2 | 65,481 | +97.4 ps | +97.4 ps |
 | tmc_phy_if_rdata | 2 | 38,290 | +227.6 ps | +227.6 ps |
-| tmc_sched_wq | 2 | 46,861 | +290.7 ps | +267.4 ps |
-| tmc_phy_if | 2 | 8,038 | +304.2 ps | - |
-| tmc_ras | 1 | 8,104 | +316.4 ps | +316.4 ps |
-| tmc_sched | 2 | 7,329 | +324.5 ps | - |
+| tmc_sched_wq | 2 | 50,123 | +253.2 ps | +241.7 ps |
+| tmc_phy_if | 2 | 8,038 | +254.2 ps | - |
+| tmc_sched | 2 | 7,329 | +287.1 ps | - |
+| tmc_ras | 1 | 8,104 | +287.1 ps | +287.1 ps |
 | tmc_rob_fetch | 4 | 18,329 | +338.7 ps | +338.7 ps |
 | tmc_axi_port | 4 | 42,460 to 42,719 | +387.8 ps | +387.8 ps |
-| tmc_wbuf | 2 | 25,386 | +453.8 ps | +453.8 ps |
+| tmc_wbuf | 2 | 25,386 | +429.4 ps | +429.4 ps |
 | tmc_timing_control | 2 | 30,903 | +562.2 ps | +562.2 ps |
-| tmc_subch | 2 | 4,214 | +630.2 ps | - |
+| tmc_subch | 2 | 4,214 | +641.9 ps | - |
 | tmc_rob_bank | 2 | 10,288 | +652.5 ps | +652.5 ps |
-| tmc_prac | 2 | 27,893 | +666.7 ps | +49.1 ps |
+| tmc_prac | 2 | 27,893 | +667.7 ps | +17.7 ps |
 | tmc_rob_beat | 4 | 8,369 | +718.8 ps | +652.5 ps |
 | tmc_regs | 1 | 30,495 | +824.4 ps | +274.1 ps |
-| tmc_init_seq | 1 | 7,992 | +939.3 ps | +126.0 ps |
-| tmc_refresh | 2 | 1,868 | +1,017.5 ps | +157.1 ps |
-| tmc_sched_rq_pick | 2 | 35,217 | +1,026.1 ps | +66.8 ps |
+| tmc_init_seq | 1 | 7,992 | +939.9 ps | +94.6 ps |
+| tmc_sched_rq_pick | 2 | 35,217 | +1,048.1 ps | +29.4 ps |
 | tmc_timing_bank_act | 2 | 18,785 | +1,063.9 ps | +790.6 ps |
+| tmc_refresh | 2 | 1,872 | +1,065.9 ps | +79.1 ps |
 | tmc_ecc_dec | 2 | 10,599 | +1,100.2 ps | +1,329.7 ps |
 | tmc_ecc_enc | 2 | 4,724 | +1,101.0 ps | +1,100.9 ps |
 | tmc_rob | 1 | 518 | +1,107.0 ps | - |
 | tmc_host_arb | 1 | 10,500 | +1,132.0 ps | +515.9 ps |
 | tmc_timing_bank_pre | 2 | 18,786 | +1,136.9 ps | +1,111.0 ps |
-| tmc_phy_if_wdata | 2 | 43,931 | +1,142.2 ps | +1,189.2 ps |
+| tmc_phy_if_wdata | 2 | 43,931 | +1,142.2 ps | +1,189.6 ps |
 | tmc_sync | 2 | 8 | +1,205.9 ps | +1,205.9 ps |
 | tmc_timing_bank_column | 2 | 10,946 | +1,307.9 ps | +1,074.7 ps |
-| tmc_top | 1 | 12 | +1,439.0 ps | - |
+| tmc_top | 1 | 12 | +1,439.3 ps | - |
+| tmc_maint_arb | 2 | 72 | - | +148.8 ps |
+| tmc_timing | 2 | 0 | - | - |
+
+tmc_maint_arb (the maintenance pick of tmc_subch) has no register, and tmc_timing has no cells
+of its own.
 
 ### Layout
 
-`make pnr UNIT=<unit>` lays out one unit with the stock flow from the same config and SDC, then
-times the routed design with its extracted parasitics, setup and hold at the slow corner (WC)
-and at the fast corner (BC), counts nets without wires and reads the router's DRC count. It fails
-when a figure is missing, a net is unrouted, a DRC violation is left or a slack is negative.
-Units with many pins get a lower utilization or a die sized by their pins in `syn/config.mk`.
-The units over 60,000 cells are laid out by their parts (tmc_sched by tmc_sched_rq,
-tmc_sched_rq_pick, tmc_sched_wq and tmc_sched_issue, tmc_rob by tmc_rob_bank, tmc_rob_fetch and
-tmc_rob_beat, tmc_timing by tmc_timing_bank_act, tmc_timing_bank_pre, tmc_timing_bank_column
-and tmc_timing_control, tmc_phy_if by tmc_phy_if_rdata and tmc_phy_if_wdata), and the others
-whole.
+`make pnr` lays out every layout target with the stock flow from the same config and SDC, in
+the flow folder of `make synth`, so it takes the netlists that `make synth` left and
+synthesizes only what is missing. The design has 1,257,830 cells, far past the 40,000 at which
+the requirements allow a layout unit by unit, so it is laid out in 28 targets:
+
+- the units whole: tmc_axi_port, tmc_regs, tmc_prac, tmc_wbuf, tmc_host_arb, tmc_ecc_dec,
+  tmc_ecc_enc, tmc_ras, tmc_init_seq and tmc_refresh;
+- tmc_sched, tmc_timing, tmc_phy_if and tmc_rob by their parts: tmc_sched_rq, tmc_sched_rq_pick,
+  tmc_sched_wq and tmc_sched_issue, tmc_timing_bank_act, tmc_timing_bank_pre,
+  tmc_timing_bank_column and tmc_timing_control, tmc_phy_if_rdata and tmc_phy_if_wdata,
+  tmc_rob_bank, tmc_rob_fetch and tmc_rob_beat;
+- the glue of the five wiring levels (tmc_top, tmc_subch, tmc_sched, tmc_phy_if and tmc_rob),
+  that is their own cells with every unit cut out and its pins made ports. `syn/glue.py` cuts
+  it from the level's netlist. tmc_timing has no cells of its own, and the small modules that a
+  level's netlist holds (tmc_sync, tmc_maint_arb) are part of its glue.
+
+Each layout is timed after routing with its extracted parasitics, setup and hold at the slow
+corner (WC) and at the fast corner (BC), and fails when a figure is missing, a net is unrouted,
+a DRC violation is left, a slack is negative, the clock is not 2,080 ps or a port lacks a
+minimum or a maximum delay. `make pnr` ends with one line per target and fails if any target
+fails or did not finish. One layout runs at a time unless `PNR_JOBS` says more, because detailed
+routing of tmc_sched_rq took 21 GB and that of tmc_phy_if_wdata 14 GB, and two such runs at once
+were ended by the kernel for memory on 24 GB. `UNIT='<targets>'` lays out only those. Units with
+many pins get a lower utilization or a die sized by their pins in `syn/config.mk`.
 
 Every layout target, whole unit or part, takes its port delays from its section in
 `syn/ports/`. `make synth` (TOP=tmc_top) writes the sections from the linked timing of the
@@ -317,40 +339,97 @@ its flop's clock-to-output and the flow's output buffer, took 131.6 ps at WC in 
 layout where the linked netlist shows about 100 ps, so no output is budgeted less than 140 ps.
 An input wired straight from a raised output moves later by as much, and a target that the
 moved input passes through moves its through outputs as far, so the receiving side gives up
-the difference. An input that reaches its target through the glue of a wiring level (the
-maintenance pick of tmc_subch, for example) is not moved, so its budget can overlap its
-driver's by up to that difference. `make synth` checks every wired boundary against the period
-less the allowance (less half of it where one side passes through). Minimum delays are the
-earliest linked arrivals at the fast corner, which the driving target must keep, and a bit that
-no timed path reaches gets no maximum delay. Port delays are given from the clock pin of one of
-the target's own registers, so after clock-tree synthesis they include the insertion delay of
-the registers on the far side. `make synth TOP=<unit>` times one unit alone, with 40% of the
-period on each side of a port. The glue of tmc_subch, tmc_sched, tmc_phy_if, tmc_rob and
-tmc_top lies in no layout target. Its delay is inside the linked paths that the budgets split,
-but it is not laid out.
+the difference. `make synth` checks every wired boundary against the period less the
+allowance (less half of it where one side passes through). Minimum delays are the earliest
+linked arrivals at the fast corner, which the driving side must keep, and a bit that no timed
+path reaches gets no maximum delay. Port delays are given from the clock pin of one of the
+target's own registers, so after clock-tree synthesis they include the insertion delay of the
+registers on the far side. `make synth TOP=<unit>` times one unit alone, with 40% of the period
+on each side of a port.
 
-Layouts run on the section method above:
+The glue of a level gets its section (`syn/ports/<level>_glue.sdc`) the same way, from the
+linked pins that its ports stand for. Where a glue port faces a target that gives up half of
+the allowance, the glue takes half of that half (26 ps), because its layout holds the wire from
+its pins to its cells. A glue input from a raised output moves with it, but the target inputs
+behind the glue do not, so the glue's own budget takes the whole difference. Glue ports get no
+buffers (`DONT_BUFFER_PORTS`), because in the chip a glue cell drives, or is driven by, the
+port buffer of the target on the far side.
 
-| unit | sections of | cells | utilization | unrouted nets | DRC | setup WNS WC / BC | hold WNS WC / BC | run time, peak memory | result |
-|---|---|---|---|---|---|---|---|---|---|
-| tmc_prac | the RTL before the write-batch repair, with inputs moved only where wired straight from a raised output | 27,405 | 39.8% | 0 | 0 | +3.1 / +74.1 ps | +65.4 / +3.3 ps | 39 min, 10.4 GB | pass |
-| tmc_init_seq | the same RTL, with inputs moved through targets | 11,263 | 18.0% | 0 | 0 | +1.7 / +74.5 ps | +72.2 / +9.1 ps | 20 min, 6.0 GB | pass |
-| tmc_refresh | the same RTL, with inputs moved through targets | 2,184 | 44.3% | 0 | 0 | −24.9 / +39.3 ps | +46.6 / +10.2 ps | 7 min, 2.6 GB | fails setup |
+The layouts below ran on this version, from the sections in `syn/ports/`, as `make pnr
+UNIT=...` runs of one target at a time, several side by side on 8 cores and 24 GB. Figures
+are those that `make pnr` prints. Run time is the sum of the flow's steps and counts the time
+that a run was paused for memory beside the others, and peak memory is that of the largest
+step.
 
-The sections of all three changed with the write-batch repair of the issue stage, which they
-feed. A layout of tmc_prac on the sections in `syn/ports/` was started and stopped in detailed
-routing to land this version, and tmc_init_seq and tmc_refresh were not laid out again. No other target was laid out on
-this version. tmc_sched_rq, tmc_sched_wq, tmc_sched_issue and tmc_timing_control, whose RTL this
-version changed, have no layout on it.
+| target | cells | utilization | unrouted nets | DRC | setup WNS WC / BC | hold WNS WC / BC | run time, peak memory | result |
+|---|---|---|---|---|---|---|---|---|
+| tmc_sched_rq | | | | | | | | not finished |
+| tmc_sched_issue | | | | | | | | not finished |
+| tmc_sched_wq | | | | | | | | not finished |
+| tmc_phy_if_wdata | 45,021 | 41.5% | 0 | 0 | +5.7 / +90.6 ps | +59.6 / +15.2 ps | 105.8 min, 14.4 GB | pass |
+| tmc_axi_port | | | | | | | | not finished |
+| tmc_phy_if_rdata | | | | | | | | not finished |
+| tmc_sched_rq_pick | | | | | | | | not finished |
+| tmc_timing_control | | | | | | | | not finished |
+| tmc_regs | | | | | | | | not finished |
+| tmc_prac | 27,385 | 39.7% | 0 | 0 | +4.6 / +74.9 ps | +65.3 / +2.4 ps | 86 min, 10.6 GB | pass |
+| tmc_wbuf | | | | | | | | not finished |
+| tmc_timing_bank_pre | | | | | | | | not finished |
+| tmc_timing_bank_act | | | | | | | | not finished |
+| tmc_rob_fetch | | | | | | | | not finished |
+| tmc_timing_bank_column | 11,589 | 41.5% | 0 | 0 | +14.8 / +52.9 ps | +82.4 / +7.7 ps | 55.1 min, 5.3 GB | pass |
+| tmc_ecc_dec | 12,203 | 43.3% | 0 | 0 | +4.2 / +77.5 ps | +73.2 / +11.0 ps | 54.2 min, 5.6 GB | pass |
+| tmc_host_arb | | | | | | | | not finished |
+| tmc_rob_bank | | | | | | | | not finished |
+| tmc_phy_if glue | 8,140 | 40.7% | 0 | 0 | +1.1 / +31.6 ps | +31.6 / −19.2 ps | 72.9 min, 5.0 GB | fails hold BC |
+| tmc_rob_beat | | | | | | | | not finished |
+| tmc_ras | 11,241 | 24.8% | 0 | 0 | −75.3 / −37.7 ps | +70.3 / +4.5 ps | 79.0 min, 6.0 GB | fails setup WC, setup BC |
+| tmc_init_seq | 11,249 | 18.0% | 0 | 0 | +5.8 / +76.3 ps | +71.2 / +3.0 ps | 61.9 min, 6.1 GB | pass |
+| tmc_sched glue | 7,844 | 25.4% | 0 | 0 | −152.5 / −140.6 ps | −0.8 / −24.7 ps | 41.4 min, 5.2 GB | fails setup WC, setup BC, hold WC, hold BC |
+| tmc_subch glue | | | | | | | | not finished |
+| tmc_ecc_enc | 6,314 | 46.4% | 0 | 0 | +171.6 / +255.4 ps | +77.4 / +12.9 ps | 12.2 min, 4.2 GB | pass |
+| tmc_refresh | 2,137 | 43.9% | 0 | 0 | +1.1 / +73.2 ps | +64.4 / +0.3 ps | 7.9 min, 3.5 GB | pass |
+| tmc_rob glue | 859 | 26.7% | 0 | 0 | +4.3 / +31.1 ps | −3.9 / −32.5 ps | 6.7 min, 1.9 GB | fails hold WC, hold BC |
+| tmc_top glue | 151 | 3.8% | 0 | 0 | −49.5 / −48.5 ps | −6.5 / −6.9 ps | 3.9 min, 1.8 GB | fails setup WC, setup BC, hold WC, hold BC |
 
-tmc_refresh misses on `i_prac_req` to `o_maint`, a path through it from the PRAC manager's
-registered request to the maintenance pick of tmc_subch and the issue stage. In the linked
-design that whole path has 157.1 ps of slack, less than the two wire allowances it crosses, so
-no split of its budget fits. A registered maintenance pick would remove it.
+Seven of the 28 targets signed off: tmc_prac, tmc_init_seq, tmc_refresh, tmc_ecc_enc,
+tmc_ecc_dec, tmc_timing_bank_column and tmc_phy_if_wdata. Five missed at sign-off. Of the
+targets without a sign-off figure, these were stopped before landing or ended by the kernel for
+memory, with their last timing figure:
+
+| target | stopped in | worst setup slack at WC so far |
+|---|---|---|
+| tmc_sched_rq | detailed routing, 26,633 violations after the first pass at 21 GB | −720.5 ps after global routing |
+| tmc_sched_wq | detailed routing, ended for memory beside tmc_sched_rq | −96.7 ps after global routing |
+| tmc_sched_issue | repair after clock-tree synthesis, still running after about three hours | −178.7 ps after detailed placement |
+| tmc_phy_if_rdata | repair after clock-tree synthesis | −141.9 ps after detailed placement |
+| tmc_rob_beat | detailed routing | −109.3 ps after global routing |
+| tmc_timing_bank_pre | detailed routing, ended for memory at 694 violations | +0.3 ps after global routing |
+| glue of tmc_subch | detailed routing | −156.7 ps after global routing |
+
+tmc_axi_port, tmc_regs, tmc_wbuf, tmc_sched_rq_pick, tmc_timing_control, tmc_timing_bank_act,
+tmc_rob_fetch, tmc_rob_bank and tmc_host_arb were not laid out on this version.
+
+Where the time goes in the targets that miss, from their timing reports after global routing or
+sign-off:
+
+| target | worst path | cause |
+|---|---|---|
+| tmc_sched_rq | −720.5 ps after global routing, an entry's address register (`o_addr[614]`) to a row-ready register (`row_rdy_r[44]`) | the address bit crosses the die through six placement buffers (about 770 ps) before its compare, and detailed routing left 26,633 violations after its first pass at 21 GB and was stopped |
+| tmc_sched_wq | −96.7 ps after global routing, `i_col_done` to the pending register; detailed routing was ended by the kernel for memory beside tmc_sched_rq | the issue stage's column-done input arrives at 1,811 ps and six gates follow it, which the unplaced netlist timed at about 200 ps |
+| glue of tmc_subch | −156.7 ps after global routing (−205.1 ps at WC after sign-off on the sections before the glue share), `u_sched/o_wbuf_rd_idx` to `o_wr_event_line[1]` | the write-event line (`o_wr_event_line[1]`) is a 32-to-1 mux of the write queue's lines, whose 1,120 inputs come from pins on all four sides of a 78 µm die |
+| glue of tmc_sched | −152.5 ps at WC, `u_wq/o_discard` to `o_wq_discard` | the write queue's output is raised to the launch floor, and the glue input moves with it, but the receiving target behind the glue does not, so the AND between them has a budget of −129 ps |
+| glue of tmc_top | −49.5 ps at WC, `u_init_seq/o_dram_reset_n` to the subchannel's `i_dram_reset` | the same overlap: the init sequencer's registered output is raised by the floor, and the inverter between it and the subchannel is left a budget of −45.8 ps |
+| glue of tmc_rob | −32.5 ps hold at BC | the minimum delays ask the glue to keep the earliest linked arrival at its outputs, which includes the delay of driving every load of the net in the bank unbuffered (up to 107 ps from `o_rd_req` to `i_rd_valid`), and hold repair stops at the flow's limit of 20% added area |
+| tmc_ras | −75.3 ps at WC, `i_wr_event_line` to the scrubber's event register | the write-event line leaves the subchannel's glue mux at 2,052 ps, so the two gates before the register get 28 ps, less than the flow's input buffer (31 ps) |
+| glue of tmc_phy_if | −19.2 ps hold at BC, the issue register to `o_phy_cmd` | the linked earliest arrival at the output includes the flop driving its whole unbuffered load, and hold repair did not add the difference |
+| tmc_sched_issue | −178.7 ps after detailed placement, `i_rq_chk_hit[1]` to the auto-precharge due register (`ap_due_r`) | about 20 gates from the read queue's hit input through the column pick to the tRAS compare, which the linked netlist times with +17.7 ps of slack for the whole path; the flow's repair after clock-tree synthesis had not ended after two hours |
+| tmc_rob_beat | −109.3 ps after global routing, `i_fetch[1]` to the in-flight free register | the input's maximum delay is 2,149 ps, longer than the period, after the launch floor of the fetch side moved it |
+| tmc_phy_if_rdata | −141.9 ps after detailed placement, `i_rdata_valid[0]` to `o_burst[503]` | 17 gates and 7 placement buffers after the valid input, which reaches the unit at 990 ps; the buffers, about 370 ps, are absent from the unplaced netlist. Clock-tree synthesis and its repair had not ended |
 
 ### Verification
 
-`make test` runs 563 tests and checks in 13 testbenches (the top level and the units with
+`make test` runs 564 tests and checks in 13 testbenches (the top level and the units with
 benches of their own). `checker_selftest` breaks every rule of the device model and checker once, the ABO
 window with its busy times and a `PRAC_CTRL` write inside it, the quiet rule, the init
 program's command stream and each refresh rule at its boundary and one CK or one REF beyond it
@@ -373,25 +452,22 @@ fails any cycle in which host requests hold more than 63 read or 31 write entrie
 
 Mutants (`make mutants`, table `dv/mutants/mutants.tsv`): every row names the test that kills
 it, and CI applies each row to a copy and runs that test alone, which must fail. M32, M35 and
-M44 are proved equivalent by the runner from `dv/mutants/equivalent.txt`, and M02 and M13 are
-waived with their reasons. M86 to M92 were drawn on the lines of this version's repairs
-(`draw_mutants.py --since`) and first ran against their whole benches. In the CI run below 74 of the 79 rows were killed or proved
-equivalent with M02 and M13 waived, and M86, M89 and M90 survived. Afterwards M86 (a `<` made
-`<=` where equal values assign the same limit) was proved equivalent by `prove_equiv.sh` and
-M89 was killed by the timing bench's rand_7600_r2_b32, whose model checks the corrected soon
-bits. M90 (the issue stage's AND of the engine's read-soon bits with the corrected ones made an
-OR) is killed by the scheduler bench's rd_soon_exact, which compares those bits with the
-bench model's.
+M44 (and M86) are proved equivalent by the runner from `dv/mutants/equivalent.txt`, and M02
+and M13 are waived with their reasons. M86 to M92 were drawn on the lines of the earlier
+repairs (`draw_mutants.py --since`) and first ran against their whole benches. M89 is killed
+by the timing bench's rand_7600_r2_b32, whose model checks the corrected soon bits, and M90
+(the issue stage's AND of the engine's read-soon bits with the corrected ones made an OR) by
+the scheduler bench's rd_soon_exact, which compares those bits with the bench model's. In the
+CI run below 77 of the 79 rows were killed or proved equivalent, with M02 and M13 waived.
 
 Netlist checks (`make gls UNIT=<unit>`) link a synthesized unit's netlists, run them from an
 unknown state through reset in Icarus and one of the unit's tests on the netlist in Verilator.
 They were not run on this version.
 
-CI: `.ci/run` on a fresh clone of this version's RTL and testbench with an empty HOME and
-`JOBS=8` took 16 minutes 8 seconds: the tests 5 minutes 6 seconds (563 passed, 0 failed,
-perf_mix_7600 and perf_mix_3200 listed and passing), lint, elab, the bounded proofs and the
-coverage verdict passed, and the mutants failed on the three survivors named above. The later
-commits change the mutant table, the list of known issues and the README only. CI was not
+CI: `.ci/run` on a fresh clone of this version with an empty HOME and `JOBS=8` took 22 minutes
+8 seconds, with three layouts running beside it: the tests 16 minutes 20 seconds (564 passed,
+0 failed, perf_mix_7600 and perf_mix_3200 listed and passing), and lint, elab, the bounded
+proofs, the coverage verdict and the mutants passed (569 passed, 0 failed in all). CI was not
 timed with `JOBS=2` on two cores on this version.
 
 Every bench is built by `dv/build_bench.sh` with one object file per generated file and ccache,
@@ -450,20 +526,25 @@ failure of a listed test fails CI:
 
 Missed targets and open weaknesses:
 
-- Sizes: tmc_sched, tmc_timing, tmc_phy_if and tmc_rob are over the 60,000-cell layout size and
-  are synthesized and laid out by their parts, each under 60,000 cells (see Layout).
-- Layouts: of the layout targets, tmc_prac and tmc_init_seq signed off (see Layout), tmc_prac
-  on the sections of the RTL before the write-batch repair. tmc_refresh misses setup by 24.9 ps
-  at WC on a path that only passes through it, whose linked slack (157.1 ps) is less than the
-  two wire allowances it crosses, so its RTL (a registered maintenance pick) has to change. No
-  other target was laid out on this version, among them tmc_sched_rq, tmc_sched_wq,
-  tmc_sched_issue and tmc_timing_control, whose RTL this version changed. The launch floor of
-  the sections moves an input only where it is wired straight from its driver, so an input
-  behind the glue of a wiring level (the issue stage's maintenance input behind the pick of
-  tmc_subch) keeps a budget that can overlap its driver's by as much as that driver was raised. The glue of the wiring
-  levels is inside the budgets but in no layout target. Detailed routing of a unit of 20,000 to
-  50,000 cells takes 6 to 12 GB. The sign-off after layout uses the one typical RC extraction for
-  both corners, and the fakeregfile liberty is one table for both corners.
+- Layouts: `make pnr` fails on this version. Seven of the 28 layout targets sign off (tmc_prac,
+  tmc_init_seq, tmc_refresh, tmc_ecc_enc, tmc_ecc_dec, tmc_timing_bank_column and
+  tmc_phy_if_wdata). Five miss at sign-off (tmc_ras and the glue of tmc_top, tmc_sched,
+  tmc_phy_if and tmc_rob), seven were stopped or ended for memory before sign-off, six of them
+  already negative, and nine were not laid out on this version (see Layout for each target's
+  figures and the causes). The layouts ran as `make pnr UNIT=<target>` runs side by side, and
+  plain `make pnr` (every target in turn) was not run end to end. tmc_sched_rq, tmc_sched_issue,
+  tmc_sched_wq, tmc_phy_if_rdata and the glue of tmc_subch need RTL changes: their worst paths
+  are 97 to 721 ps over after placement. tmc_sched_rq has 65,481 cells, over the design's budget
+  of about 60,000 per layout target. tmc_ras misses on the write-event line, which leaves the
+  subchannel's glue so late that the flow's input buffer takes more than the unit's share, and
+  the sections give no allowance for that buffer. The port budgets behind the glue of a wiring
+  level are not moved with a raised output, so an input of a target behind the glue keeps a
+  budget that can overlap its driver's, and the glue layouts of tmc_top and tmc_sched show that
+  overlap as a negative budget. The minimum delays ask the driving side to keep the earliest
+  linked arrival, which includes the delay of driving the whole unbuffered load of the net, and
+  the small glue of tmc_rob cannot add that much hold delay. The sign-off after layout uses the
+  one typical RC extraction for both corners, and the fakeregfile liberty is one table for both
+  corners.
 - Netlist: `make gls` was not run on this version. The benches of tmc_sched and tmc_rob read
   registers inside their unit by hierarchical name (the issue stage's row and column slots, the
   banks' held bits), which a netlist does not keep, so they do not build on one. The reset check
